@@ -1,0 +1,433 @@
+// Shared types, formats and schedule constants of Butuan-PF
+package bpf_pkg;
+
+  // Builds
+  localparam int unsigned MAX_LINKS = 16;
+  localparam int unsigned MAX_REGIONS = 9;
+  localparam int unsigned NUM_PHI_SECTORS = 3;
+  localparam int unsigned NUM_KINDS = 4;
+
+  typedef enum logic [1:0] {
+    KIND_TRACK = 2'd0,
+    KIND_HAD   = 2'd1,
+    KIND_EM    = 2'd2,
+    KIND_MUON  = 2'd3
+  } bpf_kind_e;
+
+  function automatic int unsigned num_links(bit is_large);
+    return is_large ? 16 : 6;
+  endfunction
+
+  function automatic int unsigned num_eta_rows(bit is_large);
+    return is_large ? 3 : 1;
+  endfunction
+
+  function automatic int unsigned num_regions(bit is_large);
+    return num_eta_rows(is_large) * NUM_PHI_SECTORS;
+  endfunction
+
+  // Link map: tracks, hadronic, EM and muon links in ascending link order
+  function automatic int unsigned first_link(bit is_large, bpf_kind_e kind);
+    if (is_large) begin
+      case (kind)
+        KIND_TRACK: return 0;
+        KIND_HAD: return 9;
+        KIND_EM: return 13;
+        default: return 15;
+      endcase
+    end else begin
+      case (kind)
+        KIND_TRACK: return 0;
+        KIND_HAD: return 2;
+        KIND_EM: return 4;
+        default: return 5;
+      endcase
+    end
+  endfunction
+
+  function automatic int unsigned num_kind_links(bit is_large, bpf_kind_e kind);
+    if (is_large) begin
+      case (kind)
+        KIND_TRACK: return 9;
+        KIND_HAD: return 4;
+        KIND_EM: return 2;
+        default: return 1;
+      endcase
+    end else begin
+      case (kind)
+        KIND_TRACK: return 2;
+        KIND_HAD: return 2;
+        KIND_EM: return 1;
+        default: return 1;
+      endcase
+    end
+  endfunction
+
+  function automatic bpf_kind_e link_kind(bit is_large, int unsigned link);
+    if (link >= first_link(is_large, KIND_MUON)) return KIND_MUON;
+    if (link >= first_link(is_large, KIND_EM)) return KIND_EM;
+    if (link >= first_link(is_large, KIND_HAD)) return KIND_HAD;
+    return KIND_TRACK;
+  endfunction
+
+  // Number formats
+  localparam int unsigned PT_W = 16;
+  localparam int unsigned ETA_W = 11;
+  localparam int unsigned PHI_W = 11;
+  localparam int unsigned Z0_W = 10;
+  localparam int unsigned WEIGHT_W = 9;
+  localparam int unsigned WEIGHT_ONE = 256;
+  localparam int unsigned WORD_W = 64;
+  localparam int unsigned ECC_WORD_W = 72;
+
+  typedef logic [PT_W-1:0] bpf_pt_t;
+  typedef logic signed [ETA_W-1:0] bpf_eta_t;
+  typedef logic signed [PHI_W-1:0] bpf_phi_t;
+  typedef logic signed [Z0_W-1:0] bpf_z0_t;
+  typedef logic [WORD_W-1:0] bpf_word_t;
+
+  // Timing reference and event schedule
+  localparam int unsigned CLOCKS_PER_BX = 11;
+  localparam int unsigned BX_PER_ORBIT = 3564;
+  localparam int unsigned ORBIT_CLOCKS = 39204;
+  localparam int unsigned SLOT_CLOCKS = 66;
+  localparam int unsigned BX_PER_SLOT = 6;
+  localparam int unsigned SLOTS_PER_ORBIT = 594;
+  localparam int unsigned FRAME_WORDS = 64;
+  localparam int unsigned PAYLOAD_WORDS = 62;
+  localparam int unsigned DESKEW_WORDS = 8;
+  // W(k) = N(k) + DEADLINE_OFFSET
+  localparam int unsigned DEADLINE_OFFSET = 72;
+
+  // Stage start clocks, counted from W(k)
+  localparam int unsigned T_RELEASE = 2;
+  localparam int unsigned T_ROW0 = 6;
+  localparam int unsigned T_STORE = 76;
+  localparam int unsigned T_LINK = 76;
+  localparam int unsigned T_VERTEX = 140;
+  localparam int unsigned T_PU = 150;
+  localparam int unsigned T_SORT = 215;
+  localparam int unsigned T_MERGE = 285;
+  localparam int unsigned T_FRAME = 360;
+  localparam int unsigned OUT_LEAD = 2;
+  // Latency from W(k) - 1 to output word 0, identical in both builds
+  localparam int unsigned LATENCY = 400;
+  localparam int unsigned T_OUT = LATENCY - 1 - OUT_LEAD;
+
+  // Link frame
+  localparam logic [15:0] SYNC_HEADER = 16'hBC5A;
+  localparam logic [15:0] SYNC_TRAILER = 16'hE7A5;
+
+  typedef struct packed {
+    logic [15:0] sync;
+    logic [11:0] bx;
+    logic [23:0] orbit;
+    logic [3:0]  link_id;
+    logic [7:0]  reserved;
+  } bpf_header_t;
+
+  typedef struct packed {
+    logic [15:0] sync;
+    logic [15:0] reserved;
+    logic [31:0] crc;
+  } bpf_trailer_t;
+
+  // Payload words, one object each; valid low means a null word
+  typedef struct packed {
+    logic        valid;
+    bpf_pt_t     pt;
+    bpf_eta_t    eta;
+    bpf_phi_t    phi;
+    bpf_z0_t     z0;
+    logic        charge;
+    logic [2:0]  quality;
+    logic [10:0] reserved;
+  } bpf_track_word_t;
+
+  typedef struct packed {
+    logic        valid;
+    bpf_pt_t     et;
+    bpf_eta_t    eta;
+    bpf_phi_t    phi;
+    logic [24:0] reserved;
+  } bpf_calo_word_t;
+
+  typedef struct packed {
+    logic        valid;
+    bpf_pt_t     pt;
+    bpf_eta_t    eta;
+    bpf_phi_t    phi;
+    logic        charge;
+    logic [3:0]  quality;
+    logic [19:0] reserved;
+  } bpf_muon_word_t;
+
+  // Event tag
+  typedef struct packed {
+    logic [2:0]  seq;
+    logic        epoch;
+    logic [9:0]  slot;
+    logic [11:0] bx;
+    logic [23:0] orbit;
+  } bpf_tag_t;
+
+  typedef struct packed {
+    logic     pulse;
+    bpf_tag_t tag;
+  } bpf_strobe_t;
+
+  typedef struct packed {
+    bpf_strobe_t slot_start;
+    bpf_strobe_t deadline;
+    bpf_strobe_t row_release;
+    bpf_strobe_t store;
+    bpf_strobe_t link;
+    bpf_strobe_t vertex;
+    bpf_strobe_t pu;
+    bpf_strobe_t sort;
+    bpf_strobe_t merge;
+    bpf_strobe_t frame;
+    bpf_strobe_t out;
+  } bpf_sched_t;
+
+  typedef struct packed {
+    logic skipped;
+    logic resync;
+    logic bc0_error;
+  } bpf_tb_flags_t;
+
+  // Link state
+  typedef enum logic [1:0] {
+    LINK_DOWN       = 2'd0,
+    LINK_HUNTING    = 2'd1,
+    LINK_QUALIFYING = 2'd2,
+    LINK_ACTIVE     = 2'd3
+  } bpf_link_state_e;
+
+  // Regions
+  localparam int signed ETA_EDGE = 115;
+  localparam int signed PHI_SECTOR_HALF = 240;
+  localparam int signed PHI_PERIOD = 1440;
+  localparam int signed PHI_MIN = -720;
+  localparam int signed PHI_MAX = 719;
+  localparam int signed HALO = 92;
+  localparam int unsigned CAP_TRACK = 32;
+  localparam int unsigned CAP_HAD = 24;
+  localparam int unsigned CAP_EM = 12;
+  localparam int unsigned CAP_MUON = 4;
+
+  // Input position of an object, the same in every region: {row, link}
+  typedef struct packed {
+    logic [5:0] row;
+    logic [3:0] link;
+  } bpf_src_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       core;
+    bpf_src_t   src;
+    bpf_pt_t    pt;
+    bpf_eta_t   eta;
+    bpf_phi_t   phi;
+    bpf_z0_t    z0;
+    logic       charge;
+    logic [2:0] quality;
+  } bpf_trk_t;
+
+  typedef struct packed {
+    logic     valid;
+    logic     core;
+    bpf_src_t src;
+    bpf_pt_t  et;
+    bpf_eta_t eta;
+    bpf_phi_t phi;
+  } bpf_calo_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       core;
+    bpf_src_t   src;
+    bpf_pt_t    pt;
+    bpf_eta_t   eta;
+    bpf_phi_t   phi;
+    logic       charge;
+    logic [3:0] quality;
+  } bpf_mu_t;
+
+  typedef struct packed {
+    bpf_trk_t [CAP_TRACK-1:0] trk;
+    bpf_calo_t [CAP_HAD-1:0]  had;
+    bpf_calo_t [CAP_EM-1:0]   em;
+    bpf_mu_t [CAP_MUON-1:0]   mu;
+  } bpf_region_store_t;
+
+  localparam int unsigned DROP_COUNT_W = 10;
+
+  typedef struct packed {
+    logic overflow;
+    logic [NUM_KINDS-1:0][DROP_COUNT_W-1:0] core_trunc;
+    logic [NUM_KINDS-1:0][DROP_COUNT_W-1:0] halo_drop;
+  } bpf_region_report_t;
+
+  // Vertex
+  localparam int unsigned VTX_BINS = 128;
+  localparam int unsigned VTX_BIN_SHIFT = 3;
+  localparam int unsigned VTX_SUM_W = 28;
+
+  typedef struct packed {
+    logic                 valid;
+    bpf_z0_t              z;
+    logic                 frac;
+    logic [VTX_SUM_W-1:0] sum_pt;
+  } bpf_vertex_t;
+
+  // Linking and pile-up weighting
+  localparam int unsigned LINK_LIMIT_MAX = 30;
+  localparam int unsigned RES_BINS = 64;
+  localparam int unsigned RES_SHIFT = 6;
+  localparam int unsigned NUM_NEUTRALS = CAP_HAD + CAP_EM;
+  localparam int unsigned NUM_REGION_CANDS = CAP_TRACK + NUM_NEUTRALS;
+  localparam int unsigned REGION_TOP = 32;
+  localparam int unsigned GLOBAL_TOP = 128;
+  localparam int unsigned PU_DR2_MAX = 8403;
+  localparam int unsigned PU_DR2_MIN = 16;
+  localparam int unsigned PU_DCOORD_MAX = 91;
+  localparam int unsigned PU_PT_SAT = 4095;
+  localparam int unsigned PU_SUM_W = 57;
+  localparam int unsigned PU_ETA_BINS = 8;
+  localparam int unsigned PU_ETA_SHIFT = 7;
+  localparam int unsigned ALPHA_W = 24;
+  localparam int unsigned LN2_Q16 = 45426;
+
+  typedef enum logic [2:0] {
+    PID_NONE     = 3'd0,
+    PID_HADRON   = 3'd1,
+    PID_ELECTRON = 3'd2,
+    PID_MUON     = 3'd3,
+    PID_NEUTRAL  = 3'd4,
+    PID_PHOTON   = 3'd5
+  } bpf_pid_e;
+
+  // Handoff from the linking stage to pile-up weighting, one per region and event
+  typedef struct packed {
+    logic     valid;
+    logic     core;
+    bpf_pid_e pid;
+    bpf_pt_t  pt;
+    bpf_eta_t eta;
+    bpf_phi_t phi;
+    bpf_z0_t  z0;
+    logic     charge;
+  } bpf_charged_t;
+
+  typedef struct packed {
+    logic     valid;
+    bpf_pid_e pid;
+    bpf_pt_t  pt;
+    bpf_eta_t eta;
+    bpf_phi_t phi;
+  } bpf_neutral_t;
+
+  typedef struct packed {
+    bpf_charged_t [CAP_TRACK-1:0]    trk;
+    bpf_neutral_t [NUM_NEUTRALS-1:0] neu;
+    bpf_pt_t [CAP_HAD-1:0]           had_share;
+  } bpf_linked_t;
+
+  // Candidate word, the output format
+  typedef struct packed {
+    logic                valid;
+    bpf_pt_t             pt;
+    bpf_eta_t            eta;
+    bpf_phi_t            phi;
+    bpf_pid_e            pid;
+    bpf_z0_t             z0;
+    logic [WEIGHT_W-1:0] weight;
+    logic                charge;
+    logic [1:0]          reserved;
+  } bpf_cand_t;
+
+  // Output words
+  typedef struct packed {
+    logic                 valid;
+    bpf_z0_t              z;
+    logic                 frac;
+    logic [23:0]          reserved;
+    logic [VTX_SUM_W-1:0] sum_pt;
+  } bpf_vertex_word_t;
+
+  typedef struct packed {
+    logic [2:0]             reserved;
+    logic                   bc0_error;
+    logic                   skipped;
+    logic                   resync;
+    logic                   ecc;
+    logic [MAX_REGIONS-1:0] overflow;
+    logic [MAX_LINKS-1:0]   missing;
+    logic [MAX_LINKS-1:0]   id_mismatch;
+    logic [MAX_LINKS-1:0]   crc;
+  } bpf_error_word_t;
+
+  typedef struct packed {
+    logic [31:0] crc;
+    logic        epoch;
+    logic        late_error;
+    logic [9:0]  slot;
+    logic [11:0] bx;
+    logic [7:0]  orbit;
+  } bpf_out_trailer_t;
+
+  localparam int unsigned OUT_LINKS = 2;
+  localparam int unsigned OUT_WORDS = 66;
+
+  // Per-event ingress report
+  typedef struct packed {
+    logic [MAX_LINKS-1:0] crc;
+    logic [MAX_LINKS-1:0] id_mismatch;
+    logic [MAX_LINKS-1:0] missing;
+    logic [MAX_LINKS-1:0] lock_lost;
+    logic                 ecc_uncorrectable;
+    logic [7:0]           ecc_corrected;
+  } bpf_ingress_report_t;
+
+  // Configuration, one bank per epoch
+  typedef struct packed {
+    logic [MAX_LINKS-1:0]                link_mask;
+    logic [6:0]                          frame_offset;
+    logic [11:0]                         bx_offset;
+    logic [7:0]                          qual_count;
+    logic [7:0]                          err_limit;
+    logic [2:0]                          vtx_qual_min;
+    bpf_pt_t                             vtx_pt_min;
+    bpf_pt_t                             vtx_pt_sat;
+    logic [7:0]                          limit_had;
+    logic [7:0]                          limit_em;
+    logic [7:0]                          limit_mu;
+    logic [Z0_W-1:0]                     pu_zcut;
+    bpf_pt_t                             neutral_pt_min;
+    logic [PU_ETA_BINS-1:0][ALPHA_W-1:0] pu_median;
+    logic [PU_ETA_BINS-1:0][15:0]        pu_invrms;
+    logic [RES_BINS-1:0][PT_W-1:0]       res_thr;
+  } bpf_cfg_t;
+
+  // Reset values of the configuration registers
+  localparam bpf_cfg_t CFG_RESET = '{
+      link_mask: '0,
+      frame_offset: 7'd0,
+      bx_offset: 12'd0,
+      qual_count: 8'd4,
+      err_limit: 8'd4,
+      vtx_qual_min: 3'd1,
+      vtx_pt_min: 16'd8,
+      vtx_pt_sat: 16'd400,
+      limit_had: 8'd30,
+      limit_em: 8'd20,
+      limit_mu: 8'd20,
+      pu_zcut: 10'd20,
+      neutral_pt_min: 16'd4,
+      pu_median: '{default: 24'sd262144},
+      pu_invrms: '{default: 16'd8192},
+      res_thr: '{default: 16'd16}
+  };
+
+endpackage
