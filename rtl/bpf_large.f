@@ -1,0 +1,9 @@
+rtl/bpf_pkg.sv
+rtl/common/bpf_secded_pkg.sv
+rtl/common/bpf_ram_1r1w.sv
+rtl/common/bpf_secded_enc.sv
+rtl/common/bpf_secded_dec.sv
+rtl/common/bpf_crc32_64.sv
+rtl/common/bpf_sync_2ff.sv
+rtl/common/bpf_reset_sync.sv
+rtl/common/bpf_pulse_sync.sv
