@@ -288,6 +288,7 @@ package bpf_pkg;
   localparam int unsigned NUM_NEUTRALS = CAP_HAD + CAP_EM;
   localparam int unsigned NUM_REGION_CANDS = CAP_TRACK + NUM_NEUTRALS;
   localparam int unsigned REGION_TOP = 32;
+  localparam int unsigned CB_READ_LATENCY = 2;
   localparam int unsigned GLOBAL_TOP = 128;
   localparam int unsigned PU_DR2_MAX = 8403;
   localparam int unsigned PU_DR2_MIN = 16;

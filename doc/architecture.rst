@@ -1,0 +1,200 @@
+==========================
+Butuan-PF microarchitecture
+==========================
+
+Butuan-PF is a chain of stages on one static schedule. The timebase marks the start ``N(k)`` and
+the deskew deadline ``W(k)`` of every slot, and each stage starts its event a fixed number of
+clocks after ``W(k)``, takes at most 66 clocks, and hands its result to the next stage through
+registers or a memory that it does not overwrite for the next 66 clocks. No stage ever waits for
+data, so the output time of an event depends on nothing but its slot. This document describes the
+units, the schedule and the interfaces between units. The behaviour at the ports is defined in
+the interface specification, which decides wherever the two seem to differ.
+
+.. code-block:: text
+
+   links --> ingress lanes --> event buffers --> release --+--> regionizer --> region stores
+                                                           |                        |
+                                                           +--> vertex finder       v
+   bc0 --> timebase --> schedule strobes                        |        region engine (per region)
+                                                                +------> link, pile-up, sort
+   APB --> register block == config banks ==> every stage                          |
+                                                              candidate buffers <--+
+                                                                     |
+   error controller <-- reports from every unit      global sorter <-+
+          |                                                  |
+          +--------------------- error word --> output framer +--> 2 output links
+
+Schedule
+========
+
+All clocks are counted from ``W(k)``. The strobes come from the timebase as ``bpf_sched_t``, each
+a one-clock pulse with the event tag of the event it starts.
+
+============== ========== ============================================ =========================
+strobe         clock      what starts                                  result ready by
+============== ========== ============================================ =========================
+slot_start     N(k)       link windows of slot k                       verdict at W(k)
+deadline       W(k)       link verdicts                                W(k)
+row_release    W + 2      event buffer reads, one row per clock        rows at W + 6 to W + 67
+store          W + 76     region store bank complete                   readable W + 76 to W + 141
+link           W + 76     track-calorimeter and muon-EM linking        handoff at W + 150
+vertex         W + 140    vertex held for the engines                  until W + 206
+pu             W + 150    pile-up weighting                            handoff at W + 215
+sort           W + 215    region sort                                  candidate buffer by W + 285
+merge          W + 285    global merge, two ranks per clock            output buffer by W + 360
+frame          W + 360    error word and vertex word fixed             
+out            W + 397    output buffer reads                          word 0 at W + 399
+============== ========== ============================================ =========================
+
+``W + 399`` is ``W(k) - 1 + L`` with ``L = 400``. Because slots never start less than 66 clocks
+apart, every stage sees at most one new event per 66 clocks, and a stage's result is overwritten
+no sooner than 66 clocks after it was complete. The constants are ``T_*`` in ``bpf_pkg``.
+
+Event tag
+=========
+
+``bpf_tag_t`` holds the slot index, expected crossing and orbit IDs, the configuration epoch and a
+3-bit sequence number that counts scheduled slots. The sequence number is internal. Its low bit
+selects the ping-pong bank wherever a unit double-buffers, and the error controller indexes its
+ring with it. Every unit latches the tag with its input data and checks it with an assertion
+against the tag of its schedule strobe.
+
+Units
+=====
+
+Timebase (``bpf_timebase``)
+---------------------------
+
+The timebase keeps the orbit clock counter, the orbit number and the slot counter, checks
+``bc0_i``, performs resynchronizations at the next bc0, and applies the lengthen-only rule. It
+keeps a small ring of ``W(k)`` time stamps from which it raises every schedule strobe at its
+fixed offset, so several events are in flight at once without per-stage counters. It also reports
+per slot whether the slot was preceded by a skip, whether a resynchronization is in progress and
+whether a bc0 error was seen (``bpf_tb_flags_t``, with the slot_start strobe), and pulses
+``orbit_start`` for the epoch flip and ``requalify`` for the link lanes.
+
+Link ingress (``bpf_ingress``)
+------------------------------
+
+One lane per link (``bpf_link_lane``) finds headers, counts payload words and bubbles, checks the
+CRC-32 one word per clock, compares the IDs with the tag of the slot whose window is open, and
+writes payload words with SECDED into the link's event buffer. The buffer (``bpf_event_buffer``)
+is one 1R1W RAM of 128 words of 72 bits, two slots of 64 words addressed by the low bit of the
+sequence number and the row. Writes of slot k+2 cannot reach a row of slot k before the release
+has read it, because the release reads row ``i`` of slot k at ``W + 2 + i`` and the earliest
+write of row ``i`` of slot k+2 is at ``N(k) + 133 + i``.
+
+The lane's link state machine (``bpf_link_fsm``) follows the interface rules. At ``W(k)`` the
+lane decides delivery. From ``W + 2`` the release reads row ``i`` of every link in lockstep,
+decodes it, zeroes null and undelivered words and words with a double-bit error, and presents the
+row stream:
+
+================ ===================== ==================================================
+signal           type                  meaning
+================ ===================== ==================================================
+row_valid        logic                 high on rows 0 to 61, W + 6 to W + 67
+row_index        logic [5:0]           row number
+row_data         bpf_word_t [NL]       payload words, zero when null
+row_tag          bpf_tag_t             event tag
+================ ===================== ==================================================
+
+The ingress report (``bpf_ingress_report_t``) with its tag pulses once per event after the last
+row. Each event buffer has a scrubber that uses the four read cycles per slot that the release
+leaves idle.
+
+Regionizer (``bpf_regionizer``)
+-------------------------------
+
+Per row, every object gets its membership in each region (core, halo or none) from comparisons
+against constant edges. For each region and kind, prefix counts over the lanes of that kind give
+every core copy and every halo copy of the row its rank within the row, and the running counts
+``nc`` and ``nh`` turn the ranks into slots, including the evictions of the interface rules.
+The copies are written into the region store bank of the event's sequence parity, at most one
+write per slot per clock. The store is flops, ping-pong, and the complete bank is presented as a
+``bpf_region_store_t`` per region from ``W + 76`` for 66 clocks. Per region the truncation and
+halo drop counts and the overflow bit go to the error controller as ``bpf_region_report_t``.
+
+Vertex finder (``bpf_vertex_finder``)
+-------------------------------------
+
+The finder reads the track lanes of the row stream, one track per lane per clock, and adds
+accepted tracks into the histogram of the event's parity. The window maximum and the sums of the
+winning bins are found in a pipelined tree, and the floor division ``SZ / SW`` runs in a
+restoring divider of one quotient bit per stage (``bpf_vertex_divider``), after the numerator is
+offset by ``512 x SW`` so that it is positive. The vertex (``bpf_vertex_t``) is presented at
+``W + 140`` and held until the next event's vertex.
+
+Region engine (``bpf_region_engine``)
+-------------------------------------
+
+One engine per region, with four stages.
+
+* The link stage (``bpf_link_stage``) starts at ``W + 76``. The track-calorimeter linker
+  (``bpf_tkcalo_linker``) holds 16 tracks in 16 pair lanes and streams the 24 hadronic clusters
+  past them, then the other 16 tracks, 768 pairs in 48 clocks. The muon and EM linker
+  (``bpf_muem_linker``) runs in parallel with its own 16 lanes over the 16 muon and EM objects
+  and the 32 tracks, 512 pairs in 32 clocks. Then identities, per-cluster charged sums, residuals
+  and neutrals are formed, and the result is handed over as ``bpf_linked_t`` at ``W + 150``,
+  stable for 66 clocks.
+* The pile-up stage (``bpf_pu_weight``) latches the vertex and the linked event at ``W + 150``.
+  It runs 32 pair lanes against one neutral per clock, 36 clocks, computes the terms with the
+  inverse table, sums them in an adder tree, and takes alpha, the deviation and the weight in a
+  pipeline. It hands 68 candidate slots (``bpf_cand_t``, index order of the interface rules) to
+  the sorter at ``W + 215``.
+* The region sorter (``bpf_region_sorter``) orders the 68 slots by pT and index and writes ranks
+  0 to 31 into the candidate buffer by ``W + 285``.
+* The candidate buffer (``bpf_cand_buffer``) has two banks, even ranks and odd ranks, each a 1R1W
+  RAM of 32 words of 72 bits (two events of 16 words), with its own scrubber. The global sorter
+  reads both banks at one address per clock, so a region can supply two ranks per clock.
+
+Global sorter (``bpf_global_sorter``)
+-------------------------------------
+
+A tree of two-wide merge nodes (``bpf_merge_node``), each built on a four-input bitonic merger,
+merges the regions' lists two candidates per clock. A node's feedback loop, which chooses the
+input to pop, holds one comparator level, in which each head element is compared against the
+mirrored element of the other input. The bitonic stages are pipelined outside the loop. The sort
+key is pT, then region index, then rank, so the order is total. The tree produces ranks 0 to 127
+as 64 pairs on consecutive clocks.
+
+Output framer (``bpf_output_framer``)
+-------------------------------------
+
+The framer writes the merged pairs into the output buffer, one 1R1W RAM per output link with
+SECDED, two events deep, latches the vertex word and error word of the event at ``W + 360``, and
+from ``W + 397`` reads the event out so that word 0 leaves at ``W + 399``. The CRC is computed
+on the outgoing words, one word per clock, and placed in the trailer.
+
+Error and recovery controller (``bpf_error_ctrl``)
+--------------------------------------------------
+
+The controller keeps a ring of eight error words indexed by the tag's sequence number. The
+timebase flags, the ingress report, the region reports and the candidate buffer report OR their
+bits into the entry of their tag, and the entry is cleared when its sequence number is reused at
+a slot start. At ``W + 360`` the framer takes the entry of its event. The controller also keeps
+the saturating counters and answers core-side register reads.
+
+Register block (``bpf_apb_regs``, ``bpf_cfg_ctrl``)
+---------------------------------------------------
+
+The APB slave holds the shadow set and the APB-domain registers in ``pclk_i``. The core side holds
+the two configuration banks (``bpf_cfg_t``), the epoch, and the copy engine that answers a
+commit. A commit is a four-phase request and acknowledge across the clock domains. The shadow set
+is stable while locked, so the core samples it directly once it sees the request. Core-side
+register reads use a second four-phase handshake carrying the address and the read data. The
+core reset state reaches the APB domain through a synchronizer, so a read or commit that waits for
+a core in reset is ended by the APB side.
+
+Memories
+========
+
+Every RAM is the ``bpf_ram_1r1w`` wrapper, with a behavioural model for simulation. The model
+allows tests to flip stored bits. Region stores and engine lanes are flops.
+
+========================= ============== ============ ========================================
+memory                    per            words x bits notes
+========================= ============== ============ ========================================
+event buffer              link           128 x 72     two slots, SECDED, scrubbed
+candidate buffer          region, parity 2 x 32 x 72  even and odd ranks, SECDED, scrubbed
+output buffer             output link    128 x 72     two events, SECDED, scrubbed
+========================= ============== ============ ========================================

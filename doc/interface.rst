@@ -1,0 +1,674 @@
+=====================
+Butuan-PF interface
+=====================
+
+Butuan-PF takes one time-multiplexed event every 66 core clocks over its input links, builds
+particle-flow candidates for every eta-phi region and sends the top 128 of them out on two links,
+a fixed number of clocks after the event's input deadline. This document defines everything that
+is seen at the ports and registers. It is written so that a reference model and a testbench can
+be built from it alone. Every rule below is exact: an event without any error bit must match a
+model built from this text bit for bit.
+
+Builds
+======
+
+One source gives two builds, selected by the top-level parameter ``LARGE``.
+
+========= ======= ========= ========== ============ =========== ========== ===========
+build     LARGE   links     regions    eta rows     track links hadronic   EM, muon
+========= ======= ========= ========== ============ =========== ========== ===========
+small     0       6         3          1            0, 1        2, 3       4; 5
+large     1       16        9          3            0 to 8      9 to 12    13, 14; 15
+========= ======= ========= ========== ============ =========== ========== ===========
+
+The link of each kind is fixed by the build. Link numbers of one kind are processed in ascending
+order wherever an order matters.
+
+Clocks and resets
+=================
+
+The block has two clock domains.
+
+============ ============ =================================================================
+clock        reset        domain
+============ ============ =================================================================
+``clk_i``    ``rst_ni``   core: links, timing inputs, output links, all event processing
+``pclk_i``   ``presetn_i`` APB register interface and the shadow configuration
+============ ============ =================================================================
+
+The core clock runs at 440.88 MHz, eleven clocks per bunch crossing. The APB clock is
+asynchronous to it. Both resets are active low and asynchronous. Inside the block each reset is
+released synchronously, two clocks of its own domain after the input deasserts.
+
+Core reset alone
+----------------
+
+While the core is in reset, link inputs, ``bc0_i`` and ``ocr_i`` are ignored and the output
+links are idle (valid low). After the reset the timebase waits for the next ``bc0_i`` before it
+schedules any slot, every link starts in the ``DOWN`` or ``HUNTING`` state, all counters read
+zero, both core configuration banks hold the reset values of the configuration registers and the
+epoch is 0. The shadow registers in the APB domain keep their values. Because the core no longer
+holds what software programmed, ``STATUS.CONFIG_LOST`` is set, and software must commit again.
+
+A commit in progress when the core enters reset is aborted. The shadow set is unlocked,
+``STATUS.COMMIT_PENDING`` clears and ``STATUS.ABORT_CORE`` is set. An APB read of a core-side
+register (offset 0x400 and above) that is waiting for the core, or that starts while the core is
+in reset, completes with ``PSLVERR`` high and read data zero. A write to ``CTRL.RESYNC`` or
+``CTRL.CLEAR`` while the core is in reset completes with ``PSLVERR`` and has no effect.
+
+APB reset alone
+---------------
+
+While the APB domain is in reset, including the two ``pclk_i`` cycles after ``presetn_i``
+deasserts, ``PREADY`` is low. A transfer that starts in that window is held with wait states and
+completes normally once the domain is out of reset, so an access in the first cycle after reset
+works. The shadow registers return to their reset values. The core keeps running on its active
+configuration bank and traffic is not disturbed.
+
+A commit whose copy into the core is in progress is aborted. The core discards the partly
+written bank, does not flip the epoch, and sets ``CORE_STATUS.ABORT_APB``. A copy that had
+already completed stands, and its flip happens at the next orbit start as usual.
+
+Ports
+=====
+
+In the table, ``NL`` is the number of links of the build.
+
+==================== ====== ============ =====================================================
+port                 dir    width        meaning
+==================== ====== ============ =====================================================
+``clk_i``            in     1            core clock
+``rst_ni``           in     1            core reset, active low
+``link_data_i``      in     NL x 64      link word per link
+``link_valid_i``     in     NL           word present; low is an idle or bubble clock
+``link_ctrl_i``      in     NL           word is a control word (header or trailer)
+``link_up_i``        in     NL           PHY lock status, high when the link is up
+``bc0_i``            in     1            first clock of an orbit
+``ocr_i``            in     1            orbit counter reset request (one clock pulse)
+``out_data_o``       out    2 x 64       output link words
+``out_valid_o``      out    2            output word present
+``out_ctrl_o``       out    2            high on word 0 and on the trailer of an event
+``pclk_i``           in     1            APB clock
+``presetn_i``        in     1            APB reset, active low
+``psel_i``           in     1            APB select
+``penable_i``        in     1            APB enable
+``pwrite_i``         in     1            APB write
+``paddr_i``          in     12           APB byte address (bits 1:0 ignored)
+``pwdata_i``         in     32           APB write data
+``prdata_o``         out    32           APB read data
+``pready_o``         out    1            APB ready
+``pslverr_o``        out    1            APB error
+==================== ====== ============ =====================================================
+
+All link, timing and output ports are synchronous to ``clk_i``. The PHY, the SerDes and its
+elastic buffer sit outside the block.
+
+Timing and the event schedule
+=============================
+
+Orbit and timebase
+------------------
+
+An orbit is 3,564 crossings, which is 39,204 core clocks or exactly 594 event slots of 66 clocks.
+``bc0_i`` is high for one clock, and that clock is clock 0 of an orbit. The timebase keeps an
+orbit clock counter ``c`` (0 to 39,203) and a 24-bit orbit number ``O``.
+
+* After reset the timebase is stopped. The first ``bc0_i`` starts it: that clock gets ``c = 0``
+  and ``O = 0``, and the frame offset and crossing offset are loaded from the active
+  configuration bank. This start counts as a resynchronization.
+* While running, ``c`` advances by one every clock and wraps from 39,203 to 0. Each clock with
+  ``c = 0`` is an orbit start, where ``O`` increments by one, or is set to 0 when an ``ocr_i``
+  pulse was seen since the previous orbit start.
+* A ``bc0_i`` pulse on a clock where ``c`` is not 0 is misplaced. An orbit start without a
+  ``bc0_i`` pulse is a missing bc0. Either one counts as a bc0 error and requests a
+  resynchronization. Software can also request one (``CTRL.RESYNC``).
+* A requested resynchronization is performed at the next clock with ``bc0_i`` high, whatever its
+  phase. That clock becomes ``c = 0`` and an orbit start, the frame and crossing offsets are
+  reloaded from the active bank, and every link in the ``QUALIFYING`` or ``ACTIVE`` state goes
+  back to ``HUNTING``. Several requests before that clock are merged into one.
+
+Event slots
+-----------
+
+In each orbit, slot ``k`` (0 to 593) starts at ``N(k)``, the clock with ``c = F + 66k``, where
+``F`` is the frame offset (``TIMING.FRAME_OFFSET``, values above 65 are taken as 65). Its
+deskew deadline is ``W(k) = N(k) + 72``. The expected crossing ID of slot ``k`` is
+``(B + 6k) mod 3564``, where ``B`` is ``TIMING.BX_OFFSET`` (values above 3563 are taken modulo
+3564), and its expected orbit ID is the orbit number ``O`` at the orbit start that began the
+orbit in which ``N(k)`` was scheduled.
+
+The timebase only ever lengthens a slot. At a resynchronization the slot in progress completes.
+A new-phase slot that would start less than 66 clocks after the previous slot start is skipped:
+it is not scheduled, it produces no event, and the next scheduled event carries the skipped bit.
+At most one slot is skipped per resynchronization. Every scheduled slot produces exactly one
+output event, whatever its input.
+
+Each scheduled slot gets an event tag: slot index ``k``, expected crossing ID, expected orbit ID
+and the configuration epoch in force at ``N(k)``. The tag travels with the event's data through
+every stage, and the output trailer carries it.
+
+Latency
+-------
+
+Word 0 of event ``k`` leaves on both output links at clock ``W(k) - 1 + L`` with ``L = 400`` in
+both builds. ``L`` is counted from the deskew deadline, the latest clock at which the last input
+word of the event can arrive, so the latency from the actual last input word is at most
+``L + 8 = 408`` clocks, within the 600-clock limit. The output time does not depend on the data
+or on any error.
+
+Link frames
+===========
+
+Words on a link
+---------------
+
+On every clock a link either carries a word (``link_valid_i`` high) or not. A carried word is a
+control word when ``link_ctrl_i`` is high and a payload word otherwise. A link frame is 64
+carried words: a header, 62 payload words and a trailer, with bubbles (clocks with
+``link_valid_i`` low) allowed anywhere after the header. Between frames a link sends at least two
+idle clocks per 66-clock period.
+
+========== ========== =========================================================================
+word       ctrl       content
+========== ========== =========================================================================
+header     1          [63:48] sync 0xBC5A, [47:36] crossing ID, [35:12] orbit ID, [11:8] link
+                      ID, [7:0] reserved
+payload    0          one object or a null word, in the format of the link's kind
+trailer    1          [63:48] sync 0xE7A5, [47:32] reserved, [31:0] CRC-32
+========== ========== =========================================================================
+
+A control word whose bits [63:48] are neither sync value is a bad control word. Reserved bits are
+sent as zero and ignored on receipt.
+
+The CRC-32 is the Ethernet CRC (the one computed by zlib's ``crc32``: polynomial 0x04C11DB7,
+reflected, initial value and final XOR 0xFFFFFFFF) over the header and the 62 payload words, each
+word taken as eight bytes with the least significant byte first.
+
+Frame acceptance
+----------------
+
+A lane looks for a header. A header received on clock ``t`` with ``N(k) <= t <= N(k) + 8`` for
+the most recent slot start ``N(k)`` opens the frame of slot ``k``. A header at any other time is
+ignored together with the words that follow it, up to the next header. The frame of slot ``k`` is
+complete when 62 payload words and then a trailer have been received by clock ``W(k) - 1``.
+Because the frame starts no earlier than ``N(k)``, start skew plus bubbles may total at most 8
+words. A frame is abandoned when any of the following occurs, and the lane then waits for the next
+header:
+
+* the deadline ``W(k)`` passes before the trailer,
+* a header or a bad control word arrives before the trailer,
+* a trailer arrives before the 62nd payload word,
+* ``link_up_i`` is low on any clock of the frame.
+
+The verdict of slot ``k`` is taken at ``W(k)`` and is exactly one of the following, in this order
+of precedence:
+
+========== ===================================================================================
+verdict    condition
+========== ===================================================================================
+missing    no frame of slot ``k`` was completed
+crc        the frame completed, and the trailer CRC differs from the CRC of the received words
+id         the CRC is good, and the crossing ID, orbit ID or link ID differs from the expected
+           values (link ID = link number)
+good       otherwise
+========== ===================================================================================
+
+Link states
+-----------
+
+Every link has a state: ``DOWN``, ``HUNTING``, ``QUALIFYING`` or ``ACTIVE``.
+
+* On any clock with ``link_up_i`` low the link is ``DOWN``. When ``link_up_i`` is high a
+  ``DOWN`` link moves to ``HUNTING``.
+* At each verdict a ``HUNTING`` link with a good frame starts qualifying with a count of one, and
+  any link in ``QUALIFYING`` adds one per good frame and goes back to ``HUNTING`` on any other
+  verdict. When the count reaches ``LINK_QUAL.QUAL_COUNT`` (0 is taken as 1) the link is
+  ``ACTIVE`` from the next slot on.
+* An ``ACTIVE`` link counts consecutive verdicts that are not good. When the count reaches
+  ``LINK_QUAL.ERR_LIMIT`` (0 is taken as 1) the link goes back to ``HUNTING`` and its lock-lost
+  counter increments. A good verdict clears the count.
+
+The state machine runs for masked links too, so unmasking a link does not need a new
+qualification.
+
+Data delivery and link error bits
+---------------------------------
+
+The payload of slot ``k`` from link ``l`` is delivered to the event only when the link is not
+masked (``LINK_MASK`` bit ``l`` clear), was ``ACTIVE`` before the verdict of slot ``k`` and the
+verdict is good. Otherwise every word of the link is a null word for that event. The link's
+error bits for the event are set as follows.
+
+======================================== ==========================================================
+link situation at the verdict of slot k  error word bits for the event
+======================================== ==========================================================
+masked                                   none
+not ACTIVE (DOWN, HUNTING, QUALIFYING)    missing
+ACTIVE, verdict missing                  missing
+ACTIVE, verdict crc                      crc
+ACTIVE, verdict id                       id
+ACTIVE, verdict good                     none
+======================================== ==========================================================
+
+A link that recovers is ``ACTIVE`` again after ``QUAL_COUNT`` good frames, well within one
+orbit.
+
+Object formats
+==============
+
+Every payload word holds one object. Bit 63 is the valid bit, and a word with bit 63 low is a null
+word whatever its other bits. pT and ET are unsigned in units of 0.25 GeV. Eta and phi are signed
+in units of pi/720, phi nominally from -720 to 719. z0 is signed in units of 0.05 cm.
+
+============ ======== =================================================================
+kind         bits     fields
+============ ======== =================================================================
+track        63       valid
+             62:47    pT
+             46:36    eta
+             35:25    phi
+             24:15    z0
+             14       charge (1 = positive)
+             13:11    quality
+             10:0     reserved
+hadronic, EM 63       valid
+             62:47    ET
+             46:36    eta
+             35:25    phi
+             24:0     reserved
+muon         63       valid
+             62:47    pT
+             46:36    eta
+             35:25    phi
+             24       charge
+             23:20    quality
+             19:0     reserved
+============ ======== =================================================================
+
+The input position of an object is its payload word index (row, 0 to 61) and link number. Input
+positions are ordered by row first and link second. This order is the same in every region, and
+every tie below that is not otherwise stated is broken by it, lower position first.
+
+Event processing
+================
+
+Rows
+----
+
+An event's 62 rows are processed in order. Row ``i`` holds payload word ``i`` of every link, with
+undelivered links and words lost to an uncorrectable memory error replaced by null words. Null
+words take no part in any of the processing below.
+
+Regions
+-------
+
+Phi values outside -720 to 719 are first wrapped once by adding or subtracting 1440. Every
+region has a core area and an extended area, which is the core area grown by the halo of 92 units
+on every side, with phi wrapping at plus and minus pi.
+
+=============== ===================================== ===================================
+region row      core eta                              extended eta
+=============== ===================================== ===================================
+small build     all eta                               all eta
+large, row 0    eta < -115                            eta < -23
+large, row 1    -115 <= eta < 115                     -207 <= eta < 207
+large, row 2    eta >= 115                            eta >= 23
+=============== ===================================== ===================================
+
+Phi sector ``p`` (0, 1, 2) is centred on ``-480``, ``0`` and ``480``. With
+``d = wrap(phi - centre)`` in -720 to 719, an object is in the core of the sector when
+``-240 <= d < 240`` and in its extended area when ``-332 <= d < 332``. The region index is
+``3 x row + p``. Every object lies in exactly one core area.
+
+Region stores
+-------------
+
+Each region keeps, per event, at most 32 tracks, 24 hadronic clusters, 12 EM clusters and 4 muons
+(its capacity per kind). Every object is sent to every region whose extended area contains it,
+as a core copy to its core region and as a halo copy to the others (up to four copies in all).
+The copies of one kind reaching one region are handled one at a time in input position order,
+with counts ``nc`` (core copies stored) and ``nh`` (halo copies stored), both starting at 0, and
+capacity ``C``:
+
+* a core copy with ``nc + nh < C`` is stored in slot ``nc`` and ``nc`` increments,
+* a core copy with ``nc + nh = C`` and ``nh > 0`` evicts the halo copy in slot ``C - nh`` (the
+  newest one), takes its slot, and ``nc`` increments while ``nh`` decrements; the eviction counts
+  as a halo drop,
+* a core copy with ``nc = C`` is dropped and counts as a core truncation,
+* a halo copy with ``nc + nh < C`` is stored in slot ``C - 1 - nh`` and ``nh`` increments,
+* a halo copy with ``nc + nh = C`` is dropped and counts as a halo drop.
+
+Core truncations and halo drops are counted per region and kind, and either one sets the region's
+overflow bit in the error word. So every input object is a stored core copy in exactly one region
+or a counted core truncation. Only stored objects take part in the processing below, and only
+core copies produce candidates. Halo copies take part in linking and as pile-up neighbours.
+
+Distances
+---------
+
+Between two objects ``a`` and ``b``, ``deta = eta_a - eta_b`` and ``dphi = wrap(phi_a -
+phi_b)`` into -720 to 719, both using the wrapped phi values, and ``dr2 = deta^2 + dphi^2``.
+
+Vertex
+------
+
+The vertex is found from all delivered tracks of the event, before regionization, so that every
+track counts once. A track is accepted when its quality is at least ``VTX_CUT.QUAL_MIN`` and its
+pT is at least ``VTX_CUT.PT_MIN``. Its weight is ``w = min(pT, VTX_SAT)``.
+
+1. The histogram has 128 bins, bin ``b = (z0 + 512) >> 3``. Per bin, ``H[b]`` is the sum of ``w``
+   and ``Z[b]`` the sum of ``w x z0`` over accepted tracks.
+2. For each centre ``b`` from 1 to 126 the window sum is ``H[b-1] + H[b] + H[b+1]``. The winning
+   centre is the one with the largest window sum, the lowest ``b`` on a tie.
+3. When the largest window sum is zero, the vertex is invalid. Otherwise ``SW`` and ``SZ`` are the
+   sums of ``H`` and ``Z`` over the three winning bins. The vertex z is ``floor(SZ / SW)``
+   (rounded towards minus infinity) and the fraction flag is set when ``SZ`` is not a multiple of
+   ``SW``.
+
+Track and calorimeter linking
+-----------------------------
+
+The link limits are ``Lh``, ``Le`` and ``Lm``, each the smaller of its ``LINK_LIMIT`` field and
+30. The clamp to 30, a third of the halo, keeps every decision about a core cluster inside the
+extended region: the decision can depend on a chain of three links (cluster, track, EM cluster or
+muon, competing track), and three times 30 is within the halo of 92.
+
+In each region, and over every stored object, core or halo:
+
+1. Each track links to the hadronic cluster with the smallest ``dr2`` among those with
+   ``dr2 <= Lh^2``, ties broken by input position, or to none.
+2. Each muon is assigned to the track with the smallest ``dr2`` among tracks with
+   ``dr2 <= Lm^2``, ties broken by input position, or to none. Each EM cluster is assigned to a
+   track in the same way with ``Le``.
+3. A track with a muon assigned is a muon. Otherwise a track with an EM cluster assigned is an
+   electron. Otherwise it is a charged hadron.
+4. An electron absorbs the closest EM cluster assigned to it (smallest ``dr2``, then input
+   position). Every other EM cluster, including those assigned to a muon and those assigned to
+   no track, is a photon.
+5. For each hadronic cluster, ``S`` is the sum of pT over the charged hadrons linked to it (22 bits
+   signed), and the residual is ``R = ET - S``. With the resolution index
+   ``j = min(S >> 6, 63)``, the cluster makes a neutral hadron of pT ``R`` when
+   ``R > RES_THR[j]``, and no neutral otherwise, negative residuals included. Its charged share is
+   ``ET`` minus the neutral pT, so charged share plus neutral pT equals ``ET`` exactly.
+
+Candidates of a region
+----------------------
+
+A region's candidates come from its core copies only, and each has a candidate index used for
+ties: a charged candidate (charged hadron, electron or muon) from the track in store slot ``s``
+has index ``s``, a neutral hadron from hadronic slot ``h`` has index ``32 + h`` and a photon from
+EM slot ``g`` has index ``56 + g``. A charged candidate carries the track's pT, eta, phi, z0 and
+charge. An electron's pT is its track pT. A neutral hadron carries the residual as pT and the
+cluster's position, and a photon the EM cluster's ET and position.
+
+Pile-up weighting
+-----------------
+
+A track is kept when the vertex is valid and ``z + f - zcut <= z0 <= z + zcut``, where ``z`` is
+the vertex z, ``f`` its fraction flag and ``zcut`` is ``PU_ZCUT``. This is exactly
+``|z0 - zv| <= zcut`` for the true mean ``zv``. Charged candidates whose track is not kept are
+removed. Kept charged candidates have weight 256 (1.0) and their pT unchanged.
+
+When the vertex is invalid, every neutral candidate gets weight 256. Otherwise each neutral
+candidate ``n`` gets its weight from the following steps, which are exact integer arithmetic.
+
+1. Neighbours are the kept tracks ``j`` of the region (core and halo) with
+   ``|deta| <= 91``, ``|dphi| <= 91`` and ``dr2 <= 8403``, which is ``dR < 0.4``.
+2. For each neighbour, ``p = min(pT_j, 4095)``, ``P2 = p^2`` and ``d = max(dr2, 16)``. Let ``b`` be
+   the bit length of ``d`` (5 to 14). The mantissa is ``M = d << (13 - b)`` when ``b <= 13`` and
+   ``M = d >> 1`` when ``b = 14``, so ``M`` is 4096 to 8191. With ``i = M[11:5]`` and
+   ``g = M[4:0]``, the inverse is ``V = T[i] - (((T[i] - T[i+1]) x g) >> 5)``, and the term is
+   ``P2 x V << (14 - b)``.
+3. ``S`` is the sum of the terms over all neighbours (57 bits, units of 2^-31). When ``S = 0`` the
+   weight is 0.
+4. Let ``e`` be the bit position of the leading one of ``S`` and ``x`` the 16 bits below it
+   (padded with zeros on the right when ``e < 16``). With ``i = x[15:8]`` and ``g = x[7:0]``,
+   ``A = (e - 31) x 45426 + G[i] + (((G[i+1] - G[i]) x g) >> 8)``. ``A`` is alpha, the natural
+   log of the sum of ``P2 / d``, in units of 2^-16.
+5. The eta bin of the neutral is ``min(|eta| >> 7, 7)``. With its median ``PU_MEDIAN`` (signed,
+   units of 2^-16) and inverse RMS ``PU_INVRMS`` (unsigned, units of 2^-14), the deviation is
+   ``D = A - median``. When ``D <= 0`` the weight is 0.
+6. Otherwise ``t = D x invrms`` (units of 2^-30), ``ti = t >> 24`` and ``tf = (t >> 16) & 255``.
+   When ``ti >= 256`` the weight is 256. Otherwise
+   ``q = E[ti] + (((E[ti+1] - E[ti]) x tf) >> 8)`` and the weight is ``(q + 128) >> 8``.
+
+The right shifts of negative differences in steps 2, 4 and 6 cannot occur, because the tables are
+monotonic. The constant tables are:
+
+====== ========= ====================================================================
+table  entries   value
+====== ========= ====================================================================
+T      0 to 128  ``floor((2^31 + D) / (2 D))`` with ``D = 4096 + 32 i``, which is 2^30 / D
+                 rounded half up
+G      0 to 256  ``ln(1 + i / 256) x 2^16``, rounded to nearest
+E      0 to 256  ``erf(i / 64 / sqrt(2)) x 2^16``, rounded to nearest
+====== ========= ====================================================================
+
+No entry of G or E lies within 10^-6 of a rounding tie, so any double-precision evaluation of the
+formulas gives the same tables.
+
+A neutral's weighted pT is ``(pT x weight) >> 8``. A neutral whose weighted pT is zero or below
+``NEUTRAL_PT_MIN`` is removed. The candidate keeps its weight in the weight field.
+
+The weight is the chi-square probability ``erf(t / sqrt(2))`` of the signed deviation
+``t = (alpha - median) / RMS``, taken as zero for ``t <= 0``. The table is indexed by ``t``
+rather than by ``t^2`` because the slope in ``t^2`` is infinite at zero. For ``1/RMS`` within its
+register range the weight is within 1/256 of a double-precision evaluation of
+``erf(t / sqrt(2))`` with ``alpha = ln(sum of P2 / d)``.
+
+Region sort
+-----------
+
+A region's surviving candidates (up to 32 charged and 36 neutral) are ordered by pT, highest
+first, ties broken by candidate index, lowest first. The first 32 are the region's ranks 0 to 31.
+
+Global sort
+-----------
+
+All regions' ranked candidates are ordered by pT, highest first, then by region index, then by
+rank, and the first 128 are the event's output ranks 0 to 127. When fewer than 128 candidates
+exist, the remaining ranks are null words.
+
+Output frames
+=============
+
+Each output link sends 66 words per event on consecutive clocks, word 0 at ``W(k) - 1 + L``.
+``out_ctrl_o`` is high on words 0 and 65. Between events, and before the first event after
+reset, ``out_valid_o`` is low and ``out_data_o`` is zero.
+
+====== ====================== ===============================================================
+word   link 0                 link 1
+====== ====================== ===============================================================
+0      vertex word            error word
+1..64  ranks 0, 2, .. 126     ranks 1, 3, .. 127
+65     trailer                trailer
+====== ====================== ===============================================================
+
+Candidate word
+--------------
+
+====== ========= ==================================================================
+bits   field     value
+====== ========= ==================================================================
+63     valid     1 for a candidate, the whole word is zero for a null
+62:47  pT        weighted pT (charged: track pT)
+46:36  eta
+35:25  phi
+24:22  id        1 charged hadron, 2 electron, 3 muon, 4 neutral hadron, 5 photon
+21:12  z0        track z0 for charged candidates, 0 for neutrals
+11:3   weight    256 for charged candidates
+2      charge    track charge for charged candidates, 0 for neutrals
+1:0    reserved  0
+====== ========= ==================================================================
+
+Vertex word
+-----------
+
+====== ========= ==================================================================
+bits   field     value
+====== ========= ==================================================================
+63     valid     vertex valid; the whole word is zero for an invalid vertex
+62:53  z         vertex z, signed, 0.05 cm
+52     frac      fraction flag
+51:28  reserved  0
+27:0   sum pT    ``SW``, the window's sum of track weights
+====== ========= ==================================================================
+
+Error word
+----------
+
+The error word has the same layout in both builds. Bits for links or regions that the build does
+not have are zero.
+
+====== ============ ==========================================================================
+bits   field        set when
+====== ============ ==========================================================================
+15:0   crc          per link: verdict crc on an active link
+31:16  id           per link: verdict id on an active link
+47:32  missing      per link: verdict missing on an active link, or link not active
+56:48  overflow     per region: any core truncation or halo drop in the event
+57     ecc          an uncorrectable memory error dropped data of this event
+58     resync       the slot started during a resynchronization, which lasts from the clock
+                    it is performed until no unmasked link with ``link_up_i`` high is
+                    ``HUNTING`` or ``QUALIFYING``
+59     skipped      a slot was skipped just before this event
+60     bc0          a bc0 error was detected since the previous event's slot start
+63:61  reserved     0
+====== ============ ==========================================================================
+
+An event whose error word is zero is bit-exact with the rules above.
+
+Trailer
+-------
+
+====== ============ ==========================================================================
+bits   field        value
+====== ============ ==========================================================================
+63:32  crc          CRC-32 (as for input frames) over words 0 to 64 of this link
+31     epoch        configuration epoch of the event
+30     late error   an uncorrectable error in this link's output buffer; the word read with the
+                    error was sent as a null word
+29:20  slot         slot index ``k``
+19:8   crossing     expected crossing ID of the slot
+7:0    orbit        low 8 bits of the expected orbit ID
+====== ============ ==========================================================================
+
+Memory protection
+=================
+
+The link event buffers, the region candidate buffers and the output buffer hold (72,64) SECDED
+words. A single-bit error is corrected on every read and counted. A double-bit error found when an
+event's data is read drops the word: an input object becomes a null word, a region candidate is
+lost and the ``ecc`` bit is set, and an output buffer word is sent as a null word with the
+trailer's late error bit set. Each buffer has a background scrubber that reads locations in
+otherwise idle read cycles and writes back the corrected word, but only when the location was not
+written since the scrubber read it. A live write always wins over a scrub write-back.
+
+Registers
+=========
+
+The APB3 slave is 32 bits wide. Registers below offset 0x400 live in the APB domain and answer
+without wait states. Registers at 0x400 and above live in the core and are read through a
+request and acknowledge handshake, with wait states. An access to an unmapped address, a write to
+a read-only register and a write to a shadow register while ``STATUS.COMMIT_PENDING`` is set
+complete with ``PSLVERR`` high and have no effect. Reads of unmapped addresses return zero.
+Unused bits read as zero.
+
+APB-domain registers
+--------------------
+
+========= ================ ====== ============= ==============================================
+offset    name             access reset         fields
+========= ================ ====== ============= ==============================================
+0x000     ID               RO     0x42504601    block identifier
+0x004     BUILD            RO     per build     [7:0] links, [15:8] regions
+0x008     CTRL             W1P    0             [0] COMMIT, [1] RESYNC, [2] CLEAR
+0x00C     STATUS           mixed  0             [0] COMMIT_PENDING (RO), [1] ABORT_CORE (W1C),
+                                                [2] CONFIG_LOST (RO)
+0x010     LINK_MASK        RW     0             [15:0] one bit per link, 1 masks the link
+0x014     TIMING           RW     0             [6:0] FRAME_OFFSET, [27:16] BX_OFFSET
+0x018     LINK_QUAL        RW     0x0404        [7:0] QUAL_COUNT, [15:8] ERR_LIMIT
+0x01C     VTX_CUT          RW     0x00080001    [2:0] QUAL_MIN, [31:16] PT_MIN
+0x020     VTX_SAT          RW     400           [15:0] pT saturation of vertex weights
+0x024     LINK_LIMIT       RW     0x14141E      [7:0] HAD, [15:8] EM, [23:16] MU
+0x028     PU_ZCUT          RW     20            [9:0] z0 cut
+0x02C     NEUTRAL_PT_MIN   RW     4             [15:0]
+0x040+4i  PU_MEDIAN[i]     RW     0x040000      [23:0] signed, 2^-16 units, i = 0 to 7
+0x060+4i  PU_INVRMS[i]     RW     0x2000        [15:0] unsigned, 2^-14 units, i = 0 to 7
+0x100+4i  RES_THR[i]       RW     16            [15:0], i = 0 to 63
+========= ================ ====== ============= ==============================================
+
+``CTRL`` reads as zero. Writing 1 to ``COMMIT`` locks the shadow registers (``TIMING`` to
+``RES_THR``) and sets ``COMMIT_PENDING`` until the core has copied them into its inactive
+configuration bank. ``RESYNC`` requests a resynchronization. ``CLEAR`` clears every counter.
+Writing 1 to ``COMMIT`` while ``COMMIT_PENDING`` is set completes with ``PSLVERR`` and has no
+effect. The bits of one write act together.
+
+``ABORT_CORE`` is set when a core reset aborts a commit and is cleared by writing 1 to it or by the
+next completed commit. ``CONFIG_LOST`` is set by every core reset and cleared by the next
+completed commit.
+
+Core-domain registers
+---------------------
+
+============== ================== ====== =========================================================
+offset         name               access fields
+============== ================== ====== =========================================================
+0x400          CORE_STATUS        RO     [0] EPOCH, [1] RUNNING (timebase started), [2] RESYNC
+                                         (resynchronization in progress), [3] ABORT_APB
+0x404          LINK_STATE         RO     two bits per link (0 DOWN, 1 HUNTING, 2 QUALIFYING,
+                                         3 ACTIVE), link ``l`` in bits ``2l+1:2l``, links 0 to 15
+0x500+16l+4c   LINK_COUNT         RO     link ``l``: c = 0 crc, 1 id, 2 missing, 3 lock lost
+0x600+32r+8k+4x REGION_COUNT      RO     region ``r``, kind ``k`` (0 track, 1 hadronic, 2 EM,
+                                         3 muon): x = 0 core truncations, 1 halo drops
+0x720          EB_CORRECTED       RO     event buffer single-bit corrections
+0x724          EB_UNCORRECTABLE   RO     event buffer double-bit errors on release
+0x728          CB_CORRECTED       RO     candidate buffer single-bit corrections
+0x72C          CB_UNCORRECTABLE   RO     candidate buffer double-bit errors on merge reads
+0x730          OB_CORRECTED       RO     output buffer single-bit corrections
+0x734          OB_UNCORRECTABLE   RO     output buffer double-bit errors on send
+0x740          SKIPPED            RO     skipped slots
+0x744          RESYNCS            RO     resynchronizations performed
+0x748          BC0_ERRORS         RO     missing or misplaced bc0
+0x74C          EVENTS             RO     events sent
+============== ================== ====== =========================================================
+
+``ABORT_APB`` is set when an APB reset aborts a copy and is cleared by the next completed commit.
+Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by ``CTRL.CLEAR``. A link counter
+increments once for every event on which the link had that error bit (crc, id, missing) and once
+per transition from ``ACTIVE`` to ``HUNTING`` (lock lost). Region counters add the event's
+counts.
+
+Configuration commit and epochs
+-------------------------------
+
+The core holds two configuration banks, and the epoch bit selects the active one. Every event
+carries the epoch in force at its slot start, and every stage reads the bank of its event's
+epoch, so a commit during traffic never mixes two configurations in one event.
+
+1. Software writes the shadow registers, then writes ``CTRL.COMMIT``. The shadow set is locked.
+2. The core copies the shadow set into its inactive bank. It starts the copy no earlier than 640
+   core clocks after the previous epoch flip, so that no event in flight still reads that bank.
+3. When the copy is complete, ``COMMIT_PENDING`` clears and the shadow set is unlocked.
+4. At the next orbit start, the epoch flips, and slots starting from then on use the new bank.
+   The frame and crossing offsets of the new bank take effect at the next resynchronization.
+
+A second commit completed before the flip overwrites the inactive bank again, and one flip
+follows. Link limits above 30 are stored as written and clamped where they are used.
+
+Outcomes of meeting requests
+----------------------------
+
+================================================ ===============================================
+requests                                         outcome
+================================================ ===============================================
+shadow write while a commit is pending           ignored, ``PSLVERR``
+counter clear and increment in one clock         the clear wins, the increment is lost
+counter read and increment in one clock          the read returns either value (order is free)
+commit during traffic                            each event uses exactly one bank, by its epoch
+scrub write-back and a live write to one word    the live write wins, the write-back is dropped
+resynchronization requests before one bc0        merged into one resynchronization
+``RESYNC`` and ``COMMIT`` in one write           both take effect
+APB access during the APB reset window           held with wait states until out of reset
+core register read during a core reset           ``PSLVERR``, data zero
+================================================ ===============================================
