@@ -1,6 +1,6 @@
-==========================
+===========================
 Butuan-PF microarchitecture
-==========================
+===========================
 
 Butuan-PF is a chain of stages on one static schedule. The timebase marks the start ``N(k)`` and
 the deskew deadline ``W(k)`` of every slot, and each stage starts its event a fixed number of

@@ -29,12 +29,12 @@ Clocks and resets
 
 The block has two clock domains.
 
-============ ============ =================================================================
-clock        reset        domain
-============ ============ =================================================================
-``clk_i``    ``rst_ni``   core: links, timing inputs, output links, all event processing
+============ ============= =================================================================
+clock        reset         domain
+============ ============= =================================================================
+``clk_i``    ``rst_ni``    core: links, timing inputs, output links, all event processing
 ``pclk_i``   ``presetn_i`` APB register interface and the shadow configuration
-============ ============ =================================================================
+============ ============= =================================================================
 
 The core clock runs at 440.88 MHz, eleven clocks per bunch crossing. The APB clock is
 asynchronous to it. Both resets are active low and asynchronous. Inside the block each reset is
@@ -611,27 +611,27 @@ completed commit.
 Core-domain registers
 ---------------------
 
-============== ================== ====== =========================================================
-offset         name               access fields
-============== ================== ====== =========================================================
-0x400          CORE_STATUS        RO     [0] EPOCH, [1] RUNNING (timebase started), [2] RESYNC
-                                         (resynchronization in progress), [3] ABORT_APB
-0x404          LINK_STATE         RO     two bits per link (0 DOWN, 1 HUNTING, 2 QUALIFYING,
-                                         3 ACTIVE), link ``l`` in bits ``2l+1:2l``, links 0 to 15
-0x500+16l+4c   LINK_COUNT         RO     link ``l``: c = 0 crc, 1 id, 2 missing, 3 lock lost
-0x600+32r+8k+4x REGION_COUNT      RO     region ``r``, kind ``k`` (0 track, 1 hadronic, 2 EM,
-                                         3 muon): x = 0 core truncations, 1 halo drops
-0x720          EB_CORRECTED       RO     event buffer single-bit corrections
-0x724          EB_UNCORRECTABLE   RO     event buffer double-bit errors on release
-0x728          CB_CORRECTED       RO     candidate buffer single-bit corrections
-0x72C          CB_UNCORRECTABLE   RO     candidate buffer double-bit errors on merge reads
-0x730          OB_CORRECTED       RO     output buffer single-bit corrections
-0x734          OB_UNCORRECTABLE   RO     output buffer double-bit errors on send
-0x740          SKIPPED            RO     skipped slots
-0x744          RESYNCS            RO     resynchronizations performed
-0x748          BC0_ERRORS         RO     missing or misplaced bc0
-0x74C          EVENTS             RO     events sent
-============== ================== ====== =========================================================
+================ ================== ====== =========================================================
+offset           name               access fields
+================ ================== ====== =========================================================
+0x400            CORE_STATUS        RO     [0] EPOCH, [1] RUNNING (timebase started), [2] RESYNC
+                                           (resynchronization in progress), [3] ABORT_APB
+0x404            LINK_STATE         RO     two bits per link (0 DOWN, 1 HUNTING, 2 QUALIFYING,
+                                           3 ACTIVE), link ``l`` in bits ``2l+1:2l``, links 0 to 15
+0x500+16l+4c     LINK_COUNT         RO     link ``l``: c = 0 crc, 1 id, 2 missing, 3 lock lost
+0x600+32r+8k+4x  REGION_COUNT       RO     region ``r``, kind ``k`` (0 track, 1 hadronic, 2 EM,
+                                           3 muon): x = 0 core truncations, 1 halo drops
+0x720            EB_CORRECTED       RO     event buffer single-bit corrections
+0x724            EB_UNCORRECTABLE   RO     event buffer double-bit errors on release
+0x728            CB_CORRECTED       RO     candidate buffer single-bit corrections
+0x72C            CB_UNCORRECTABLE   RO     candidate buffer double-bit errors on merge reads
+0x730            OB_CORRECTED       RO     output buffer single-bit corrections
+0x734            OB_UNCORRECTABLE   RO     output buffer double-bit errors on send
+0x740            SKIPPED            RO     skipped slots
+0x744            RESYNCS            RO     resynchronizations performed
+0x748            BC0_ERRORS         RO     missing or misplaced bc0
+0x74C            EVENTS             RO     events sent
+================ ================== ====== =========================================================
 
 ``ABORT_APB`` is set when an APB reset aborts a copy and is cleared by the next completed commit.
 Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by ``CTRL.CLEAR``. A link counter
