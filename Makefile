@@ -1,0 +1,82 @@
+# Butuan-PF lint, elaboration and tests
+#
+# Tests: every folder dv/unit/<unit>/ and dv/tb/ that holds a tests.txt is picked up. Its lines:
+#   build <build> <top module> <arguments...>
+#   test <test> <build> [plusargs...]
+# Build arguments are paths from the repository root: *.f file lists, *.sv sources and
+# *.c/*.cc/*.cpp DPI sources. Anything else goes to Verilator as it is (-GWIDTH=8, +define+NAME).
+# Include paths are rtl/common, rtl and the test folder, and simulations run from the repository
+# root. Test names must be unique over the repository. A test passes when the simulation exits
+# with 0, prints a line starting with "PASS " and prints no "FAIL " line and no %Error or %Fatal.
+# Every run gets +verilator+rand+reset+2 and +verilator+seed+$(SEED) unless the test line gives
+# its own seed. Tests listed in dv/known_failures.txt (one name per line, then "# reason") still
+# run and report XFAIL without failing the target.
+
+BUILD_DIR ?= build/ci
+JOBS ?= $(shell nproc)
+SEED ?= 1
+TEST_TIMEOUT ?= 300
+TEST_FILTER ?= *
+TEST_DIRS ?= $(patsubst %/tests.txt,%,$(wildcard dv/unit/*/tests.txt dv/tb/tests.txt))
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_FLAGS := --column_limit=100 --indentation_spaces=2
+PYTHON ?= python3
+
+INCDIRS := rtl/common rtl
+WAIVERS := $(wildcard lint/*.vlt)
+SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
+
+# Both builds use bpf_top once their file list has it, before that every top-level module
+CONFIGS := small large
+LARGE_small := 0
+LARGE_large := 1
+filelist = rtl/bpf_$(1).f
+has_top = $(shell grep -qx 'rtl/bpf_top.sv' $(call filelist,$(1)) && echo yes)
+verilator_top = $(if $(call has_top,$(1)),--top-module bpf_top -GLARGE=$(LARGE_$(1)),-Wno-MULTITOP)
+slang_top = $(if $(call has_top,$(1)),--top bpf_top -G LARGE=$(LARGE_$(1)))
+yosys_read = read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_top,$(1)) \
+  -f $(call filelist,$(1))
+
+.PHONY: all lint elab test format format-check clean \
+	$(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) \
+	$(addprefix elab-,$(CONFIGS))
+
+all: lint elab test
+
+lint: $(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) format-check
+
+$(addprefix lint-verilator-,$(CONFIGS)): lint-verilator-%:
+	@mkdir -p $(BUILD_DIR)/lint/$*
+	$(VERILATOR) --lint-only -Wall --Mdir $(BUILD_DIR)/lint/$* $(addprefix +incdir+,$(INCDIRS)) \
+	  $(call verilator_top,$*) $(WAIVERS) -f $(call filelist,$*)
+
+$(addprefix lint-slang-,$(CONFIGS)): lint-slang-%:
+	$(SLANG) -q -Wextra -Werror $(addprefix -I ,$(INCDIRS)) $(call slang_top,$*) -f $(call filelist,$*)
+
+# verible --verify exits with 0 on a syntax error, so any message counts as a failure
+format-check:
+	@status=0; for file in $(SV_FILES); do \
+	  if ! message=$$($(VERIBLE_FORMAT) $(VERIBLE_FLAGS) --verify $$file 2>&1 >/dev/null) \
+	    || [ -n "$$message" ]; then echo "$${message:-$$file: needs formatting}"; status=1; fi; \
+	done; \
+	[ $$status = 0 ] && echo "format-check: $(words $(SV_FILES)) files clean"; exit $$status
+
+format:
+	$(VERIBLE_FORMAT) $(VERIBLE_FLAGS) --inplace $(SV_FILES)
+
+elab: $(addprefix elab-,$(CONFIGS))
+
+$(addprefix elab-,$(CONFIGS)): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p '$(call yosys_read,$*); script syn/elab.ys'
+
+test:
+	$(PYTHON) scripts/run_tests.py --out $(BUILD_DIR)/test --jobs $(JOBS) --seed $(SEED) \
+	  --timeout $(TEST_TIMEOUT) --filter '$(TEST_FILTER)' $(TEST_DIRS)
+
+clean:
+	rm -rf $(BUILD_DIR)

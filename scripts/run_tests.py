@@ -1,0 +1,209 @@
+#!/usr/bin/env python3
+"""Build and run the Verilator tests listed in tests.txt files (see the Makefile)."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import re
+import signal
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "--timescale", "1ns/1ps",
+    "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+]
+INCDIRS = ["rtl/common", "rtl"]
+C_SUFFIXES = (".c", ".cc", ".cpp")
+
+
+class ConfigError(Exception):
+    pass
+
+
+def parse_folder(folder):
+    """Read one tests.txt into its builds and tests."""
+    builds = {}
+    tests = []
+    path = folder / "tests.txt"
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        where = f"{path.relative_to(ROOT)}:{number}"
+        if words[0] == "build" and len(words) >= 4:
+            name, top, args = words[1], words[2], words[3:]
+            if name in builds:
+                raise ConfigError(f"{where}: build {name} defined twice")
+            builds[name] = {"folder": folder, "top": top, "args": args}
+        elif words[0] == "test" and len(words) >= 3:
+            name, build, plusargs = words[1], words[2], words[3:]
+            if build not in builds:
+                raise ConfigError(f"{where}: test {name} uses unknown build {build}")
+            tests.append({"name": name, "build": (folder, build), "plusargs": plusargs})
+        else:
+            raise ConfigError(f"{where}: cannot parse '{line.strip()}'")
+    return builds, tests
+
+
+def read_known_failures(path):
+    if not path.exists():
+        return set()
+    names = set()
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split()
+        names.update(words[:1])
+    return names
+
+
+def run(command, log, cwd, timeout, env=None):
+    """Run a command into a log file. Returns (ok, reason)."""
+    with open(log, "w") as out:
+        out.write(" ".join(str(word) for word in command) + "\n\n")
+        out.flush()
+        try:
+            process = subprocess.Popen(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, env=env,
+                                       start_new_session=True)
+        except OSError as error:
+            out.write(f"\n{error}\n")
+            return False, f"cannot start: {error}"
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            out.write(f"\nkilled after {timeout} s\n")
+            return False, f"timeout after {timeout} s"
+    return code == 0, f"exit code {code}"
+
+
+def build_one(key, build, out_dir, timeout):
+    folder, name = key
+    build_dir = out_dir / folder.relative_to(ROOT) / name
+    build_dir.mkdir(parents=True, exist_ok=True)
+    command = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(build_dir / "obj"),
+               "--top-module", build["top"], "-o", "sim"]
+    command += [f"+incdir+{ROOT / path}" for path in INCDIRS + [folder.relative_to(ROOT)]]
+    command += sorted(str(path) for path in (ROOT / "lint").glob("*.vlt"))
+    for arg in build["args"]:
+        if arg.endswith(".f"):
+            command += ["-f", arg]
+        elif arg.endswith(C_SUFFIXES):
+            command.append(str(ROOT / arg))
+        else:
+            command.append(arg)
+    ok, reason = run(command, build_dir / "build.log", ROOT, timeout)
+    binary = build_dir / "obj" / "sim"
+    if ok and not binary.exists():
+        ok, reason = False, "no simulation binary"
+    return ok, reason, binary, build_dir / "build.log"
+
+
+def check_output(log):
+    """A run passes only if it printed PASS and no FAIL or simulator error."""
+    text = log.read_text(errors="replace")
+    if re.search(r"^(FAIL\b|.*%(Error|Fatal))", text, re.MULTILINE):
+        return False, "failure reported"
+    if not re.search(r"^PASS\b", text, re.MULTILINE):
+        return False, "no PASS line"
+    return True, ""
+
+
+def run_one(test, binary, out_dir, seed, timeout):
+    run_dir = out_dir / "run" / test["name"]
+    run_dir.mkdir(parents=True, exist_ok=True)
+    plusargs = list(test["plusargs"])
+    if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
+        plusargs.append(f"+verilator+seed+{seed}")
+    command = [str(binary), "+verilator+rand+reset+2", *plusargs, f"+run_dir={run_dir}"]
+    env = dict(os.environ, BPF_RUN_DIR=str(run_dir))
+    log = run_dir / "sim.log"
+    ok, reason = run(command, log, ROOT, timeout, env)
+    if ok:
+        ok, reason = check_output(log)
+    return ok, reason, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("folders", nargs="*", type=Path)
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--filter", default="*")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=300)
+    parser.add_argument("--build-timeout", type=int, default=1800)
+    parser.add_argument("--known-failures", type=Path, default=Path("dv/known_failures.txt"))
+    options = parser.parse_args()
+    out_dir = options.out.resolve()
+
+    # Discovery
+    builds, tests, problems = {}, [], []
+    for folder in options.folders:
+        folder = (ROOT / folder).resolve()
+        try:
+            folder_builds, folder_tests = parse_folder(folder)
+        except (ConfigError, OSError) as error:
+            problems.append(str(error))
+            continue
+        builds.update({(folder, name): build for name, build in folder_builds.items()})
+        tests += folder_tests
+    names = [test["name"] for test in tests]
+    problems += [f"test name {name} used twice" for name in set(names) if names.count(name) > 1]
+    tests = [test for test in tests if fnmatch.fnmatch(test["name"], options.filter)]
+    if not tests:
+        problems.append("no tests selected")
+    known = read_known_failures(ROOT / options.known_failures)
+
+    # Builds, then runs, each in parallel
+    start = time.time()
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        needed = {test["build"] for test in tests}
+        built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout)
+                 for key in needed}
+        built = {key: future.result() for key, future in built.items()}
+        runs = {}
+        for test in tests:
+            ok, reason, binary, log = built[test["build"]]
+            if ok:
+                runs[test["name"]] = pool.submit(run_one, test, binary, out_dir, options.seed,
+                                                 options.timeout)
+            else:
+                results[test["name"]] = (False, f"build failed, {reason}", log)
+        for name, future in runs.items():
+            results[name] = future.result()
+
+    # Report
+    passed = failed = 0
+    for problem in problems:
+        print(f"FAIL {problem}")
+        failed += 1
+    unexpected = bool(problems)
+    for name in sorted(results):
+        ok, reason, log = results[name]
+        log = os.path.relpath(log, ROOT)
+        if ok:
+            passed += 1
+            print(f"XPASS {name} (listed in {options.known_failures})" if name in known
+                  else f"PASS {name}")
+        else:
+            failed += 1
+            if name in known:
+                print(f"XFAIL {name} ({reason}, {log})")
+            else:
+                unexpected = True
+                print(f"FAIL {name} ({reason}, {log})")
+    print(f"elapsed {time.time() - start:.0f} s, logs in {os.path.relpath(out_dir, ROOT)}")
+    print(f"test: {passed} passed, {failed} failed")
+    return 1 if unexpected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
