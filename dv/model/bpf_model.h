@@ -1,0 +1,136 @@
+// Butuan-PF transaction-level reference model, callable over DPI-C
+#ifndef BPF_MODEL_H
+#define BPF_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// Clock convention
+//
+// The testbench calls bpf_model_clock() once for every rising edge of clk_i while rst_ni is high,
+// passing the input port values that the block samples at that edge. The calls are numbered from
+// 0 after bpf_model_init() or bpf_model_core_reset(), and that number is the clock index used
+// everywhere below. Clocks 0 and 1 are the synchronous reset release, so their inputs are
+// ignored. The clock on which bc0_i is sampled high is clock 0 of an orbit.
+//
+// An output word "on clock t" is the value of out_valid_o, out_ctrl_o and out_data_o seen at the
+// same rising edge t. Word 0 of the event of slot k is on clock W(k) - 1 + 400, which is
+// N(k) + 471, and words 1 to 65 follow on consecutive clocks.
+//
+// APB-domain effects (shadow writes, CTRL, LINK_MASK) take effect in the model from the next
+// bpf_model_clock() call, so the testbench calls bpf_model_apb_write() at the core clock by which
+// the write has certainly reached the core. Keep RESYNC writes, LINK_MASK changes and CLEAR away
+// from a bc0_i pulse, a verdict and a counter read by a few tens of clocks, because the
+// crossing latency is not specified.
+//
+// Arrays are plain pointers of 32- or 64-bit elements with the size given here. In SystemVerilog,
+// import them as sized unpacked arrays, for example
+//   import "DPI-C" function void bpf_model_clock(input int bc0, input int ocr, input int unsigned
+//     valid, input int unsigned ctrl, input int unsigned up, input longint unsigned data[16]);
+
+// Sizes
+#define BPF_MODEL_MAX_LINKS 16
+#define BPF_MODEL_MAX_REGIONS 9
+#define BPF_MODEL_ROWS 62
+#define BPF_MODEL_FRAME_WORDS 66
+#define BPF_MODEL_EVENT_WORDS (2 * BPF_MODEL_FRAME_WORDS)
+#define BPF_MODEL_LATENCY 400
+
+// Life cycle
+// Power-on: both domains reset. large is 0 for the small build and 1 for the large build.
+void bpf_model_init(int large);
+// Core reset asserted (call when rst_ni falls). Events in flight are discarded, a commit in
+// progress is aborted, the shadow registers are kept. Clock numbering restarts at 0.
+void bpf_model_core_reset(void);
+// APB reset asserted. Shadow registers return to reset values and a copy not yet completed is
+// aborted (CORE_STATUS.ABORT_APB).
+void bpf_model_apb_reset(void);
+
+// One core clock of inputs. valid, ctrl and up hold bit l for link l, data holds 16 words
+// (entries above the build's link count are ignored).
+void bpf_model_clock(int bc0, int ocr, unsigned int valid, unsigned int ctrl, unsigned int up,
+                     const unsigned long long *data);
+// Clock index of the next bpf_model_clock() call
+unsigned long long bpf_model_clock_count(void);
+
+// Expected output on the clock just modelled: valid, ctrl and data of output link 0 or 1
+void bpf_model_output(int link, int *valid, int *ctrl, unsigned long long *data);
+
+// Registers
+// Returns 1 when the access must complete with PSLVERR. Effects as described above.
+int bpf_model_apb_write(unsigned int addr, unsigned int data);
+// Expected read data of any register at the current clock, *pslverr as for writes. Counters
+// change while traffic runs, so for a core register compare against the values at the request
+// and at the completion clock and accept anything in between.
+unsigned int bpf_model_apb_read(unsigned int addr, int *pslverr);
+
+// Commit timing. The specification lets the copy finish at any time after the COMMIT write (and
+// no earlier than 640 clocks after the previous flip). Call this at the clock by which the copy
+// has certainly completed, for example when a STATUS read shows COMMIT_PENDING clear. The flip
+// then happens at the next orbit start. Returns 1 when an orbit start lies between the earliest
+// possible completion and now, so the flip orbit is not determined by the specification.
+// To stay clear of this, commit at least 1000 clocks before an orbit start and at least 640
+// clocks after the previous flip, and call this before that orbit start.
+int bpf_model_commit_complete(void);
+// 1 while a commit is written and not yet completed in the model
+int bpf_model_commit_pending(void);
+// Number of situations so far whose outcome the specification leaves open (each is also printed
+// to stderr with "bpf_model:"). Results that depend on them are not checkable.
+int bpf_model_ambiguity_count(void);
+
+// Events
+// An event record is ready at the verdict clock W(k) of its slot, long before its output.
+int bpf_model_event_ready(void);
+// Pops the oldest event. words holds link 0 words 0 to 65 then link 1 words 0 to 65.
+// tag[4]: slot k, expected crossing ID, expected orbit ID (24 bits), epoch. Returns 0 when the
+// queue is empty. The side information below refers to the last popped event.
+int bpf_model_pop_event(unsigned long long *word0_clock, unsigned long long *words,
+                        unsigned int *tag);
+
+// Side information of the last popped event
+// Slot start N(k) and deadline W(k) as clock indices
+void bpf_model_event_times(unsigned long long *start, unsigned long long *deadline);
+// Per link verdict (0 missing, 1 crc, 2 id, 3 good), state before the verdict (0 DOWN,
+// 1 HUNTING, 2 QUALIFYING, 3 ACTIVE) and delivery (1 when the payload was delivered)
+void bpf_model_event_link(int link, int *verdict, int *state, int *delivered);
+// counts[8]: per kind (0 track, 1 hadronic, 2 EM, 3 muon) core truncations then halo drops,
+// as counts[2 * kind + x]. stored[4]: objects stored per kind (core and halo).
+void bpf_model_event_region(int region, unsigned int *counts, unsigned int *stored);
+// Hadronic slot h (0 to 23) of a region: returns 0 empty, 1 core copy, 2 halo copy.
+// et, charged share and neutral pT satisfy charged + neutral = et for every stored cluster.
+int bpf_model_event_cluster(int region, int slot, unsigned int *et, unsigned int *charged,
+                            unsigned int *neutral);
+// Vertex: valid, z, fraction flag, SW and SZ
+void bpf_model_event_vertex(int *valid, int *z, int *frac, long long *sum_w, long long *sum_z);
+// Input objects of the event (delivered, non-null), in input position order
+int bpf_model_event_object_count(void);
+// Object i: row, link, word, region of its core copy and its store slot there, or region -1 and
+// slot -1 when the core copy was truncated.
+void bpf_model_event_object(int index, int *row, int *link, unsigned long long *word, int *region,
+                            int *slot);
+
+// Event level without the front end
+// Processes one event from its 62 x 16 payload words (row-major, word [row * 16 + link], null
+// or undelivered words zero) with the configuration currently in the shadow registers. error is
+// ORed into the error word (link and timing bits), overflow bits are added. tag as in
+// bpf_model_pop_event. The side information functions then refer to this event.
+void bpf_model_event_direct(const unsigned long long *payload, unsigned long long error,
+                            const unsigned int *tag, unsigned long long *words);
+
+// Building blocks, for unit tests
+unsigned int bpf_model_crc32(const unsigned long long *words, int count);
+// Table 0 T (0 to 128), 1 G (0 to 256), 2 E (0 to 256)
+unsigned int bpf_model_table(int table, int index);
+// Pile-up weight of one neutral from its neighbours' pT (before the 4095 clamp) and dr2, with
+// the eta bin's median and inverse RMS. *alpha gets A (0 when S is 0). Returns 0 to 256.
+int bpf_model_pu_weight(int count, const unsigned int *pt, const unsigned int *dr2, int median,
+                        unsigned int invrms, long long *alpha);
+// Runs the built-in self-test, prints PASS or FAIL lines per case, returns the failure count
+int bpf_model_selftest(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
