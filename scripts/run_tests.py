@@ -181,7 +181,7 @@ def main():
             results[name] = future.result()
 
     # Report
-    passed = failed = 0
+    passed = failed = known_failed = 0
     for problem in problems:
         print(f"FAIL {problem}")
         failed += 1
@@ -193,14 +193,16 @@ def main():
             passed += 1
             print(f"XPASS {name} (listed in {options.known_failures})" if name in known
                   else f"PASS {name}")
+        elif name in known:
+            known_failed += 1
+            print(f"XFAIL {name} ({reason}, {log})")
         else:
             failed += 1
-            if name in known:
-                print(f"XFAIL {name} ({reason}, {log})")
-            else:
-                unexpected = True
-                print(f"FAIL {name} ({reason}, {log})")
+            unexpected = True
+            print(f"FAIL {name} ({reason}, {log})")
     print(f"elapsed {time.time() - start:.0f} s, logs in {os.path.relpath(out_dir, ROOT)}")
+    # Known failures are reported on their own line so that the closing count is of the rest
+    print(f"known failures: {known_failed} failed as listed in {options.known_failures}")
     print(f"test: {passed} passed, {failed} failed")
     return 1 if unexpected else 0
 
