@@ -13,3 +13,8 @@ rtl/engine/bpf_pu_alpha.sv
 rtl/engine/bpf_pu_weight.sv
 rtl/engine/bpf_region_sorter.sv
 rtl/engine/bpf_cand_buffer.sv
+rtl/ingress/bpf_timebase.sv
+rtl/ingress/bpf_link_fsm.sv
+rtl/ingress/bpf_link_lane.sv
+rtl/ingress/bpf_event_buffer.sv
+rtl/ingress/bpf_ingress.sv
