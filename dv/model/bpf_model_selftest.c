@@ -1,0 +1,482 @@
+// Hand-worked checks of the reference model
+#include <math.h>
+#include <stdio.h>
+#include <string.h>
+
+#include "bpf_model.h"
+
+static int failures;
+static int checks;
+
+static void check(const char *name, int ok) {
+  checks++;
+  if (!ok) {
+    failures++;
+    printf("FAIL model_selftest %s\n", name);
+  }
+}
+
+static void check_value(const char *name, unsigned long long got, unsigned long long expected) {
+  checks++;
+  if (got != expected) {
+    failures++;
+    printf("FAIL model_selftest %s: got 0x%llx, expected 0x%llx\n", name, got, expected);
+  }
+}
+
+// Bitwise CRC-32, kept apart from the table-driven one in the model
+static unsigned bitwise_crc(const unsigned long long *words, int count) {
+  unsigned crc = 0xFFFFFFFFu;
+  for (int w = 0; w < count; w++) {
+    for (int byte = 0; byte < 8; byte++) {
+      crc ^= (unsigned)(words[w] >> (8 * byte)) & 0xFF;
+      for (int bit = 0; bit < 8; bit++) crc = (crc >> 1) ^ (0xEDB88320u & (0u - (crc & 1)));
+    }
+  }
+  return ~crc;
+}
+
+static unsigned long long lcg_state = 12345;
+static unsigned long long random64(void) {
+  lcg_state = lcg_state * 6364136223846793005ull + 1442695040888963407ull;
+  unsigned long long high = lcg_state >> 32;
+  lcg_state = lcg_state * 6364136223846793005ull + 1442695040888963407ull;
+  return (high << 32) | (lcg_state >> 32);
+}
+
+// Object words
+static unsigned long long track_word(int pt, int eta, int phi, int z0, int charge, int quality) {
+  return 1ull << 63 | (unsigned long long)(pt & 0xFFFF) << 47 |
+         (unsigned long long)(eta & 0x7FF) << 36 | (unsigned long long)(phi & 0x7FF) << 25 |
+         (unsigned long long)(z0 & 0x3FF) << 15 | (unsigned long long)(charge & 1) << 14 |
+         (unsigned long long)(quality & 7) << 11;
+}
+
+static unsigned long long calo_word(int et, int eta, int phi) {
+  return 1ull << 63 | (unsigned long long)(et & 0xFFFF) << 47 |
+         (unsigned long long)(eta & 0x7FF) << 36 | (unsigned long long)(phi & 0x7FF) << 25;
+}
+
+static unsigned long long candidate(int pt, int eta, int phi, int id, int z0, int weight,
+                                    int charge) {
+  return 1ull << 63 | (unsigned long long)(pt & 0xFFFF) << 47 |
+         (unsigned long long)(eta & 0x7FF) << 36 | (unsigned long long)(phi & 0x7FF) << 25 |
+         (unsigned long long)(id & 7) << 22 | (unsigned long long)(z0 & 0x3FF) << 12 |
+         (unsigned long long)(weight & 0x1FF) << 3 | (unsigned long long)(charge & 1) << 2;
+}
+
+static void test_crc(void) {
+  // Expected values from zlib.crc32 over the little-endian bytes
+  unsigned long long zero = 0;
+  check_value("crc zero word", bpf_model_crc32(&zero, 1), 0x6522DF69);
+  unsigned long long pattern = 0x0123456789ABCDEFull;
+  check_value("crc pattern word", bpf_model_crc32(&pattern, 1), 0x443BE247);
+  unsigned long long frame[63];
+  frame[0] = 0xBC5Aull << 48 | 5ull << 36 | 7ull << 12 | 3ull << 8;
+  for (int i = 0; i < 62; i++) frame[1 + i] = 1ull << 63 | (unsigned long long)i;
+  check_value("crc frame", bpf_model_crc32(frame, 63), 0xB445D4B4);
+  check_value("crc frame bitwise", bitwise_crc(frame, 63), 0xB445D4B4);
+
+  for (int trial = 0; trial < 200; trial++) {
+    unsigned long long words[66];
+    int count = 1 + (int)(random64() % 66);
+    for (int i = 0; i < count; i++) words[i] = random64();
+    check("crc random frames", bpf_model_crc32(words, count) == bitwise_crc(words, count));
+  }
+}
+
+static void test_tables(void) {
+  check_value("T[0]", bpf_model_table(0, 0), 262144);
+  check_value("T[128]", bpf_model_table(0, 128), 131072);
+  check_value("T[1]", bpf_model_table(0, 1), 260112);
+  check_value("G[0]", bpf_model_table(1, 0), 0);
+  check_value("G[1]", bpf_model_table(1, 1), 256);
+  check_value("G[256]", bpf_model_table(1, 256), 45426);
+  check_value("E[0]", bpf_model_table(2, 0), 0);
+  check_value("E[1]", bpf_model_table(2, 1), 817);
+  check_value("E[256]", bpf_model_table(2, 256), 65532);
+  for (int i = 0; i < 128; i++) {
+    check("T decreasing", bpf_model_table(0, i) > bpf_model_table(0, i + 1));
+  }
+  for (int i = 0; i < 256; i++) {
+    check("G increasing", bpf_model_table(1, i) < bpf_model_table(1, i + 1));
+    check("E not decreasing", bpf_model_table(2, i) <= bpf_model_table(2, i + 1));
+  }
+}
+
+// Pile-up weight: one neighbour at dr2 16 with pT 64 gives S = 4096 x 2^31 / 16 = 2^39,
+// so e = 39, x = 0 and A = 8 x 45426 = 363408 exactly.
+static void test_weight_case(void) {
+  unsigned pt = 64;
+  unsigned dr2 = 16;
+  long long alpha = 0;
+  int weight = bpf_model_pu_weight(1, &pt, &dr2, 0, 0x2000, &alpha);
+  check_value("weight alpha exact", (unsigned long long)alpha, 363408);
+  // D = 363408, t = D x 8192, t >> 16 = 45426, so ti = 177 and tf = 114
+  unsigned e177 = bpf_model_table(2, 177);
+  unsigned e178 = bpf_model_table(2, 178);
+  unsigned q = e177 + (((e178 - e177) * 114) >> 8);
+  check_value("weight interpolated", (unsigned long long)weight, (q + 128) >> 8);
+  check_value("weight zero below median",
+              (unsigned long long)bpf_model_pu_weight(1, &pt, &dr2, 363408, 0x2000, NULL), 0);
+  check_value("weight without neighbours",
+              (unsigned long long)bpf_model_pu_weight(0, &pt, &dr2, -1000000, 0x2000, NULL), 0);
+  check_value("weight saturated",
+              (unsigned long long)bpf_model_pu_weight(1, &pt, &dr2, 0, 0xFFFF, NULL), 256);
+}
+
+// Weight against erf within 1/256 over random neutrals
+static void test_weight_bound(void) {
+  double worst = 0;
+  for (int trial = 0; trial < 20000; trial++) {
+    unsigned pt[32];
+    unsigned dr2[32];
+    int count = 1 + (int)(random64() % 32);
+    double sum = 0;
+    for (int j = 0; j < count; j++) {
+      pt[j] = 1 + (unsigned)(random64() % (trial & 1 ? 400 : 8000));
+      dr2[j] = (unsigned)(random64() % 8404);
+      double p = pt[j] < 4095 ? pt[j] : 4095;
+      double d = dr2[j] < 16 ? 16 : dr2[j];
+      sum += p * p / d;
+    }
+    double alpha = log(sum);
+    int median = (int)floor(alpha * 65536) + (int)(random64() % 40001) - 20000;
+    unsigned invrms = 1 + (unsigned)(random64() % 0xFFFF);
+    int weight = bpf_model_pu_weight(count, pt, dr2, median, invrms, NULL);
+    double t = (alpha - median / 65536.0) * invrms / 16384.0;
+    double expected = t <= 0 ? 0 : erf(t / sqrt(2.0));
+    double error = fabs(weight / 256.0 - expected);
+    if (error > worst) worst = error;
+  }
+  printf("model_selftest weight bound: worst error %.6f (1/256 = %.6f)\n", worst, 1 / 256.0);
+  check("weight within 1/256 of erf", worst <= 1 / 256.0);
+}
+
+static unsigned long long payload[62 * 16];
+static unsigned long long words[132];
+static unsigned tag[4];
+
+static void clear_payload(void) { memset(payload, 0, sizeof payload); }
+
+// Small build, muon capacity 4, region 0 (phi -480 is its core, phi -200 its halo and the
+// core of region 1). Worked by hand:
+//   rows 0-2 halo a, b, c  -> slots 3, 2, 1
+//   row 3 core d           -> slot 0
+//   row 4 halo e           -> dropped (halo drop 1)
+//   rows 5-7 core f, g, h  -> evict c, b, a, take slots 1, 2, 3 (halo drops 2 to 4)
+//   row 8 core i           -> truncated
+//   row 9 halo j           -> dropped (halo drop 5)
+// Region 1 stores a, b, c, e as cores in slots 0 to 3 and truncates j.
+static void test_region_slots(void) {
+  bpf_model_init(0);
+  clear_payload();
+  static const int phis[10] = {-200, -200, -200, -480, -200, -480, -480, -480, -480, -200};
+  for (int row = 0; row < 10; row++) payload[row * 16 + 5] = calo_word(1 + row, 0, phis[row]);
+  unsigned zero_tag[4] = {0, 0, 0, 0};
+  bpf_model_event_direct(payload, 0, zero_tag, words);
+
+  unsigned counts[8];
+  unsigned stored[4];
+  bpf_model_event_region(0, counts, stored);
+  check_value("region 0 muon truncations", counts[6], 1);
+  check_value("region 0 muon halo drops", counts[7], 5);
+  check_value("region 0 muons stored", stored[3], 4);
+  bpf_model_event_region(1, counts, stored);
+  check_value("region 1 muon truncations", counts[6], 1);
+  check_value("region 1 muon halo drops", counts[7], 0);
+  bpf_model_event_region(2, counts, stored);
+  check_value("region 2 muons stored", stored[3], 0);
+
+  static const int regions[10] = {1, 1, 1, 0, 1, 0, 0, 0, -1, -1};
+  static const int slots[10] = {0, 1, 2, 0, 3, 1, 2, 3, -1, -1};
+  check_value("region objects", (unsigned long long)bpf_model_event_object_count(), 10);
+  for (int o = 0; o < 10; o++) {
+    int row, link, region, slot;
+    unsigned long long word;
+    bpf_model_event_object(o, &row, &link, &word, &region, &slot);
+    check("region object order", row == o && link == 5);
+    check("region core copy", region == regions[o] && slot == slots[o]);
+  }
+  check_value("region error word", words[66], 3ull << 48);
+  check_value("region no vertex", words[0], 0);
+  check_value("region no candidates", words[1], 0);
+}
+
+// Vertex floor with negative z: z0 -7, -8 (pT 10) and -3 (pT 11) share bin 63, so SW = 31 and
+// SZ = -183, z = floor(-5.90) = -6 with the fraction flag. A truncating divide gives -5.
+static void test_vertex_floor(void) {
+  bpf_model_init(0);
+  clear_payload();
+  payload[0 * 16 + 0] = track_word(10, 0, 0, -7, 1, 1);
+  payload[0 * 16 + 1] = track_word(10, 0, 0, -8, 1, 1);
+  payload[1 * 16 + 0] = track_word(11, 0, 0, -3, 1, 1);
+  payload[1 * 16 + 1] = track_word(7, 0, 0, 100, 1, 7);
+  payload[2 * 16 + 1] = track_word(300, 0, 0, 200, 1, 0);
+  unsigned zero_tag[4] = {0, 0, 0, 0};
+  bpf_model_event_direct(payload, 0, zero_tag, words);
+  int valid, z, frac;
+  long long sum_w, sum_z;
+  bpf_model_event_vertex(&valid, &z, &frac, &sum_w, &sum_z);
+  check("vertex valid", valid == 1);
+  check_value("vertex sum w", (unsigned long long)sum_w, 31);
+  check_value("vertex sum z", (unsigned long long)(sum_z + 1000), 1000 - 183);
+  check_value("vertex z floor", (unsigned long long)(z + 1000), 994);
+  check("vertex fraction", frac == 1);
+  check_value("vertex word", words[0], 1ull << 63 | 0x3FAull << 53 | 1ull << 52 | 31);
+
+  // Window tie: bins 61 and 62 hold 10 each, centres 61 and 62 both sum 20, 61 wins
+  clear_payload();
+  payload[0] = track_word(10, 0, 0, -10, 1, 1);
+  payload[1] = track_word(10, 0, 0, -20, 1, 1);
+  bpf_model_event_direct(payload, 0, zero_tag, words);
+  bpf_model_event_vertex(&valid, &z, &frac, &sum_w, &sum_z);
+  check("vertex tie valid", valid == 1 && sum_w == 20 && sum_z == -300);
+  check("vertex exact", z == -15 && frac == 0);
+}
+
+// Linking tie: one track (pT 50) at eta 0 and two hadronic clusters (ET 100) at eta +3 and -3,
+// both at dr2 9. The cluster with the lower input position takes the track, so its residual is
+// 50 and the other keeps 100.
+static void test_linking_tie(void) {
+  unsigned et, charged, neutral;
+  unsigned zero_tag[4] = {0, 0, 0, 0};
+  for (int order = 0; order < 2; order++) {
+    bpf_model_init(0);
+    clear_payload();
+    payload[0 * 16 + 0] = track_word(50, 0, -480, 0, 1, 7);
+    int first_row = order ? 0 : 1;
+    payload[first_row * 16 + 3] = calo_word(100, 3, -480);
+    payload[1 * 16 + 2] = calo_word(100, -3, -480);
+    bpf_model_event_direct(payload, 0, zero_tag, words);
+    // Hadronic slots follow input position: slot 0 holds the earlier cluster
+    int copy = bpf_model_event_cluster(0, 0, &et, &charged, &neutral);
+    check("linking tie first cluster", copy == 1 && et == 100 && charged == 50 && neutral == 50);
+    copy = bpf_model_event_cluster(0, 1, &et, &charged, &neutral);
+    check("linking tie second cluster", copy == 1 && et == 100 && charged == 0 && neutral == 100);
+    int row, link, region, slot;
+    unsigned long long word;
+    bpf_model_event_object(1, &row, &link, &word, &region, &slot);
+    check("linking tie slot order", region == 0 && slot == 0 && row == (order ? 0 : 1));
+  }
+
+  // EM tie: two EM clusters at dr2 4 from one track, the earlier one is absorbed and the other
+  // becomes a photon; the track is an electron
+  bpf_model_init(0);
+  bpf_model_apb_write(0x028, 1023);
+  clear_payload();
+  payload[0 * 16 + 0] = track_word(40, 0, 0, 0, 0, 7);
+  payload[0 * 16 + 4] = calo_word(30, 0, 2);
+  payload[1 * 16 + 4] = calo_word(20, 0, -2);
+  bpf_model_event_direct(payload, 0, zero_tag, words);
+  check_value("electron rank 0", words[1], candidate(40, 0, 0, 2, 0, 256, 0));
+  int weight = bpf_model_pu_weight(1, (const unsigned[]){40}, (const unsigned[]){4}, 0x040000,
+                                   0x2000, NULL);
+  unsigned long long photon = 0;
+  if ((20 * weight) >> 8 >= 4) photon = candidate((20 * weight) >> 8, 0, -2, 5, 0, weight, 0);
+  check_value("photon rank 1", words[67], photon);
+}
+
+// Clock level: small build, bc0 at clock 10, F = 0, good frames on every link from slot 0
+static unsigned long long link_data[16];
+static unsigned long long frames[6][64];
+
+static void build_frame(int link, unsigned crossing, unsigned orbit, const unsigned long long *rows) {
+  unsigned long long *frame = frames[link];
+  frame[0] = 0xBC5Aull << 48 | (unsigned long long)crossing << 36 |
+             (unsigned long long)orbit << 12 | (unsigned long long)link << 8;
+  for (int i = 0; i < 62; i++) frame[1 + i] = rows ? rows[i] : 0;
+  frame[63] = 0xE7A5ull << 48 | bitwise_crc(frame, 63);
+}
+
+// Sends the frames of one slot from its slot start, with bubbles after the header per link
+static void send_slot(int bc0, const int *bubbles, int clocks) {
+  for (int cycle = 0; cycle < clocks; cycle++) {
+    unsigned valid = 0;
+    unsigned ctrl = 0;
+    for (int link = 0; link < 6; link++) {
+      int position = cycle;
+      if (cycle >= 1 && cycle < 1 + bubbles[link]) continue;
+      if (cycle >= 1 + bubbles[link]) position = cycle - bubbles[link];
+      if (position > 63) continue;
+      valid |= 1u << link;
+      if (position == 0 || position == 63) ctrl |= 1u << link;
+      link_data[link] = frames[link][position];
+    }
+    bpf_model_clock(bc0 && cycle == 0, 0, valid, ctrl, 0x3F, link_data);
+  }
+}
+
+static void idle_clocks(int clocks, int bc0_at) {
+  for (int i = 0; i < clocks; i++) bpf_model_clock(i == bc0_at, 0, 0, 0, 0x3F, link_data);
+}
+
+static void test_clock_level(void) {
+  bpf_model_init(0);
+  memset(link_data, 0, sizeof link_data);
+  idle_clocks(10, -1);
+  int pslverr;
+
+  // Clock 10 is the bc0 and slot 0; its frames start there
+  unsigned long long rows[62];
+  for (int slot = 0; slot < 9; slot++) {
+    memset(rows, 0, sizeof rows);
+    for (int link = 0; link < 6; link++) {
+      unsigned long long *content = NULL;
+      if (slot == 5 && link == 0) {
+        rows[0] = track_word(40, 10, 0, 20, 1, 7);
+        content = rows;
+      }
+      build_frame(link, (unsigned)(6 * slot), 0, content);
+    }
+    if (slot == 6) frames[2][63] ^= 1;
+    if (slot == 7) build_frame(3, 6 * 7, 1, NULL);
+
+    // Slot 8: the trailer of link 4 lands on W(k), the one of link 5 on W(k) - 1
+    int bubbles[6] = {0, 0, 0, 0, 0, 0};
+    if (slot == 8) {
+      bubbles[4] = 9;
+      bubbles[5] = 8;
+    }
+    send_slot(slot == 0, bubbles, slot == 8 ? 75 : 66);
+  }
+  check_value("link states active", bpf_model_apb_read(0x404, &pslverr), 0xFFF);
+  check("running", (bpf_model_apb_read(0x400, &pslverr) & 2) != 0);
+  idle_clocks(600, -1);
+
+  unsigned long long word0;
+  int events = 0;
+  while (bpf_model_event_ready()) {
+    bpf_model_pop_event(&word0, words, tag);
+    unsigned slot = tag[0];
+    unsigned long long start, deadline;
+    bpf_model_event_times(&start, &deadline);
+    check_value("event slot start", start, 10 + 66ull * slot);
+    check_value("event word 0 clock", word0, 10 + 66ull * slot + 471);
+    check("event tag", tag[1] == 6 * slot && tag[2] == 0 && tag[3] == 0);
+    unsigned long long error = words[66];
+    unsigned long long expected = 0;
+    if (slot < 4) expected = 0x3Full << 32;
+    if (slot <= 4) expected |= 1ull << 58;
+    if (slot == 6) expected |= 1ull << 2;
+    if (slot == 7) expected |= 1ull << (16 + 3);
+    if (slot == 8) expected |= 1ull << (32 + 4);
+    if (slot > 8) expected = 0x3Full << 32;
+    check_value("event error word", error, expected);
+    if (slot == 5) {
+      check_value("event vertex", words[0], 1ull << 63 | 20ull << 53 | 40);
+      check_value("event candidate", words[1], candidate(40, 10, 0, 1, 20, 256, 1));
+      check_value("event rank 1 null", words[67], 0);
+    }
+    events++;
+  }
+  check("events popped", events >= 9);
+
+  check_value("crc counter link 2", bpf_model_apb_read(0x500 + 32, &pslverr), 1);
+  check_value("id counter link 3", bpf_model_apb_read(0x500 + 48 + 4, &pslverr), 1);
+  // Slots after 8 carry no frames, so every link is missing there
+  unsigned idle_events = (unsigned)events - 9;
+  check_value("missing counter link 4", bpf_model_apb_read(0x500 + 64 + 8, &pslverr),
+              5 + idle_events);
+  check_value("missing counter link 0", bpf_model_apb_read(0x500 + 8, &pslverr), 4 + idle_events);
+  check_value("lock lost link 0", bpf_model_apb_read(0x500 + 12, &pslverr), 1);
+  check_value("resync counter", bpf_model_apb_read(0x744, &pslverr), 1);
+  check_value("bc0 errors", bpf_model_apb_read(0x748, &pslverr), 0);
+}
+
+// Output timing of the first event and a resync that skips a slot
+static void test_output_and_skip(void) {
+  bpf_model_init(0);
+  memset(link_data, 0, sizeof link_data);
+  int valid, ctrl, pslverr;
+  unsigned long long data;
+  idle_clocks(20, 10);
+  idle_clocks(461, -1);
+  bpf_model_output(0, &valid, &ctrl, &data);
+  check("output idle before word 0", valid == 0 && data == 0);
+  idle_clocks(1, -1);
+  bpf_model_output(1, &valid, &ctrl, &data);
+  check_value("output word 0 on clock 481", bpf_model_clock_count() - 1, 481);
+  check("output word 0 valid", valid == 1 && ctrl == 1);
+  check_value("output error word", data, 0x3Full << 32 | 1ull << 58);
+  idle_clocks(64, -1);
+  bpf_model_output(1, &valid, &ctrl, &data);
+  check("output word 64", valid == 1 && ctrl == 0 && data == 0);
+  idle_clocks(1, -1);
+  bpf_model_output(1, &valid, &ctrl, &data);
+  check("output trailer", valid == 1 && ctrl == 1 && (data & 0xFFFFFFFFull) == 0);
+
+  // Resync at a bc0 on c = 40: the new slot 0 would start 40 clocks after the slot at c = 0,
+  // so it is skipped and slot 1 carries the skipped bit
+  while (bpf_model_clock_count() < 10 + 39204) idle_clocks(1, -1);
+  idle_clocks(1, 0);
+  bpf_model_apb_write(0x008, 2);
+  idle_clocks(40, 39);
+  unsigned long long resync_clock = bpf_model_clock_count() - 1;
+  idle_clocks(600, -1);
+  check_value("skipped counter", bpf_model_apb_read(0x740, &pslverr), 1);
+  check_value("resync counter after skip", bpf_model_apb_read(0x744, &pslverr), 2);
+  unsigned long long word0;
+  int found = 0;
+  while (bpf_model_event_ready()) {
+    bpf_model_pop_event(&word0, words, tag);
+    unsigned long long start, deadline;
+    bpf_model_event_times(&start, &deadline);
+    if (start < resync_clock) continue;
+    if (!found) {
+      check_value("first slot after resync", tag[0], 1);
+      check_value("first start after resync", start, resync_clock + 66);
+      check_value("orbit after resync", tag[2], 2);
+      check("skipped bit", (words[66] >> 59) & 1);
+    } else {
+      check("skipped bit once", !((words[66] >> 59) & 1));
+    }
+    found++;
+  }
+  check("events after resync", found > 2);
+}
+
+static void test_registers(void) {
+  bpf_model_init(1);
+  memset(link_data, 0, sizeof link_data);
+  idle_clocks(3, -1);
+  int pslverr;
+  check_value("ID", bpf_model_apb_read(0x000, &pslverr), 0x42504601);
+  check_value("BUILD", bpf_model_apb_read(0x004, &pslverr), 0x0910);
+  check_value("LINK_LIMIT reset", bpf_model_apb_read(0x024, &pslverr), 0x14141E);
+  check("write read-only", bpf_model_apb_write(0x000, 1) == 1);
+  check("write unmapped", bpf_model_apb_write(0x030, 1) == 1);
+  bpf_model_apb_read(0x030, &pslverr);
+  check("read unmapped", pslverr == 1);
+  check("shadow write", bpf_model_apb_write(0x014, 0xFFFFFFFF) == 0);
+  check_value("shadow masked", bpf_model_apb_read(0x014, &pslverr), 0x0FFF007F);
+  check("commit", bpf_model_apb_write(0x008, 1) == 0);
+  check_value("commit pending", bpf_model_apb_read(0x00C, &pslverr), 1);
+  check("shadow locked", bpf_model_apb_write(0x018, 1) == 1);
+  check("second commit refused", bpf_model_apb_write(0x008, 1) == 1);
+  check("mask not locked", bpf_model_apb_write(0x010, 3) == 0);
+  bpf_model_commit_complete();
+  check_value("commit done", bpf_model_apb_read(0x00C, &pslverr), 0);
+  bpf_model_core_reset();
+  check_value("config lost", bpf_model_apb_read(0x00C, &pslverr), 4);
+  bpf_model_apb_read(0x400, &pslverr);
+  check("core read in reset", pslverr == 1);
+  check("resync in reset", bpf_model_apb_write(0x008, 2) == 1);
+}
+
+int bpf_model_selftest(void) {
+  failures = 0;
+  checks = 0;
+  test_crc();
+  test_tables();
+  test_weight_case();
+  test_weight_bound();
+  test_region_slots();
+  test_vertex_floor();
+  test_linking_tie();
+  test_clock_level();
+  test_output_and_skip();
+  test_registers();
+  printf("model_selftest: %d checks, %d failures\n", checks, failures);
+  return failures;
+}
