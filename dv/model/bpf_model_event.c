@@ -201,8 +201,8 @@ static int64_t distance2(const bpf_object_t *a, const bpf_object_t *b) {
 static int clamp_limit(uint32_t field) { return field > 30 ? 30 : (int)field; }
 
 static int compare_candidates(const void *left, const void *right) {
-  const candidate_t *a = left;
-  const candidate_t *b = right;
+  const candidate_t *a = (const candidate_t *)left;
+  const candidate_t *b = (const candidate_t *)right;
   if (a->pt != b->pt) return a->pt > b->pt ? -1 : 1;
   if (a->region != b->region) return a->region < b->region ? -1 : 1;
   if (a->rank != b->rank) return a->rank < b->rank ? -1 : 1;

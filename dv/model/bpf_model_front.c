@@ -378,7 +378,7 @@ static void add_event(event_node_t *node) {
 // Verdicts of a slot at its deadline, then the event itself
 static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
   const bpf_config_t *config = &model.bank[slot->tag.epoch];
-  event_node_t *node = calloc(1, sizeof *node);
+  event_node_t *node = (event_node_t *)calloc(1, sizeof *node);
   static uint64_t payload[BPF_MODEL_ROWS * BPF_MODEL_MAX_LINKS];
   memset(payload, 0, sizeof payload);
   uint64_t error = slot->flags;
@@ -733,7 +733,7 @@ int bpf_model_pop_event(unsigned long long *word0_clock, unsigned long long *wor
 }
 
 static event_node_t *last_event(void) {
-  if (!model.popped) model.popped = calloc(1, sizeof *model.popped);
+  if (!model.popped) model.popped = (event_node_t *)calloc(1, sizeof *model.popped);
   return model.popped;
 }
 

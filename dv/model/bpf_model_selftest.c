@@ -270,8 +270,9 @@ static void test_linking_tie(void) {
   payload[1 * 16 + 4] = calo_word(20, 0, -2);
   bpf_model_event_direct(payload, 0, zero_tag, words);
   check_value("electron rank 0", words[1], candidate(40, 0, 0, 2, 0, 256, 0));
-  int weight = bpf_model_pu_weight(1, (const unsigned[]){40}, (const unsigned[]){4}, 0x040000,
-                                   0x2000, NULL);
+  unsigned track_pt = 40;
+  unsigned track_dr2 = 4;
+  int weight = bpf_model_pu_weight(1, &track_pt, &track_dr2, 0x040000, 0x2000, NULL);
   unsigned long long photon = 0;
   if ((20 * weight) >> 8 >= 4) photon = candidate((20 * weight) >> 8, 0, -2, 5, 0, weight, 0);
   check_value("photon rank 1", words[67], photon);
