@@ -18,3 +18,9 @@ rtl/ingress/bpf_link_fsm.sv
 rtl/ingress/bpf_link_lane.sv
 rtl/ingress/bpf_event_buffer.sv
 rtl/ingress/bpf_ingress.sv
+rtl/control/bpf_reg_pkg.sv
+rtl/control/bpf_apb_regs.sv
+rtl/control/bpf_cfg_ctrl.sv
+rtl/control/bpf_core_read_bridge.sv
+rtl/control/bpf_register_block.sv
+rtl/control/bpf_error_ctrl.sv

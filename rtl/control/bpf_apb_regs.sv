@@ -1,0 +1,406 @@
+// APB3 slave of the register block, in the pclk domain.
+// Registers below 0x400 (identification, control, status, LINK_MASK and the shadow set) answer
+// without wait states. Reads at 0x400 and above go to the core through a four-phase request and
+// acknowledge with the address and the data held stable, and a commit is a second four-phase
+// handshake during which the shadow set is locked. The core raises a notice after each of its
+// resets, which ends a waiting read with PSLVERR, aborts a commit and sets CONFIG_LOST.
+
+`include "bpf_assert.svh"
+
+module bpf_apb_regs
+  import bpf_pkg::*;
+  import bpf_reg_pkg::*;
+#(
+    parameter bit LARGE = 1'b0
+) (
+    input  logic                      pclk_i,
+    input  logic                      presetn_i,
+    input  logic                      psel_i,
+    input  logic                      penable_i,
+    input  logic                      pwrite_i,
+    // Bits 1:0 of the address are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bpf_addr_t                 paddr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  bpf_data_t                 pwdata_i,
+    output bpf_data_t                 prdata_o,
+    output logic                      pready_o,
+    output logic                      pslverr_o,
+    output bpf_cfg_t                  shadow_o,
+    output logic      [MAX_LINKS-1:0] link_mask_o,
+    output logic                      commit_req_o,
+    input  logic                      commit_ack_i,
+    output logic                      read_req_o,
+    output bpf_addr_t                 read_addr_o,
+    input  logic                      read_ack_i,
+    input  bpf_data_t                 read_data_i,
+    input  logic                      core_notice_i,
+    output logic                      core_notice_ack_o,
+    output logic                      resync_pulse_o,
+    output logic                      clear_pulse_o
+);
+
+  localparam int unsigned NumLinks = num_links(LARGE);
+  localparam int unsigned NumRegions = num_regions(LARGE);
+  localparam bpf_data_t BuildValue = {16'd0, 8'(NumRegions), 8'(NumLinks)};
+
+  typedef enum logic [1:0] {
+    COMMIT_IDLE,
+    COMMIT_WAIT_LOW,
+    COMMIT_REQ
+  } commit_state_e;
+
+  typedef enum logic {
+    READ_IDLE,
+    READ_WAIT
+  } read_state_e;
+
+  // Crossings from the core
+  logic commit_ack;
+  logic read_ack;
+  logic core_down;
+
+  // The acknowledges start high so that a request after reset waits for a real low
+  bpf_sync_2ff #(
+      .WIDTH(2),
+      .RESET_VALUE(2'b11)
+  ) u_ack_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   ({commit_ack_i, read_ack_i}),
+      .q_o   ({commit_ack, read_ack})
+  );
+
+  bpf_sync_2ff #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b0)
+  ) u_notice_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   (core_notice_i),
+      .q_o   (core_down)
+  );
+
+  // State
+  bpf_cfg_t shadow_q;
+  logic [MAX_LINKS-1:0] link_mask_q;
+  commit_state_e commit_state_q;
+  logic commit_req_q;
+  logic abort_core_q;
+  logic config_lost_q;
+  read_state_e read_state_q;
+  logic read_req_q;
+  bpf_addr_t read_addr_q;
+  logic notice_ack_q;
+  logic [1:0] settle_q;
+  logic notice_ref_q;
+
+  // Access decode
+  bpf_addr_t word_addr;
+  logic access;
+  logic core_space;
+  logic local_mapped;
+  logic local_read_only;
+  logic shadow_reg;
+  logic locked;
+  bpf_data_t local_rdata;
+
+  assign word_addr = {paddr_i[ADDR_W-1:2], 2'b00};
+  assign access = psel_i && penable_i;
+  assign core_space = word_addr >= CORE_BASE;
+  assign locked = commit_state_q != COMMIT_IDLE;
+
+  always_comb begin
+    local_mapped = 1'b1;
+    local_read_only = 1'b0;
+    shadow_reg = 1'b1;
+    local_rdata = '0;
+    if (word_addr >= REG_RES_THR && word_addr < REG_RES_THR_END) begin
+      local_rdata[PT_W-1:0] = shadow_q.res_thr[word_addr[7:2]];
+    end else if (word_addr >= REG_PU_MEDIAN && word_addr < REG_PU_MEDIAN_END) begin
+      local_rdata[ALPHA_W-1:0] = shadow_q.pu_median[word_addr[4:2]];
+    end else if (word_addr >= REG_PU_INVRMS && word_addr < REG_PU_INVRMS_END) begin
+      local_rdata[15:0] = shadow_q.pu_invrms[word_addr[4:2]];
+    end else begin
+      case (word_addr)
+        REG_ID: begin
+          local_read_only = 1'b1;
+          shadow_reg = 1'b0;
+          local_rdata = ID_VALUE;
+        end
+        REG_BUILD: begin
+          local_read_only = 1'b1;
+          shadow_reg = 1'b0;
+          local_rdata = BuildValue;
+        end
+        REG_CTRL: shadow_reg = 1'b0;
+        REG_STATUS: begin
+          shadow_reg = 1'b0;
+          local_rdata[STATUS_COMMIT_PENDING] = locked;
+          local_rdata[STATUS_ABORT_CORE] = abort_core_q;
+          local_rdata[STATUS_CONFIG_LOST] = config_lost_q;
+        end
+        REG_LINK_MASK: begin
+          shadow_reg = 1'b0;
+          local_rdata[MAX_LINKS-1:0] = link_mask_q;
+        end
+        REG_TIMING: begin
+          local_rdata[6:0]   = shadow_q.frame_offset;
+          local_rdata[27:16] = shadow_q.bx_offset;
+        end
+        REG_LINK_QUAL: begin
+          local_rdata[7:0]  = shadow_q.qual_count;
+          local_rdata[15:8] = shadow_q.err_limit;
+        end
+        REG_VTX_CUT: begin
+          local_rdata[2:0]   = shadow_q.vtx_qual_min;
+          local_rdata[31:16] = shadow_q.vtx_pt_min;
+        end
+        REG_VTX_SAT: local_rdata[PT_W-1:0] = shadow_q.vtx_pt_sat;
+        REG_LINK_LIMIT: begin
+          local_rdata[7:0]   = shadow_q.limit_had;
+          local_rdata[15:8]  = shadow_q.limit_em;
+          local_rdata[23:16] = shadow_q.limit_mu;
+        end
+        REG_PU_ZCUT: local_rdata[Z0_W-1:0] = shadow_q.pu_zcut;
+        REG_NEUTRAL_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.neutral_pt_min;
+        default: begin
+          local_mapped = 1'b0;
+          shadow_reg   = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Response
+  logic ctrl_write;
+  logic write_error;
+  logic write_ok;
+  logic read_core;
+  logic read_done;
+  logic read_fail;
+  logic read_start;
+
+  assign ctrl_write = word_addr == REG_CTRL;
+  assign read_core  = access && !pwrite_i && core_space && core_mapped(word_addr);
+
+  always_comb begin
+    write_error = 1'b0;
+    if (core_space || !local_mapped || local_read_only) begin
+      write_error = 1'b1;
+    end else if (shadow_reg && locked) begin
+      write_error = 1'b1;
+    end else if (ctrl_write) begin
+      if (pwdata_i[CTRL_COMMIT] && locked) begin
+        write_error = 1'b1;
+      end
+      if ((pwdata_i[CTRL_RESYNC] || pwdata_i[CTRL_CLEAR]) && core_down) begin
+        write_error = 1'b1;
+      end
+    end
+  end
+
+  assign write_ok   = access && pwrite_i && !write_error;
+  assign read_start = read_core && read_state_q == READ_IDLE && !core_down && !read_ack;
+  assign read_fail  = read_core && core_down;
+  assign read_done  = read_core && read_state_q == READ_WAIT && read_ack && !core_down;
+
+  always_comb begin
+    pready_o  = 1'b1;
+    pslverr_o = 1'b0;
+    prdata_o  = '0;
+    if (!access) begin
+      pready_o = presetn_i;
+    end else if (pwrite_i) begin
+      pslverr_o = write_error;
+    end else if (!core_space) begin
+      pslverr_o = !local_mapped;
+      prdata_o  = local_rdata;
+    end else if (!core_mapped(word_addr) || read_fail) begin
+      pslverr_o = 1'b1;
+    end else if (read_done) begin
+      prdata_o = read_data_i;
+    end else begin
+      pready_o = 1'b0;
+    end
+    if (!presetn_i) begin
+      pready_o  = 1'b0;
+      pslverr_o = 1'b0;
+      prdata_o  = '0;
+    end
+  end
+
+  // Shadow set and LINK_MASK
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      shadow_q <= CFG_RESET;
+      link_mask_q <= '0;
+    end else if (write_ok) begin
+      if (word_addr >= REG_RES_THR && word_addr < REG_RES_THR_END) begin
+        shadow_q.res_thr[word_addr[7:2]] <= pwdata_i[PT_W-1:0];
+      end else if (word_addr >= REG_PU_MEDIAN && word_addr < REG_PU_MEDIAN_END) begin
+        shadow_q.pu_median[word_addr[4:2]] <= pwdata_i[ALPHA_W-1:0];
+      end else if (word_addr >= REG_PU_INVRMS && word_addr < REG_PU_INVRMS_END) begin
+        shadow_q.pu_invrms[word_addr[4:2]] <= pwdata_i[15:0];
+      end else begin
+        case (word_addr)
+          REG_LINK_MASK: link_mask_q <= pwdata_i[MAX_LINKS-1:0];
+          REG_TIMING: begin
+            shadow_q.frame_offset <= pwdata_i[6:0];
+            shadow_q.bx_offset <= pwdata_i[27:16];
+          end
+          REG_LINK_QUAL: begin
+            shadow_q.qual_count <= pwdata_i[7:0];
+            shadow_q.err_limit  <= pwdata_i[15:8];
+          end
+          REG_VTX_CUT: begin
+            shadow_q.vtx_qual_min <= pwdata_i[2:0];
+            shadow_q.vtx_pt_min   <= pwdata_i[31:16];
+          end
+          REG_VTX_SAT: shadow_q.vtx_pt_sat <= pwdata_i[PT_W-1:0];
+          REG_LINK_LIMIT: begin
+            shadow_q.limit_had <= pwdata_i[7:0];
+            shadow_q.limit_em  <= pwdata_i[15:8];
+            shadow_q.limit_mu  <= pwdata_i[23:16];
+          end
+          REG_PU_ZCUT: shadow_q.pu_zcut <= pwdata_i[Z0_W-1:0];
+          REG_NEUTRAL_PT_MIN: shadow_q.neutral_pt_min <= pwdata_i[PT_W-1:0];
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // The LINK_MASK field of the shadow set is not used, the live register replaces it in the core
+  always_comb begin
+    shadow_o = shadow_q;
+    shadow_o.link_mask = '0;
+  end
+
+  assign link_mask_o = link_mask_q;
+
+  // Control pulses
+  logic commit_write;
+
+  assign commit_write   = write_ok && ctrl_write && pwdata_i[CTRL_COMMIT];
+  assign resync_pulse_o = write_ok && ctrl_write && pwdata_i[CTRL_RESYNC];
+  assign clear_pulse_o  = write_ok && ctrl_write && pwdata_i[CTRL_CLEAR];
+
+  // Core notice, trusted two clocks after reset, before which the synchronizer shows its reset
+  // value. A notice already present then came with a reset of both domains, which loses nothing.
+  logic notice_rise;
+
+  assign notice_rise = settle_q[1] && core_down && !notice_ref_q;
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      settle_q <= '0;
+      notice_ref_q <= 1'b1;
+      notice_ack_q <= 1'b0;
+    end else begin
+      settle_q <= {settle_q[0], 1'b1};
+      notice_ref_q <= settle_q[1] ? core_down : 1'b1;
+      notice_ack_q <= core_down && !commit_req_q && !read_req_q;
+    end
+  end
+
+  assign core_notice_ack_o = notice_ack_q;
+
+  // Commit handshake
+  logic commit_abort;
+  logic commit_done;
+
+  // A commit written while the core is in reset is aborted at once
+  assign commit_abort = (locked || commit_write) && core_down;
+  assign commit_done  = commit_state_q == COMMIT_REQ && commit_ack && !core_down;
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      commit_state_q <= COMMIT_IDLE;
+      commit_req_q   <= 1'b0;
+    end else if (commit_abort) begin
+      commit_state_q <= COMMIT_IDLE;
+      commit_req_q   <= 1'b0;
+    end else begin
+      case (commit_state_q)
+        COMMIT_IDLE: begin
+          if (commit_write && !core_down) begin
+            commit_state_q <= COMMIT_WAIT_LOW;
+          end
+        end
+        COMMIT_WAIT_LOW: begin
+          if (!commit_ack) begin
+            commit_state_q <= COMMIT_REQ;
+            commit_req_q   <= 1'b1;
+          end
+        end
+        default: begin
+          if (commit_ack) begin
+            commit_state_q <= COMMIT_IDLE;
+            commit_req_q   <= 1'b0;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Status bits
+  logic abort_core_clear;
+
+  assign abort_core_clear = write_ok && word_addr == REG_STATUS && pwdata_i[STATUS_ABORT_CORE];
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      abort_core_q  <= 1'b0;
+      config_lost_q <= 1'b0;
+    end else begin
+      if (commit_abort) begin
+        abort_core_q <= 1'b1;
+      end else if (commit_done || abort_core_clear) begin
+        abort_core_q <= 1'b0;
+      end
+      if (notice_rise) begin
+        config_lost_q <= 1'b1;
+      end else if (commit_done) begin
+        config_lost_q <= 1'b0;
+      end
+    end
+  end
+
+  // Core register reads
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      read_state_q <= READ_IDLE;
+      read_req_q   <= 1'b0;
+      read_addr_q  <= '0;
+    end else if (core_down) begin
+      read_state_q <= READ_IDLE;
+      read_req_q   <= 1'b0;
+    end else if (read_start) begin
+      read_state_q <= READ_WAIT;
+      read_req_q   <= 1'b1;
+      read_addr_q  <= word_addr;
+    end else if (read_state_q == READ_WAIT && read_ack) begin
+      read_state_q <= READ_IDLE;
+      read_req_q   <= 1'b0;
+    end
+  end
+
+  assign commit_req_o = commit_req_q;
+  assign read_req_o   = read_req_q;
+  assign read_addr_o  = read_addr_q;
+
+  // Assertions
+  `BPF_ASSERT(ReadHeld,
+              read_state_q == READ_WAIT |-> access && !pwrite_i && word_addr == read_addr_q,
+              pclk_i, presetn_i)
+  `BPF_ASSERT(ReadAddrStable, read_req_q && $past(read_req_q) |-> $stable(read_addr_q), pclk_i,
+              presetn_i)
+  `BPF_ASSERT(CommitLockedWhileRequest, commit_req_q |-> locked, pclk_i, presetn_i)
+  `BPF_ASSERT(ShadowStableWhileLocked, locked && $past(locked) |-> $stable(shadow_q), pclk_i,
+              presetn_i)
+  `BPF_ASSERT(NoticeAckAfterRequestsDrop, notice_ack_q |-> !commit_req_q && !read_req_q, pclk_i,
+              presetn_i)
+  `BPF_ASSERT_KNOWN(PreadyKnown, pready_o, pclk_i, presetn_i)
+
+endmodule

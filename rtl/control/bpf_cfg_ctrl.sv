@@ -1,0 +1,225 @@
+// Core side of the register block: the two configuration banks, the epoch and the commit copy.
+// On a commit request we sample the locked shadow set into a staging register and watch the
+// request for a few more clocks, because an APB reset withdraws it and resets the shadow set at
+// the same time. Only then, and no earlier than 640 clocks after the last flip, is the staging
+// register written into the inactive bank in one clock, and the epoch flips at the next orbit
+// start. After every core reset a notice stays raised until the APB side has acknowledged it.
+
+`include "bpf_assert.svh"
+
+module bpf_cfg_ctrl
+  import bpf_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     apb_rst_ni,
+    input  logic                     commit_req_i,
+    output logic                     commit_ack_o,
+    input  bpf_cfg_t                 shadow_i,
+    input  logic     [MAX_LINKS-1:0] link_mask_i,
+    output logic                     notice_o,
+    input  logic                     notice_ack_i,
+    input  logic                     read_busy_i,
+    output logic                     apb_ready_o,
+    input  logic                     resync_pulse_i,
+    input  logic                     clear_pulse_i,
+    output logic                     resync_req_o,
+    output logic                     clear_o,
+    input  logic                     orbit_start_i,
+    output bpf_cfg_t [          1:0] cfg_o,
+    output logic                     epoch_o,
+    output logic                     abort_apb_o
+);
+
+  localparam int unsigned FlipGuard = 640;
+  localparam int unsigned GuardW = $clog2(FlipGuard + 1);
+  localparam int unsigned CheckClocks = 4;
+  localparam int unsigned PulseDelay = 2;
+
+  typedef enum logic [1:0] {
+    COPY_IDLE,
+    COPY_CHECK,
+    COPY_WAIT,
+    COPY_ACK
+  } copy_state_e;
+
+  // Crossings from the APB domain
+  logic apb_up;
+  logic commit_req;
+  logic notice_ack;
+  logic [MAX_LINKS-1:0] link_mask;
+
+  bpf_sync_2ff #(
+      .WIDTH(3),
+      .RESET_VALUE(3'b000)
+  ) u_control_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   ({apb_rst_ni, commit_req_i, notice_ack_i}),
+      .q_o   ({apb_up, commit_req, notice_ack})
+  );
+
+  // Each mask bit acts on its own link, so the bits may cross independently
+  bpf_sync_2ff #(
+      .WIDTH(MAX_LINKS),
+      .RESET_VALUE('0)
+  ) u_mask_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (link_mask_i),
+      .q_o   (link_mask)
+  );
+
+  // Reset notice
+  logic notice_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      notice_q <= 1'b1;
+    end else if (notice_ack && !commit_req && !read_busy_i) begin
+      notice_q <= 1'b0;
+    end
+  end
+
+  assign notice_o = notice_q;
+  assign apb_ready_o = !notice_q;
+
+  // Control pulses. A reset of either domain makes the pulse synchronizer emit one false pulse,
+  // so the pulses are delayed past the reset synchronizers and dropped while either side is
+  // recovering.
+  logic [PulseDelay-1:0] resync_delay_q;
+  logic [PulseDelay-1:0] clear_delay_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_delay_q <= '0;
+      clear_delay_q  <= '0;
+    end else begin
+      resync_delay_q <= {resync_delay_q[PulseDelay-2:0], resync_pulse_i};
+      clear_delay_q  <= {clear_delay_q[PulseDelay-2:0], clear_pulse_i};
+    end
+  end
+
+  assign resync_req_o = resync_delay_q[PulseDelay-1] && apb_up && !notice_q;
+  assign clear_o = clear_delay_q[PulseDelay-1] && apb_up && !notice_q;
+
+  // Epoch and flip guard
+  logic epoch_q;
+  logic flip_pending_q;
+  logic [GuardW-1:0] guard_q;
+  logic flip;
+  logic guard_ok;
+
+  assign flip = orbit_start_i && flip_pending_q;
+  assign guard_ok = guard_q >= GuardW'(FlipGuard);
+
+  // Copy
+  copy_state_e state_q;
+  logic [$clog2(CheckClocks)-1:0] check_q;
+  logic ack_q;
+  logic abort_apb_q;
+  bpf_cfg_t stage_q;
+  bpf_cfg_t [1:0] bank_q;
+  logic start;
+  logic withdrawn;
+  logic write;
+
+  assign start = state_q == COPY_IDLE && commit_req && !notice_q;
+  assign withdrawn = (state_q == COPY_CHECK || state_q == COPY_WAIT) && !commit_req;
+  assign write = state_q == COPY_WAIT && commit_req && guard_ok && !orbit_start_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= COPY_IDLE;
+      check_q <= '0;
+      ack_q <= 1'b0;
+      abort_apb_q <= 1'b0;
+    end else begin
+      if (withdrawn) begin
+        state_q <= COPY_IDLE;
+        abort_apb_q <= 1'b1;
+      end else begin
+        case (state_q)
+          COPY_IDLE: begin
+            if (start) begin
+              state_q <= COPY_CHECK;
+              check_q <= '0;
+            end
+          end
+          COPY_CHECK: begin
+            check_q <= check_q + 1'b1;
+            if (check_q == $bits(check_q)'(CheckClocks - 1)) begin
+              state_q <= COPY_WAIT;
+            end
+          end
+          COPY_WAIT: begin
+            if (write) begin
+              state_q <= COPY_ACK;
+              ack_q <= 1'b1;
+              abort_apb_q <= 1'b0;
+            end
+          end
+          default: begin
+            if (!commit_req) begin
+              state_q <= COPY_IDLE;
+              ack_q   <= 1'b0;
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= CFG_RESET;
+    end else if (start) begin
+      stage_q <= shadow_i;
+    end
+  end
+
+  // Banks and epoch
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= {CFG_RESET, CFG_RESET};
+      epoch_q <= 1'b0;
+      flip_pending_q <= 1'b0;
+      guard_q <= GuardW'(FlipGuard);
+    end else begin
+      if (write) begin
+        bank_q[!epoch_q] <= stage_q;
+        flip_pending_q   <= 1'b1;
+      end else if (flip) begin
+        flip_pending_q <= 1'b0;
+      end
+      if (flip) begin
+        epoch_q <= !epoch_q;
+        guard_q <= GuardW'(1);
+      end else if (!guard_ok) begin
+        guard_q <= guard_q + 1'b1;
+      end
+    end
+  end
+
+  // Slots that start on the flip clock already belong to the new epoch
+  assign epoch_o = epoch_q ^ flip;
+
+  always_comb begin
+    cfg_o = bank_q;
+    cfg_o[0].link_mask = link_mask;
+    cfg_o[1].link_mask = link_mask;
+  end
+
+  assign commit_ack_o = ack_q;
+  assign abort_apb_o  = abort_apb_q;
+
+  // Assertions
+  `BPF_ASSERT(WriteAfterGuard, write |-> guard_ok && !flip, clk_i, rst_ni)
+  `BPF_ASSERT(BankWrittenOnlyByCopy, !$past(write) |-> $stable(bank_q), clk_i, rst_ni)
+  `BPF_ASSERT(FlipOnlyWhenPending, epoch_q != $past(epoch_q) |-> $past(flip_pending_q), clk_i,
+              rst_ni)
+  `BPF_ASSERT(AckOnlyAfterCopy, ack_q |-> state_q == COPY_ACK, clk_i, rst_ni)
+  `BPF_ASSERT(NoCopyDuringNotice, notice_q |-> state_q == COPY_IDLE, clk_i, rst_ni)
+  `BPF_ASSERT_KNOWN(EpochKnown, epoch_o, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,144 @@
+// Register block: the APB slave in pclk, the configuration banks and the read bridge in clk, and
+// the crossings between them. Core register reads leave through the rd_* port to the error
+// controller.
+
+`include "bpf_assert.svh"
+
+module bpf_register_block
+  import bpf_pkg::*;
+  import bpf_reg_pkg::*;
+#(
+    parameter bit LARGE = 1'b0
+) (
+    input  logic            clk_i,
+    input  logic            rst_ni,
+    input  logic            pclk_i,
+    input  logic            presetn_i,
+    input  logic            psel_i,
+    input  logic            penable_i,
+    input  logic            pwrite_i,
+    input  bpf_addr_t       paddr_i,
+    input  bpf_data_t       pwdata_i,
+    output bpf_data_t       prdata_o,
+    output logic            pready_o,
+    output logic            pslverr_o,
+    input  logic            orbit_start_i,
+    output bpf_cfg_t  [1:0] cfg_o,
+    output logic            epoch_o,
+    output logic            abort_apb_o,
+    output logic            resync_req_o,
+    output logic            clear_o,
+    output logic            rd_req_o,
+    output bpf_addr_t       rd_addr_o,
+    input  bpf_data_t       rd_data_i,
+    input  logic            rd_ack_i
+);
+
+  // APB domain
+  bpf_cfg_t shadow;
+  logic [MAX_LINKS-1:0] link_mask;
+  logic commit_req;
+  logic commit_ack;
+  logic read_req;
+  bpf_addr_t read_addr;
+  logic read_ack;
+  bpf_data_t read_data;
+  logic core_notice;
+  logic core_notice_ack;
+  logic resync_pulse_apb;
+  logic clear_pulse_apb;
+
+  bpf_apb_regs #(
+      .LARGE(LARGE)
+  ) u_apb_regs (
+      .pclk_i           (pclk_i),
+      .presetn_i        (presetn_i),
+      .psel_i           (psel_i),
+      .penable_i        (penable_i),
+      .pwrite_i         (pwrite_i),
+      .paddr_i          (paddr_i),
+      .pwdata_i         (pwdata_i),
+      .prdata_o         (prdata_o),
+      .pready_o         (pready_o),
+      .pslverr_o        (pslverr_o),
+      .shadow_o         (shadow),
+      .link_mask_o      (link_mask),
+      .commit_req_o     (commit_req),
+      .commit_ack_i     (commit_ack),
+      .read_req_o       (read_req),
+      .read_addr_o      (read_addr),
+      .read_ack_i       (read_ack),
+      .read_data_i      (read_data),
+      .core_notice_i    (core_notice),
+      .core_notice_ack_o(core_notice_ack),
+      .resync_pulse_o   (resync_pulse_apb),
+      .clear_pulse_o    (clear_pulse_apb)
+  );
+
+  // Control pulses into the core
+  logic resync_pulse_core;
+  logic clear_pulse_core;
+
+  bpf_pulse_sync u_resync_sync (
+      .src_clk_i  (pclk_i),
+      .src_rst_ni (presetn_i),
+      .src_pulse_i(resync_pulse_apb),
+      .dst_clk_i  (clk_i),
+      .dst_rst_ni (rst_ni),
+      .dst_pulse_o(resync_pulse_core)
+  );
+
+  bpf_pulse_sync u_clear_sync (
+      .src_clk_i  (pclk_i),
+      .src_rst_ni (presetn_i),
+      .src_pulse_i(clear_pulse_apb),
+      .dst_clk_i  (clk_i),
+      .dst_rst_ni (rst_ni),
+      .dst_pulse_o(clear_pulse_core)
+  );
+
+  // Core domain
+  logic apb_ready;
+  logic read_busy;
+
+  bpf_cfg_ctrl u_cfg_ctrl (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .apb_rst_ni    (presetn_i),
+      .commit_req_i  (commit_req),
+      .commit_ack_o  (commit_ack),
+      .shadow_i      (shadow),
+      .link_mask_i   (link_mask),
+      .notice_o      (core_notice),
+      .notice_ack_i  (core_notice_ack),
+      .read_busy_i   (read_busy),
+      .apb_ready_o   (apb_ready),
+      .resync_pulse_i(resync_pulse_core),
+      .clear_pulse_i (clear_pulse_core),
+      .resync_req_o  (resync_req_o),
+      .clear_o       (clear_o),
+      .orbit_start_i (orbit_start_i),
+      .cfg_o         (cfg_o),
+      .epoch_o       (epoch_o),
+      .abort_apb_o   (abort_apb_o)
+  );
+
+  bpf_core_read_bridge u_read_bridge (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .enable_i (apb_ready),
+      .req_i    (read_req),
+      .addr_i   (read_addr),
+      .ack_o    (read_ack),
+      .data_o   (read_data),
+      .busy_o   (read_busy),
+      .rd_req_o (rd_req_o),
+      .rd_addr_o(rd_addr_o),
+      .rd_data_i(rd_data_i),
+      .rd_ack_i (rd_ack_i)
+  );
+
+  `BPF_ASSERT(ResyncPulseSingle, resync_req_o |=> !resync_req_o, clk_i, rst_ni)
+  `BPF_ASSERT(ClearPulseSingle, clear_o |=> !clear_o, clk_i, rst_ni)
+
+endmodule
