@@ -80,7 +80,8 @@ int bpf_model_commit_pending(void);
 int bpf_model_ambiguity_count(void);
 
 // Events
-// An event record is ready at the verdict clock W(k) of its slot, long before its output.
+// An event record is ready at the verdict clock W(k) of its slot, long before its output. The queue
+// is unbounded and a record holds about 64 kB, so pop events as they come.
 int bpf_model_event_ready(void);
 // Pops the oldest event. words holds link 0 words 0 to 65 then link 1 words 0 to 65.
 // tag[4]: slot k, expected crossing ID, expected orbit ID (24 bits), epoch. Returns 0 when the

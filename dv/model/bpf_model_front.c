@@ -695,6 +695,10 @@ int bpf_model_commit_complete(void) {
   if (model.flipped && model.last_flip + 640 > earliest) earliest = model.last_flip + 640;
   int open = model.orbit_started && model.last_orbit_start > earliest;
   if (open) ambiguity("commit completion and orbit start order not determined");
+  if (model.clock < earliest) {
+    open = 1;
+    ambiguity("commit completed less than 640 clocks after the previous flip");
+  }
   model.bank[model.epoch ^ 1] = model.commit_copy;
   model.flip_pending = 1;
   model.commit_pending = 0;

@@ -203,6 +203,45 @@ static void test_region_slots(void) {
   check_value("region no candidates", words[1], 0);
 }
 
+// Large build copies: (eta 50, phi 0) is core in region 4 and halo in region 7, and
+// (eta 120, phi 250) is core in region 8 and halo in regions 4, 5 and 7
+static void test_large_regions(void) {
+  bpf_model_init(1);
+  clear_payload();
+  payload[0 * 16 + 9] = calo_word(10, 50, 0);
+  payload[1 * 16 + 9] = calo_word(10, 120, 250);
+  unsigned zero_tag[4] = {0, 0, 0, 0};
+  bpf_model_event_direct(payload, 0, zero_tag, words);
+  static const unsigned expected[9] = {0, 0, 0, 0, 2, 1, 0, 2, 1};
+  for (int region = 0; region < 9; region++) {
+    unsigned counts[8];
+    unsigned stored[4];
+    bpf_model_event_region(region, counts, stored);
+    check_value("large region copies", stored[1], expected[region]);
+  }
+  unsigned et, charged, neutral;
+  check("large core slot", bpf_model_event_cluster(4, 0, &et, &charged, &neutral) == 1);
+  check("large halo slot", bpf_model_event_cluster(4, 23, &et, &charged, &neutral) == 2);
+  int row, link, region, slot;
+  unsigned long long word;
+  bpf_model_event_object(1, &row, &link, &word, &region, &slot);
+  check("large core region", region == 8 && slot == 0);
+}
+
+// Phi 1000 wraps to -440 (region 0). Without tracks the vertex is invalid, so the photon keeps
+// weight 256 and its full ET.
+static void test_wrap_invalid_vertex(void) {
+  bpf_model_init(0);
+  clear_payload();
+  payload[3 * 16 + 4] = calo_word(100, -7, 1000);
+  payload[4 * 16 + 4] = calo_word(3, 0, 0);
+  unsigned zero_tag[4] = {0, 0, 0, 0};
+  bpf_model_event_direct(payload, 0, zero_tag, words);
+  check_value("wrapped photon", words[1], candidate(100, -7, -440, 5, 0, 256, 0));
+  check_value("photon below minimum removed", words[67], 0);
+  check_value("invalid vertex word", words[0], 0);
+}
+
 // Vertex floor with negative z: z0 -7, -8 (pT 10) and -3 (pT 11) share bin 63, so SW = 31 and
 // SZ = -183, z = floor(-5.90) = -6 with the fraction flag. A truncating divide gives -5.
 static void test_vertex_floor(void) {
@@ -437,6 +476,49 @@ static void test_output_and_skip(void) {
   check("events after resync", found > 2);
 }
 
+// Commit of a new frame offset: the epoch flips at the next orbit start and the offset waits for
+// the next resynchronization
+static void test_commit_epoch(void) {
+  bpf_model_init(0);
+  memset(link_data, 0, sizeof link_data);
+  int pslverr;
+  idle_clocks(1000, 10);
+  check("commit write", bpf_model_apb_write(0x014, 30) == 0 && bpf_model_apb_write(0x008, 1) == 0);
+  idle_clocks(1000, -1);
+  check("commit determined", bpf_model_commit_complete() == 0);
+  check("commit no ambiguity", bpf_model_ambiguity_count() == 0);
+  check_value("epoch before flip", bpf_model_apb_read(0x400, &pslverr) & 1, 0);
+  while (bpf_model_clock_count() < 10 + 39204) idle_clocks(1, -1);
+  idle_clocks(1, 0);
+  check_value("epoch after flip", bpf_model_apb_read(0x400, &pslverr) & 1, 1);
+  while (bpf_model_clock_count() < 10 + 2 * 39204) idle_clocks(1, -1);
+  bpf_model_apb_write(0x008, 2);
+  idle_clocks(1, 0);
+  idle_clocks(600, -1);
+
+  unsigned long long word0;
+  int after_resync = 0;
+  while (bpf_model_event_ready()) {
+    bpf_model_pop_event(&word0, words, tag);
+    unsigned long long start, deadline;
+    bpf_model_event_times(&start, &deadline);
+    unsigned epoch = start >= 10 + 39204 ? 1 : 0;
+    check_value("event epoch", tag[3], epoch);
+    check_value("trailer epoch", (words[65] >> 31) & 1, epoch);
+    if (start < 10 + 2 * 39204) {
+      check_value("old offset", (start - 10) % 66, 0);
+    } else {
+      if (!after_resync) {
+        check_value("new offset start", start, 10 + 2 * 39204 + 30);
+        check("new offset slot 0", tag[0] == 0 && tag[2] == 2 && !((words[66] >> 59) & 1));
+      }
+      after_resync++;
+    }
+  }
+  check("events after new offset", after_resync > 2);
+  check_value("resyncs with offset", bpf_model_apb_read(0x744, &pslverr), 2);
+}
+
 static void test_registers(void) {
   bpf_model_init(1);
   memset(link_data, 0, sizeof link_data);
@@ -473,10 +555,13 @@ int bpf_model_selftest(void) {
   test_weight_case();
   test_weight_bound();
   test_region_slots();
+  test_large_regions();
+  test_wrap_invalid_vertex();
   test_vertex_floor();
   test_linking_tie();
   test_clock_level();
   test_output_and_skip();
+  test_commit_epoch();
   test_registers();
   printf("model_selftest: %d checks, %d failures\n", checks, failures);
   return failures;

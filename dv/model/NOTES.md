@@ -1,0 +1,56 @@
+# Reference model readings
+
+The model follows the interface specification. Where the text leaves a choice open, it takes the
+reading below, one per line. A test that depends on one of these points should say so.
+
+## Clocks, reset and timebase
+
+- Clock t is the t-th rising edge of clk_i after rst_ni is sampled high, and inputs and outputs on clock t are the port values seen at that edge, so word 0 of slot k is on clock N(k) + 471.
+- Clocks 0 and 1 after the core reset are the synchronous reset release and their inputs are ignored, so a testbench keeps bc0_i low and sends no frames for the first four clocks.
+- An ocr_i pulse on an orbit start clock applies to that orbit start, so O becomes 0 there.
+- A resynchronization is an orbit start like any other, so O increments (or goes to 0 after ocr_i), and only the first start after reset sets O to 0 unconditionally.
+- A misplaced bc0 requests a resynchronization that is performed at the next bc0 after it, never at the misplaced bc0 itself.
+- The bc0 that performs a resynchronization is not checked for its phase and is never a bc0 error.
+- Every orbit start without bc0 counts as a bc0 error, also while a resynchronization is already requested.
+- The bc0 error bit of an event covers the clocks after the previous scheduled slot start up to and including its own slot start.
+- A resynchronization requested while the timebase is stopped is merged into the first start.
+- When an orbit start both flips the epoch and performs a resynchronization, the epoch flips first and the frame and crossing offsets are loaded from the new bank.
+- A header on a clock where a skipped slot would have started belongs to the most recent scheduled slot start, so it opens a frame only within 8 clocks of that start.
+
+## Link lanes and states
+
+- A header that abandons an open frame opens a new one when it falls in the header window of the most recent slot start.
+- A payload word after the 62nd and before the trailer abandons the frame.
+- A trailer outside an open frame is ignored.
+- Delivery and the link error bits use the link state held before the verdict clock, even when link_up_i drops on the verdict clock itself.
+- A link that was DOWN before the verdict clock ignores the verdict and only moves to HUNTING (when link_up_i is high).
+- State changes from a verdict take effect on the verdict clock W(k), which is what LINK_STATE and the resynchronization flag see.
+- On a clock with both a verdict and a resynchronization, the verdict is applied first and the resynchronization then sends QUALIFYING and ACTIVE links to HUNTING.
+- The lock-lost counter counts every transition from ACTIVE to HUNTING, including one forced by a resynchronization, and never a drop to DOWN.
+- QUAL_COUNT and ERR_LIMIT at a verdict come from the bank of that slot's epoch.
+- The resynchronization flag is updated after the link updates of a clock, a slot starting on that clock takes the updated flag, and the flag can end on the resynchronization clock itself when every link is masked or down.
+- Only the links of the build take part in the end condition of a resynchronization.
+
+## Configuration and registers
+
+- LINK_MASK is not a shadow register (the commit lock covers TIMING to RES_THR), so it is not banked, and the model applies a write from the next clock and samples it at every verdict and for the resynchronization flag.
+- The testbench tells the model when a commit copy has completed, and the model flags the case where an orbit start lies between the earliest possible completion and that call.
+- A CTRL write with COMMIT while COMMIT_PENDING is set has no effect at all, so RESYNC and CLEAR in the same write are dropped too.
+- A CTRL write with RESYNC or CLEAR during a core reset has no effect at all, and a COMMIT written while the core is in reset is aborted at once with ABORT_CORE.
+- An APB reset returns STATUS (with CONFIG_LOST and ABORT_CORE) and LINK_MASK to their reset values, and a commit not yet completed counts as aborted with ABORT_APB set.
+- After power-on (both resets) STATUS reads 0, so a testbench that holds the core reset beyond the APB reset calls the core reset of the model as well.
+- A core reset drops every event whose trailer has not left the block.
+- Link counters for links and region counters for regions that the build does not have read as zero without PSLVERR.
+- Link counters increment at the verdict, region counters at the verdict in the model (later in the block), and EVENTS on the trailer clock, so a counter read is checked against the range of values over its request window.
+- The model has no memory errors: the ecc and late error bits are zero and the six memory counters read zero.
+
+## Event processing
+
+- Candidate phi is the wrapped phi in -720 to 719, and candidate eta is the input eta.
+- Neutral candidates are neutral hadrons and photons, and both get the pile-up weight.
+- When the vertex is invalid no track is kept, so every charged candidate is removed and the neutrals keep weight 256.
+- The NEUTRAL_PT_MIN cut also applies when the vertex is invalid.
+- The charged sum S of a hadronic cluster includes halo charged hadrons and tracks that the z cut removes later.
+- Pile-up neighbours are all kept tracks of the region whatever their identity (electron and muon tracks included).
+- A track with a muon assigned is a muon even when EM clusters are assigned to it, and all those EM clusters are photons.
+- Only the first slot of a new phase can be skipped, because the next one starts at least 66 clocks after the previous slot start.
