@@ -598,7 +598,7 @@ offset    name             access reset         fields
 0x100+4i  RES_THR[i]       RW     16            [15:0], i = 0 to 63
 ========= ================ ====== ============= ==============================================
 
-``CTRL`` reads as zero. Writing 1 to ``COMMIT`` locks the shadow registers (``TIMING`` to
+``CTRL`` reads as zero. Writing 1 to ``COMMIT`` locks the shadow registers (``LINK_MASK`` to
 ``RES_THR``) and sets ``COMMIT_PENDING`` until the core has copied them into its inactive
 configuration bank. ``RESYNC`` requests a resynchronization. ``CLEAR`` clears every counter.
 Writing 1 to ``COMMIT`` while ``COMMIT_PENDING`` is set completes with ``PSLVERR`` and has no
@@ -642,7 +642,8 @@ counts.
 Configuration commit and epochs
 -------------------------------
 
-The core holds two configuration banks, and the epoch bit selects the active one. Every event
+The core holds two configuration banks, and the epoch bit selects the active one. Every shadow
+register, the link mask included, is part of a bank. Every event
 carries the epoch in force at its slot start, and every stage reads the bank of its event's
 epoch, so a commit during traffic never mixes two configurations in one event.
 
@@ -651,7 +652,9 @@ epoch, so a commit during traffic never mixes two configurations in one event.
    core clocks after the previous epoch flip, so that no event in flight still reads that bank.
 3. When the copy is complete, ``COMMIT_PENDING`` clears and the shadow set is unlocked.
 4. At the next orbit start, the epoch flips, and slots starting from then on use the new bank.
-   The frame and crossing offsets of the new bank take effect at the next resynchronization.
+   The flip is on the orbit start clock itself, so a slot starting on that clock, and a
+   resynchronization performed on it, already use the new bank. Otherwise the frame and crossing
+   offsets of the new bank take effect at the next resynchronization.
 
 A second commit completed before the flip overwrites the inactive bank again, and one flip
 follows. Link limits above 30 are stored as written and clamped where they are used.

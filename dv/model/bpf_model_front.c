@@ -50,7 +50,6 @@ typedef struct event_node {
 static struct {
   // APB domain
   bpf_config_t shadow;
-  uint32_t link_mask;
   int commit_pending;
   int abort_core;
   int config_lost;
@@ -199,7 +198,6 @@ void bpf_model_core_reset(void) {
 
 void bpf_model_apb_reset(void) {
   bpf_config_reset(&model.shadow);
-  model.link_mask = 0;
   if (model.commit_pending) model.abort_apb = 1;
   model.commit_pending = 0;
   model.abort_core = 0;
@@ -386,7 +384,7 @@ static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
   for (int link = 0; link < bpf_build.links; link++) {
     lane_t *lane = &model.lanes[link];
     int verdict = frame_verdict(slot, link);
-    int masked = (model.link_mask >> link) & 1;
+    int masked = (config->link_mask >> link) & 1;
     int active = previous[link] == STATE_ACTIVE;
     int delivered = !masked && active && verdict == VERDICT_GOOD;
     node->verdict[link] = verdict;
@@ -524,7 +522,7 @@ void bpf_model_clock(int bc0, int ocr, unsigned int valid, unsigned int ctrl, un
     int waiting = 0;
     for (int link = 0; link < bpf_build.links; link++) {
       int state = model.lanes[link].state;
-      if (((model.link_mask >> link) & 1) || !((up >> link) & 1)) continue;
+      if (((model.bank[model.epoch].link_mask >> link) & 1) || !((up >> link) & 1)) continue;
       waiting |= state == STATE_HUNTING || state == STATE_QUALIFYING;
     }
     model.resync_active = waiting;
@@ -557,6 +555,7 @@ void bpf_model_output(int link, int *valid, int *ctrl, unsigned long long *data)
 static uint32_t *shadow_register(unsigned addr, uint32_t *mask) {
   bpf_config_t *s = &model.shadow;
   switch (addr) {
+    case 0x010: *mask = 0xFFFF; return &s->link_mask;
     case 0x014: *mask = 0x0FFF007F; return &s->timing;
     case 0x018: *mask = 0xFFFF; return &s->link_qual;
     case 0x01C: *mask = 0xFFFF0007; return &s->vtx_cut;
@@ -617,9 +616,6 @@ int bpf_model_apb_write(unsigned int addr, unsigned int data) {
     case 0x00C:
       if ((data >> 1) & 1) model.abort_core = 0;
       return 0;
-    case 0x010:
-      model.link_mask = data & 0xFFFF;
-      return 0;
     default:
       return 1;
   }
@@ -673,7 +669,6 @@ unsigned int bpf_model_apb_read(unsigned int addr, int *pslverr) {
     case 0x00C:
       return (unsigned)model.commit_pending | (unsigned)model.abort_core << 1 |
              (unsigned)model.config_lost << 2;
-    case 0x010: return model.link_mask;
     default: break;
   }
   uint32_t value = 0;

@@ -31,6 +31,7 @@ enum { COPY_NONE, COPY_CORE, COPY_HALO };
 
 // One configuration bank, as register values with unused bits cleared
 typedef struct {
+  uint32_t link_mask;
   uint32_t timing;
   uint32_t link_qual;
   uint32_t vtx_cut;

@@ -537,7 +537,7 @@ static void test_registers(void) {
   check_value("commit pending", bpf_model_apb_read(0x00C, &pslverr), 1);
   check("shadow locked", bpf_model_apb_write(0x018, 1) == 1);
   check("second commit refused", bpf_model_apb_write(0x008, 1) == 1);
-  check("mask not locked", bpf_model_apb_write(0x010, 3) == 0);
+  check("mask locked", bpf_model_apb_write(0x010, 3) == 1);
   bpf_model_commit_complete();
   check_value("commit done", bpf_model_apb_read(0x00C, &pslverr), 0);
   bpf_model_core_reset();

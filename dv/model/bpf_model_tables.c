@@ -107,6 +107,7 @@ int bpf_weight(int count, const unsigned *pt, const unsigned *dr2, int64_t media
 
 // Configuration reset values and fields
 void bpf_config_reset(bpf_config_t *config) {
+  config->link_mask = 0;
   config->timing = 0;
   config->link_qual = 0x0404;
   config->vtx_cut = 0x00080001;

@@ -33,11 +33,10 @@ reading below, one per line. A test that depends on one of these points should s
 
 ## Configuration and registers
 
-- LINK_MASK is not a shadow register (the commit lock covers TIMING to RES_THR), so it is not banked, and the model applies a write from the next clock and samples it at every verdict and for the resynchronization flag.
 - The testbench tells the model when a commit copy has completed, and the model flags the case where an orbit start lies between the earliest possible completion and that call.
 - A CTRL write with COMMIT while COMMIT_PENDING is set has no effect at all, so RESYNC and CLEAR in the same write are dropped too.
 - A CTRL write with RESYNC or CLEAR during a core reset has no effect at all, and a COMMIT written while the core is in reset is aborted at once with ABORT_CORE.
-- An APB reset returns STATUS (with CONFIG_LOST and ABORT_CORE) and LINK_MASK to their reset values, and a commit not yet completed counts as aborted with ABORT_APB set.
+- An APB reset returns STATUS (with CONFIG_LOST and ABORT_CORE) and the shadow registers to their reset values, and a commit not yet completed counts as aborted with ABORT_APB set.
 - After power-on (both resets) STATUS reads 0, so a testbench that holds the core reset beyond the APB reset calls the core reset of the model as well.
 - A core reset drops every event whose trailer has not left the block.
 - Link counters for links and region counters for regions that the build does not have read as zero without PSLVERR.
