@@ -41,11 +41,11 @@ slang_top = $(if $(call has_top,$(1)),--top bpf_top -G LARGE=$(LARGE_$(1)))
 yosys_read = read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_top,$(1)) \
   -f $(call filelist,$(1))
 
-.PHONY: all lint elab test format format-check clean \
+.PHONY: all lint elab test weights mutants format format-check clean \
 	$(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) \
 	$(addprefix elab-,$(CONFIGS))
 
-all: lint elab test
+all: lint elab test weights
 
 lint: $(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) format-check
 
@@ -80,3 +80,12 @@ test:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Pile-up weights of the reference model against a double-precision evaluation, bound 1/256
+weights:
+	$(PYTHON) dv/py/check_pu_weight.py --build $(BUILD_DIR)/weights
+
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree
+MUTANTS ?=
+mutants:
+	$(PYTHON) scripts/mutants.py run --out $(BUILD_DIR)/mutants --jobs $(JOBS) $(MUTANTS)
