@@ -24,3 +24,6 @@ rtl/control/bpf_cfg_ctrl.sv
 rtl/control/bpf_core_read_bridge.sv
 rtl/control/bpf_register_block.sv
 rtl/control/bpf_error_ctrl.sv
+rtl/backend/bpf_merge_fifo.sv
+rtl/backend/bpf_merge_node.sv
+rtl/backend/bpf_global_sorter.sv
