@@ -329,8 +329,8 @@ module bpf_timebase
   `BPF_ASSERT(SlotsApart, schedule |-> gap_q >= GapWidth'(SLOT_CLOCKS), clk_i, rst_ni)
   `BPF_ASSERT(RingFree, schedule |-> !ring_valid_q[seq_q], clk_i, rst_ni)
   `BPF_ASSERT(NoErrorWhenStopped, !running_q |-> !bc0_error, clk_i, rst_ni)
-  `BPF_ASSERT(StrobeFromLiveEntry, sched_o.out.pulse |-> ring_valid_q[sched_o.out.tag.seq], clk_i,
-              rst_ni)
+  `BPF_ASSERT(StrobeFromLiveEntry,
+              sched_o.deadline.pulse |-> ring_valid_q[sched_o.deadline.tag.seq], clk_i, rst_ni)
   `BPF_ASSERT(
       OneStrobeEntry,
       sched_o.deadline.pulse |-> !sched_o.slot_start.pulse || sched_o.slot_start.tag.seq != sched_o.deadline.tag.seq,
