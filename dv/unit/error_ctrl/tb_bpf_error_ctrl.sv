@@ -1,0 +1,614 @@
+// Error controller against a cycle model of the error word and counter rules
+
+`include "bpf_assert.svh"
+
+module tb_bpf_error_ctrl;
+  import bpf_pkg::*;
+  import bpf_reg_pkg::*;
+
+  parameter bit LARGE = 1'b0;
+
+  localparam int NumLinks = num_links(LARGE);
+  localparam int NumRegions = num_regions(LARGE);
+  localparam int Period = 4;
+  localparam longint unsigned MaxCycles = 400000;
+  localparam longint unsigned CountMax = 64'hFFFF_FFFF;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #(Period / 2) clk = ~clk;
+
+  // DUT ports
+  bpf_sched_t sched;
+  bpf_tb_flags_t tb_flags;
+  logic skip_pulse;
+  logic resync_pulse;
+  logic bc0_error_pulse;
+  logic running;
+  logic resync_active;
+  logic ingress_valid;
+  bpf_ingress_report_t ingress_report;
+  bpf_tag_t ingress_tag;
+  logic [NumLinks-1:0] eb_scrub;
+  bpf_link_state_e [NumLinks-1:0] link_state;
+  logic region_valid;
+  bpf_tag_t region_tag;
+  bpf_region_report_t [NumRegions-1:0] region_report;
+  logic [NumRegions-1:0] cb_scrub;
+  logic sorter_valid;
+  bpf_tag_t sorter_tag;
+  logic sorter_uncorrectable;
+  logic [7:0] sorter_corrected;
+  logic [OUT_LINKS-1:0] ob_corrected;
+  logic [OUT_LINKS-1:0] ob_uncorrectable;
+  logic event_sent;
+  logic clear;
+  logic epoch;
+  logic abort_apb;
+  logic rd_req;
+  bpf_addr_t rd_addr;
+  bpf_data_t rd_data;
+  logic rd_ack;
+  bpf_error_word_t err_word;
+  logic err_word_valid;
+  bpf_tag_t err_word_tag;
+
+  bpf_error_ctrl #(
+      .LARGE(LARGE)
+  ) dut (
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .sched_i               (sched),
+      .tb_flags_i            (tb_flags),
+      .skip_pulse_i          (skip_pulse),
+      .resync_pulse_i        (resync_pulse),
+      .bc0_error_pulse_i     (bc0_error_pulse),
+      .running_i             (running),
+      .resync_active_i       (resync_active),
+      .ingress_valid_i       (ingress_valid),
+      .ingress_report_i      (ingress_report),
+      .ingress_tag_i         (ingress_tag),
+      .eb_scrub_corrected_i  (eb_scrub),
+      .link_state_i          (link_state),
+      .region_valid_i        (region_valid),
+      .region_tag_i          (region_tag),
+      .region_report_i       (region_report),
+      .cb_scrub_corrected_i  (cb_scrub),
+      .sorter_valid_i        (sorter_valid),
+      .sorter_tag_i          (sorter_tag),
+      .sorter_uncorrectable_i(sorter_uncorrectable),
+      .sorter_corrected_i    (sorter_corrected),
+      .ob_corrected_i        (ob_corrected),
+      .ob_uncorrectable_i    (ob_uncorrectable),
+      .event_sent_i          (event_sent),
+      .clear_i               (clear),
+      .epoch_i               (epoch),
+      .abort_apb_i           (abort_apb),
+      .rd_req_i              (rd_req),
+      .rd_addr_i             (rd_addr),
+      .rd_data_o             (rd_data),
+      .rd_ack_o              (rd_ack),
+      .err_word_o            (err_word),
+      .err_word_valid_o      (err_word_valid),
+      .err_word_tag_o        (err_word_tag)
+  );
+
+  // Bookkeeping
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+  int unsigned words_checked = 0;
+  int unsigned reads_checked = 0;
+  int unsigned saturated_seen = 0;
+
+  task automatic check(input string what, input logic condition);
+    checks++;
+    if (condition !== 1'b1) begin
+      errors++;
+      if (errors < 20) $display("error: %s (cycle %0d)", what, cycle);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (cycle > MaxCycles) $fatal(1, "watchdog: no end after %0d cycles", MaxCycles);
+  end
+
+  // Model of the interface rules
+  longint unsigned m_link[MAX_LINKS][4];
+  longint unsigned m_region[MAX_REGIONS][NUM_KINDS][2];
+  longint unsigned m_ecc[6];
+  longint unsigned m_tb[4];
+  logic [63:0] m_word[8];
+
+  function automatic longint unsigned add_sat(longint unsigned value, longint unsigned increment);
+    return (value + increment > CountMax) ? CountMax : value + increment;
+  endfunction
+
+  function automatic int popcount(logic [15:0] bits);
+    int total = 0;
+    for (int i = 0; i < 16; i++) total += int'(bits[i]);
+    return total;
+  endfunction
+
+  task automatic model_reset();
+    foreach (m_link[l, c]) m_link[l][c] = 0;
+    foreach (m_region[r, k, x]) m_region[r][k][x] = 0;
+    foreach (m_ecc[i]) m_ecc[i] = 0;
+    foreach (m_tb[i]) m_tb[i] = 0;
+    foreach (m_word[i]) m_word[i] = '0;
+  endtask
+
+  // Expected register value, by address, from the register table
+  function automatic longint unsigned model_read(bpf_addr_t addr);
+    int offset;
+    if (addr == 12'h400) begin
+      return {60'd0, abort_apb, resync_active, running, epoch};
+    end
+    if (addr == 12'h404) begin
+      logic [63:0] value = '0;
+      for (int l = 0; l < NumLinks; l++) value[2*l+:2] = link_state[l];
+      return value;
+    end
+    if (addr >= 12'h500 && addr < 12'h600) begin
+      offset = int'(addr) - 'h500;
+      return (offset / 16 < NumLinks) ? m_link[offset/16][(offset%16)/4] : 0;
+    end
+    if (addr >= 12'h600 && addr < 12'h720) begin
+      offset = int'(addr) - 'h600;
+      return (offset / 32 < NumRegions) ? m_region[offset/32][(offset%32)/8][(offset%8)/4] : 0;
+    end
+    if (addr >= 12'h720 && addr < 12'h738) return m_ecc[(int'(addr)-'h720)/4];
+    if (addr >= 12'h740 && addr < 12'h750) return m_tb[(int'(addr)-'h740)/4];
+    return 0;
+  endfunction
+
+  // Events of the current traffic phase
+  typedef struct {
+    bpf_tag_t tag;
+    longint unsigned start;
+    longint unsigned ingress_at;
+    longint unsigned region_at;
+    longint unsigned sorter_at;
+    longint unsigned frame_at;
+    bpf_tb_flags_t flags;
+    bpf_ingress_report_t ingress;
+    bpf_region_report_t [MAX_REGIONS-1:0] region;
+    logic sorter_unc;
+    logic [7:0] sorter_corr;
+  } event_t;
+
+  event_t events[$];
+  int unsigned next_seq = 0;
+  int unsigned next_slot = 0;
+
+  function automatic logic [9:0] small_count(int unsigned chance);
+    if ($urandom_range(99) >= chance) return '0;
+    return ($urandom_range(9) == 0) ? 10'($urandom_range(1023)) : 10'($urandom_range(5));
+  endfunction
+
+  task automatic plan_events(input int count, input int unsigned period,
+                             input longint unsigned first, input int unsigned error_chance);
+    for (int n = 0; n < count; n++) begin
+      event_t e;
+      e.start = first + longint'(n) * period;
+      e.ingress_at = e.start + 1 + 64'($urandom_range(period - 1));
+      e.region_at = e.start + 2 * period + 1 + 64'($urandom_range(period - 1));
+      e.sorter_at = e.start + 4 * period + 1 + 64'($urandom_range(period - 1));
+      e.frame_at = e.start + 6 * period;
+      e.tag = '{
+          seq: 3'(next_seq),
+          epoch: 1'($urandom_range(1)),
+          slot: 10'(next_slot % SLOTS_PER_ORBIT),
+          bx: 12'($urandom_range(3563)),
+          orbit: 24'($urandom)
+      };
+      next_seq++;
+      next_slot++;
+      e.flags   = ($urandom_range(99) < error_chance) ? 3'($urandom_range(7)) : '0;
+      e.ingress = '0;
+      if ($urandom_range(99) < error_chance) begin
+        e.ingress.crc = 16'($urandom);
+        e.ingress.id_mismatch = 16'($urandom);
+        e.ingress.missing = 16'($urandom);
+        e.ingress.lock_lost = 16'($urandom) & 16'($urandom);
+        e.ingress.ecc_uncorrectable = ($urandom_range(3) == 0);
+        e.ingress.ecc_corrected = 8'($urandom_range(255));
+      end
+      e.region = '0;
+      for (int r = 0; r < MAX_REGIONS; r++) begin
+        for (int k = 0; k < NUM_KINDS; k++) begin
+          e.region[r].core_trunc[k] = small_count(error_chance);
+          e.region[r].halo_drop[k]  = small_count(error_chance);
+        end
+        e.region[r].overflow = (e.region[r].core_trunc != '0) || (e.region[r].halo_drop != '0);
+      end
+      e.sorter_unc  = ($urandom_range(99) < error_chance / 2);
+      e.sorter_corr = ($urandom_range(99) < error_chance) ? 8'($urandom_range(255)) : '0;
+      events.push_back(e);
+    end
+  endtask
+
+  // Per-cycle random background and requests from the test sequence
+  int unsigned pulse_chance = 0;
+  logic clear_request = 1'b0;
+  logic read_request = 1'b0;
+  bpf_addr_t read_request_addr;
+
+  task automatic drive_idle();
+    sched = '0;
+    tb_flags = '0;
+    skip_pulse = 1'b0;
+    resync_pulse = 1'b0;
+    bc0_error_pulse = 1'b0;
+    ingress_valid = 1'b0;
+    ingress_report = '0;
+    ingress_tag = '0;
+    eb_scrub = '0;
+    region_valid = 1'b0;
+    region_tag = '0;
+    region_report = '0;
+    cb_scrub = '0;
+    sorter_valid = 1'b0;
+    sorter_tag = '0;
+    sorter_uncorrectable = 1'b0;
+    sorter_corrected = '0;
+    ob_corrected = '0;
+    ob_uncorrectable = '0;
+    event_sent = 1'b0;
+    clear = 1'b0;
+    rd_req = 1'b0;
+    rd_addr = '0;
+  endtask
+
+  function automatic logic chance(int unsigned percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  task automatic drive_cycle();
+    drive_idle();
+    foreach (events[i]) begin
+      if (events[i].start == cycle) begin
+        sched.slot_start = '{pulse: 1'b1, tag: events[i].tag};
+        tb_flags = events[i].flags;
+      end
+      if (events[i].ingress_at == cycle) begin
+        ingress_valid = 1'b1;
+        ingress_report = events[i].ingress;
+        ingress_tag = events[i].tag;
+      end
+      if (events[i].region_at == cycle) begin
+        region_valid = 1'b1;
+        region_tag   = events[i].tag;
+        for (int r = 0; r < NumRegions; r++) region_report[r] = events[i].region[r];
+      end
+      if (events[i].sorter_at == cycle) begin
+        sorter_valid = 1'b1;
+        sorter_tag = events[i].tag;
+        sorter_uncorrectable = events[i].sorter_unc;
+        sorter_corrected = events[i].sorter_corr;
+      end
+      if (events[i].frame_at == cycle) begin
+        sched.frame = '{pulse: 1'b1, tag: events[i].tag};
+      end
+    end
+    skip_pulse = chance(pulse_chance);
+    resync_pulse = chance(pulse_chance);
+    bc0_error_pulse = chance(pulse_chance);
+    event_sent = chance(pulse_chance);
+    for (int l = 0; l < NumLinks; l++) eb_scrub[l] = chance(pulse_chance / 2);
+    for (int r = 0; r < NumRegions; r++) cb_scrub[r] = chance(pulse_chance / 2);
+    for (int o = 0; o < OUT_LINKS; o++) begin
+      ob_corrected[o] = chance(pulse_chance / 2);
+      ob_uncorrectable[o] = chance(pulse_chance / 4);
+    end
+    clear   = clear_request;
+    rd_req  = read_request;
+    rd_addr = read_request_addr;
+  endtask
+
+  // Model update with the inputs sampled at this edge
+  logic expect_word_valid = 1'b0;
+  logic [63:0] expect_word;
+  bpf_tag_t expect_tag;
+
+  task automatic model_clock();
+    logic [15:0] link_bits;
+    logic [15:0] scrub_bits;
+    link_bits = 16'((32'd1 << NumLinks) - 1);
+    expect_word_valid = sched.frame.pulse;
+
+    // Error words
+    if (sched.slot_start.pulse) begin
+      m_word[sched.slot_start.tag.seq] = '0;
+      m_word[sched.slot_start.tag.seq][59] = tb_flags.skipped;
+      m_word[sched.slot_start.tag.seq][58] = tb_flags.resync;
+      m_word[sched.slot_start.tag.seq][60] = tb_flags.bc0_error;
+    end
+    if (ingress_valid) begin
+      m_word[ingress_tag.seq][15:0] |= ingress_report.crc & link_bits;
+      m_word[ingress_tag.seq][31:16] |= ingress_report.id_mismatch & link_bits;
+      m_word[ingress_tag.seq][47:32] |= ingress_report.missing & link_bits;
+      m_word[ingress_tag.seq][57] |= ingress_report.ecc_uncorrectable;
+    end
+    if (region_valid) begin
+      for (int r = 0; r < NumRegions; r++) begin
+        m_word[region_tag.seq][48+r] |= region_report[r].overflow;
+      end
+    end
+    if (sorter_valid) m_word[sorter_tag.seq][57] |= sorter_uncorrectable;
+    if (sched.frame.pulse) begin
+      expect_word = m_word[sched.frame.tag.seq];
+      expect_tag  = sched.frame.tag;
+    end
+
+    // Counters, the clear wins over every increment of its clock
+    if (clear) begin
+      model_reset_counters();
+      return;
+    end
+    if (ingress_valid) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        m_link[l][0] = add_sat(m_link[l][0], 64'(ingress_report.crc[l]));
+        m_link[l][1] = add_sat(m_link[l][1], 64'(ingress_report.id_mismatch[l]));
+        m_link[l][2] = add_sat(m_link[l][2], 64'(ingress_report.missing[l]));
+        m_link[l][3] = add_sat(m_link[l][3], 64'(ingress_report.lock_lost[l]));
+      end
+      m_ecc[0] = add_sat(m_ecc[0], 64'(ingress_report.ecc_corrected));
+      m_ecc[1] = add_sat(m_ecc[1], 64'(ingress_report.ecc_uncorrectable));
+    end
+    if (region_valid) begin
+      for (int r = 0; r < NumRegions; r++) begin
+        for (int k = 0; k < NUM_KINDS; k++) begin
+          m_region[r][k][0] = add_sat(m_region[r][k][0], 64'(region_report[r].core_trunc[k]));
+          m_region[r][k][1] = add_sat(m_region[r][k][1], 64'(region_report[r].halo_drop[k]));
+        end
+      end
+    end
+    if (sorter_valid) begin
+      m_ecc[2] = add_sat(m_ecc[2], 64'(sorter_corrected));
+      m_ecc[3] = add_sat(m_ecc[3], 64'(sorter_uncorrectable));
+    end
+    scrub_bits = 16'(eb_scrub);
+    m_ecc[0] = add_sat(m_ecc[0], 64'(popcount(scrub_bits)));
+    scrub_bits = 16'(cb_scrub);
+    m_ecc[2] = add_sat(m_ecc[2], 64'(popcount(scrub_bits)));
+    m_ecc[4] = add_sat(m_ecc[4], 64'(popcount(16'(ob_corrected))));
+    m_ecc[5] = add_sat(m_ecc[5], 64'(popcount(16'(ob_uncorrectable))));
+    m_tb[0] = add_sat(m_tb[0], 64'(skip_pulse));
+    m_tb[1] = add_sat(m_tb[1], 64'(resync_pulse));
+    m_tb[2] = add_sat(m_tb[2], 64'(bc0_error_pulse));
+    m_tb[3] = add_sat(m_tb[3], 64'(event_sent));
+  endtask
+
+  task automatic model_reset_counters();
+    foreach (m_link[l, c]) m_link[l][c] = 0;
+    foreach (m_region[r, k, x]) m_region[r][k][x] = 0;
+    foreach (m_ecc[i]) m_ecc[i] = 0;
+    foreach (m_tb[i]) m_tb[i] = 0;
+  endtask
+
+  // Reads in flight: the value must lie between the model at the request and at the ack
+  typedef struct {
+    bpf_addr_t addr;
+    longint unsigned low;
+    longint unsigned requested;
+  } read_t;
+
+  read_t reads[$];
+  int read_latency = -1;
+
+  task automatic check_outputs();
+    check($sformatf("error word valid %0d expected %0d", err_word_valid, expect_word_valid),
+          err_word_valid == expect_word_valid);
+    if (expect_word_valid && err_word_valid) begin
+      words_checked++;
+      check($sformatf("error word %h expected %h", err_word, expect_word), err_word == expect_word);
+      check("error word tag", err_word_tag == expect_tag);
+    end
+    if (rd_ack) begin
+      read_t r;
+      longint unsigned high;
+      if (reads.size() == 0) begin
+        check("acknowledge without a read", 1'b0);
+        return;
+      end
+      r = reads.pop_front();
+      if (read_latency < 0) read_latency = int'(cycle - r.requested);
+      check($sformatf("read latency %0d, first was %0d", cycle - r.requested, read_latency),
+            int'(cycle - r.requested) == read_latency && read_latency <= 4);
+      high = model_read(r.addr);
+      reads_checked++;
+      if (rd_data == 32'hFFFF_FFFF) saturated_seen++;
+      check($sformatf("read %h = %h, expected %h to %h", r.addr, rd_data, r.low, high),
+            64'(rd_data) >= r.low && 64'(rd_data) <= high);
+    end
+  endtask
+
+  // One clock: drive at the falling edge, model and check at the rising edge
+  task automatic step();
+    @(negedge clk);
+    drive_cycle();
+    if (rd_req) begin
+      reads.push_back('{addr: rd_addr, low: model_read(rd_addr), requested: cycle});
+    end
+    @(posedge clk);
+    if (rst_n) model_clock();
+    cycle++;
+    #1;
+    if (rst_n) check_outputs();
+    clear_request = 1'b0;
+    read_request  = 1'b0;
+  endtask
+
+  task automatic run(input longint unsigned last);
+    while (cycle < last) step();
+  endtask
+
+  task automatic read_register(input bpf_addr_t addr);
+    read_request = 1'b1;
+    read_request_addr = addr;
+    step();
+    repeat (6) step();
+  endtask
+
+  task automatic read_all();
+    read_register(12'h400);
+    read_register(12'h404);
+    for (int a = 'h500; a < 'h750; a += 4) begin
+      if (a >= 'h738 && a < 'h740) continue;
+      read_register(bpf_addr_t'(a));
+    end
+  endtask
+
+  task automatic traffic(input int count, input int unsigned period,
+                         input int unsigned error_chance, input int unsigned pulses);
+    longint unsigned first = cycle + 3;
+    events.delete();
+    plan_events(count, period, first, error_chance);
+    pulse_chance = pulses;
+    run(first + 64'(count + 7) * period);
+    pulse_chance = 0;
+    repeat (4) step();
+  endtask
+
+  task automatic reset_core();
+    @(negedge clk);
+    rst_n = 1'b0;
+    events.delete();
+    reads.delete();
+    expect_word_valid = 1'b0;
+    model_reset();
+    next_seq = 0;
+    repeat (3) step();
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) step();
+  endtask
+
+  // Sim-only preload of every counter of the DUT and of the model
+  task automatic preload(input longint unsigned base);
+    @(negedge clk);
+    for (int l = 0; l < NumLinks; l++) begin
+      for (int c = 0; c < 4; c++) begin
+        m_link[l][c] = base - longint'($urandom_range(3));
+        dut.link_count_q[l][c] = 32'(m_link[l][c]);
+      end
+    end
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int k = 0; k < NUM_KINDS; k++) begin
+        for (int x = 0; x < 2; x++) begin
+          m_region[r][k][x] = base - longint'($urandom_range(700));
+          dut.region_count_q[r][k][x] = 32'(m_region[r][k][x]);
+        end
+      end
+    end
+    for (int i = 0; i < 6; i++) begin
+      m_ecc[i] = base - longint'($urandom_range(300));
+      dut.ecc_count_q[i] = 32'(m_ecc[i]);
+    end
+    for (int i = 0; i < 4; i++) begin
+      m_tb[i] = base - longint'($urandom_range(3));
+      dut.tb_count_q[i] = 32'(m_tb[i]);
+    end
+  endtask
+
+  initial begin
+    drive_idle();
+    running = 1'b0;
+    resync_active = 1'b0;
+    epoch = 1'b0;
+    abort_apb = 1'b0;
+    link_state = '0;
+    model_reset();
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) step();
+
+    // Reset values
+    read_all();
+
+    // Error words only
+    traffic(24, 12, 100, 0);
+
+    // Error words with every counter input busy, and status inputs
+    traffic(40, 10, 60, 30);
+    for (int n = 0; n < 8; n++) begin
+      running = 1'($urandom_range(1));
+      resync_active = 1'($urandom_range(1));
+      epoch = 1'($urandom_range(1));
+      abort_apb = 1'($urandom_range(1));
+      for (int l = 0; l < NumLinks; l++) link_state[l] = bpf_link_state_e'($urandom_range(3));
+      read_register(12'h400);
+      read_register(12'h404);
+    end
+    read_all();
+
+    // Reads during traffic
+    fork
+      traffic(30, 9, 70, 40);
+      begin
+        repeat (120) begin
+          read_request = 1'b1;
+          read_request_addr = bpf_addr_t'('h500 + 4 * $urandom_range(('h750 - 'h500) / 4 - 1));
+          if (read_request_addr >= 12'h738 && read_request_addr < 12'h740) begin
+            read_request_addr = 12'h744;
+          end
+          repeat (3 + $urandom_range(4)) @(posedge clk);
+          #2;
+        end
+      end
+    join
+    read_all();
+
+    // Clear on clocks with increments
+    fork
+      traffic(30, 9, 80, 60);
+      begin
+        repeat (25) begin
+          repeat (5 + $urandom_range(20)) @(posedge clk);
+          #2;
+          clear_request = 1'b1;
+        end
+      end
+    join
+    read_all();
+
+    // Saturation from a preload just below the maximum
+    preload(CountMax - 2);
+    traffic(20, 10, 100, 60);
+    read_all();
+    check($sformatf("saturated reads seen %0d", saturated_seen), saturated_seen > 20);
+
+    // Clear wins at saturation too
+    clear_request = 1'b1;
+    pulse_chance  = 100;
+    step();
+    pulse_chance = 0;
+    repeat (4) step();
+    read_all();
+
+    // Core reset in the middle of traffic, then traffic again
+    events.delete();
+    plan_events(12, 10, cycle + 3, 100);
+    pulse_chance = 30;
+    run(cycle + 50);
+    pulse_chance = 0;
+    reset_core();
+    read_all();
+    traffic(20, 11, 80, 30);
+    read_all();
+
+    $display("%0d checks, %0d errors, %0d error words, %0d reads", checks, errors, words_checked,
+             reads_checked);
+    if (errors == 0 && words_checked > 100 && reads_checked > 500) begin
+      $display("PASS bpf_error_ctrl");
+    end else begin
+      $display("FAIL bpf_error_ctrl");
+    end
+    $finish;
+  end
+
+endmodule
