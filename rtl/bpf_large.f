@@ -27,3 +27,5 @@ rtl/control/bpf_error_ctrl.sv
 rtl/backend/bpf_merge_fifo.sv
 rtl/backend/bpf_merge_node.sv
 rtl/backend/bpf_global_sorter.sv
+rtl/backend/bpf_output_buffer.sv
+rtl/backend/bpf_output_framer.sv
