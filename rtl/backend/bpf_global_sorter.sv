@@ -1,10 +1,9 @@
-// Global sort: merges the regions' top 32 lists into the event's ranks 0 to 127, two per clock.
+// Global sort, which merges the regions' top 32 lists into the event's ranks 0 to 127.
 // From the merge strobe every region's candidate buffer is read at one shared address per clock,
-// one pair of ranks per read, and each list streams into the leaf queues of a tree of two-wide
-// merge nodes. Every node runs a 64-clock window two clocks ahead of its consumer, so the root
-// sends its 64 pairs on consecutive clocks at a fixed offset from the strobe.
-// A word lost to a double-bit error keeps the sort key of the rank above it in its region so the
-// list stays sorted, and it is sent as a null word.
+// and each list streams into the leaf queues of a tree of two-wide merge nodes. Every node runs a
+// 64-clock window two clocks ahead of its consumer, so the root sends its 64 pairs on consecutive
+// clocks at a fixed offset from the strobe. A word lost to a double-bit error keeps the sort key of
+// the rank above it in its region, so the list stays sorted, and it is sent as a null word.
 
 `include "bpf_assert.svh"
 

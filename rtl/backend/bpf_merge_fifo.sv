@@ -1,9 +1,7 @@
 // Input queue of a merge node with a registered head.
 // The head register is what the node compares, so a pop only steers the head multiplexer between
 // the body, the incoming word and zero. An empty queue shows an all-zero head, which is the
-// sentinel that loses every comparison. LIMIT is the number of words a stream carries per event
-// (0 for an endless stream). LIMIT and fire_i, the clocks on which the consumer compares the
-// head, only feed the starvation assertion.
+// sentinel that loses every comparison.
 
 `include "bpf_assert.svh"
 
@@ -104,7 +102,8 @@ module bpf_merge_fifo #(
   assign head_o   = head_q;
   assign popped_o = popped_q;
 
-  // The head may only be empty under a firing consumer once a limited stream has been read whole
+  // Under a firing consumer the head may only be empty once a stream of LIMIT words (0 for an
+  // endless stream) has been read whole
   if (LIMIT == 0) begin : g_endless
     `BPF_ASSERT(NoStarvation, fire_i && !flush_i |-> head_valid_q, clk_i, rst_ni)
   end else begin : g_limited

@@ -1,11 +1,9 @@
-// Two-wide merge node: merges two descending streams of pairs into one, two words per clock.
-// Each input is split into an even and an odd queue, so the heads of one input are always its
-// next two words. Lane x compares the even head of A with the odd head of B and lane y the odd
-// head of A with the even head of B; each lane pops the larger, which is the first level of a
-// four-input bitonic merger and the only logic in the feedback loop. The pair that leaves the
-// lanes is ordered by one more compare-exchange in the next clock.
-// The node fires on every clock of its 64-clock window for which the consumer has room, counted
-// with credits that return one clock after the consumer pops and are usable on that clock.
+// Two-wide merge node, which merges two descending streams into one at two words per clock.
+// Each input is split into an even and an odd queue, so the two heads of an input are always its
+// next two words. Lane x compares the even head of A with the odd head of B, lane y the odd head of
+// A with the even head of B, and each lane pops the larger. This is the first level of a
+// four-input bitonic merger and the only logic in the feedback loop, and the second level orders
+// the pair one clock later.
 
 `include "bpf_assert.svh"
 
@@ -113,7 +111,8 @@ module bpf_merge_node #(
 
   assign in_window = start_i || (remaining_q != '0);
 
-  // Credits, restarted with every window because the consumer queue is flushed then
+  // Credits, restarted with every window because the consumer queue is flushed then. A credit is
+  // usable on the clock it returns, because a four-deep consumer queue only just covers the loop.
   if (OUT_CREDIT == 0) begin : g_free
     assign room = 1'b1;
 
