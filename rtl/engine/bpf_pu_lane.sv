@@ -60,7 +60,7 @@ module bpf_pu_lane
   logic [SquareW-1:0] phi_square_q;
 
   function automatic logic in_window(logic signed [DiffW-1:0] diff);
-    return diff <= DiffW'(PU_DCOORD_MAX) && diff >= -DiffW'(PU_DCOORD_MAX);
+    return diff <= signed'(DiffW'(PU_DCOORD_MAX)) && diff >= -signed'(DiffW'(PU_DCOORD_MAX));
   endfunction
 
   // Inside the window both differences fit eight signed bits, so the squares are 8 x 8
