@@ -13,31 +13,30 @@ module bpf_apb_regs
 #(
     parameter bit LARGE = 1'b0
 ) (
-    input  logic                      pclk_i,
-    input  logic                      presetn_i,
-    input  logic                      psel_i,
-    input  logic                      penable_i,
-    input  logic                      pwrite_i,
+    input  logic      pclk_i,
+    input  logic      presetn_i,
+    input  logic      psel_i,
+    input  logic      penable_i,
+    input  logic      pwrite_i,
     // Bits 1:0 of the address are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpf_addr_t                 paddr_i,
+    input  bpf_addr_t paddr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bpf_data_t                 pwdata_i,
-    output bpf_data_t                 prdata_o,
-    output logic                      pready_o,
-    output logic                      pslverr_o,
-    output bpf_cfg_t                  shadow_o,
-    output logic      [MAX_LINKS-1:0] link_mask_o,
-    output logic                      commit_req_o,
-    input  logic                      commit_ack_i,
-    output logic                      read_req_o,
-    output bpf_addr_t                 read_addr_o,
-    input  logic                      read_ack_i,
-    input  bpf_data_t                 read_data_i,
-    input  logic                      core_notice_i,
-    output logic                      core_notice_ack_o,
-    output logic                      resync_pulse_o,
-    output logic                      clear_pulse_o
+    input  bpf_data_t pwdata_i,
+    output bpf_data_t prdata_o,
+    output logic      pready_o,
+    output logic      pslverr_o,
+    output bpf_cfg_t  shadow_o,
+    output logic      commit_req_o,
+    input  logic      commit_ack_i,
+    output logic      read_req_o,
+    output bpf_addr_t read_addr_o,
+    input  logic      read_ack_i,
+    input  bpf_data_t read_data_i,
+    input  logic      core_notice_i,
+    output logic      core_notice_ack_o,
+    output logic      resync_pulse_o,
+    output logic      clear_pulse_o
 );
 
   localparam int unsigned NumLinks = num_links(LARGE);
@@ -83,7 +82,6 @@ module bpf_apb_regs
 
   // State
   bpf_cfg_t shadow_q;
-  logic [MAX_LINKS-1:0] link_mask_q;
   commit_state_e commit_state_q;
   logic commit_req_q;
   logic abort_core_q;
@@ -140,10 +138,7 @@ module bpf_apb_regs
           local_rdata[STATUS_ABORT_CORE] = abort_core_q;
           local_rdata[STATUS_CONFIG_LOST] = config_lost_q;
         end
-        REG_LINK_MASK: begin
-          shadow_reg = 1'b0;
-          local_rdata[MAX_LINKS-1:0] = link_mask_q;
-        end
+        REG_LINK_MASK: local_rdata[MAX_LINKS-1:0] = shadow_q.link_mask;
         REG_TIMING: begin
           local_rdata[6:0]   = shadow_q.frame_offset;
           local_rdata[27:16] = shadow_q.bx_offset;
@@ -230,11 +225,10 @@ module bpf_apb_regs
     end
   end
 
-  // Shadow set and LINK_MASK
+  // Shadow set
   always_ff @(posedge pclk_i or negedge presetn_i) begin
     if (!presetn_i) begin
       shadow_q <= CFG_RESET;
-      link_mask_q <= '0;
     end else if (write_ok) begin
       if (word_addr >= REG_RES_THR && word_addr < REG_RES_THR_END) begin
         shadow_q.res_thr[word_addr[7:2]] <= pwdata_i[PT_W-1:0];
@@ -244,7 +238,7 @@ module bpf_apb_regs
         shadow_q.pu_invrms[word_addr[4:2]] <= pwdata_i[15:0];
       end else begin
         case (word_addr)
-          REG_LINK_MASK: link_mask_q <= pwdata_i[MAX_LINKS-1:0];
+          REG_LINK_MASK: shadow_q.link_mask <= pwdata_i[MAX_LINKS-1:0];
           REG_TIMING: begin
             shadow_q.frame_offset <= pwdata_i[6:0];
             shadow_q.bx_offset <= pwdata_i[27:16];
@@ -271,13 +265,7 @@ module bpf_apb_regs
     end
   end
 
-  // The LINK_MASK field of the shadow set is not used, the live register replaces it in the core
-  always_comb begin
-    shadow_o = shadow_q;
-    shadow_o.link_mask = '0;
-  end
-
-  assign link_mask_o = link_mask_q;
+  assign shadow_o = shadow_q;
 
   // Control pulses
   logic commit_write;

@@ -10,31 +10,31 @@
 module bpf_cfg_ctrl
   import bpf_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     apb_rst_ni,
-    input  logic                     commit_req_i,
-    output logic                     commit_ack_o,
-    input  bpf_cfg_t                 shadow_i,
-    input  logic     [MAX_LINKS-1:0] link_mask_i,
-    output logic                     notice_o,
-    input  logic                     notice_ack_i,
-    input  logic                     read_busy_i,
-    output logic                     apb_ready_o,
-    input  logic                     resync_pulse_i,
-    input  logic                     clear_pulse_i,
-    output logic                     resync_req_o,
-    output logic                     clear_o,
-    input  logic                     orbit_start_i,
-    output bpf_cfg_t [          1:0] cfg_o,
-    output logic                     epoch_o,
-    output logic                     abort_apb_o
+    input  logic           clk_i,
+    input  logic           rst_ni,
+    input  logic           apb_rst_ni,
+    input  logic           commit_req_i,
+    output logic           commit_ack_o,
+    input  bpf_cfg_t       shadow_i,
+    output logic           notice_o,
+    input  logic           notice_ack_i,
+    input  logic           read_busy_i,
+    output logic           apb_ready_o,
+    input  logic           resync_pulse_i,
+    input  logic           clear_pulse_i,
+    output logic           resync_req_o,
+    output logic           clear_o,
+    input  logic           orbit_start_i,
+    output bpf_cfg_t [1:0] cfg_o,
+    output logic           epoch_o,
+    output logic           abort_apb_o
 );
 
   localparam int unsigned FlipGuard = 640;
   localparam int unsigned GuardW = $clog2(FlipGuard + 1);
   localparam int unsigned CheckClocks = 4;
   localparam int unsigned PulseDelay = 2;
+  localparam int unsigned PulseSettle = 4;
 
   typedef enum logic [1:0] {
     COPY_IDLE,
@@ -47,7 +47,6 @@ module bpf_cfg_ctrl
   logic apb_up;
   logic commit_req;
   logic notice_ack;
-  logic [MAX_LINKS-1:0] link_mask;
 
   bpf_sync_2ff #(
       .WIDTH(3),
@@ -57,17 +56,6 @@ module bpf_cfg_ctrl
       .rst_ni(rst_ni),
       .d_i   ({apb_rst_ni, commit_req_i, notice_ack_i}),
       .q_o   ({apb_up, commit_req, notice_ack})
-  );
-
-  // Each mask bit acts on its own link, so the bits may cross independently
-  bpf_sync_2ff #(
-      .WIDTH(MAX_LINKS),
-      .RESET_VALUE('0)
-  ) u_mask_sync (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .d_i   (link_mask_i),
-      .q_o   (link_mask)
   );
 
   // Reset notice
@@ -84,19 +72,23 @@ module bpf_cfg_ctrl
   assign notice_o = notice_q;
   assign apb_ready_o = !notice_q;
 
-  // Control pulses. A reset of either domain makes the pulse synchronizer emit one false pulse,
-  // so the pulses are delayed past the reset synchronizers and dropped while either side is
-  // recovering.
-  logic [PulseDelay-1:0] resync_delay_q;
-  logic [PulseDelay-1:0] clear_delay_q;
+  // Control pulses. A reset of either domain can make a pulse synchronizer emit one false
+  // pulse. After a core reset it comes on the third clock, so the first clocks are ignored. After
+  // an APB reset it comes as the APB reset state arrives here, so pulses are delayed by two
+  // clocks and dropped while the APB side is in reset.
+  logic [PulseSettle-1:0] settle_q;
+  logic [ PulseDelay-1:0] resync_delay_q;
+  logic [ PulseDelay-1:0] clear_delay_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      settle_q <= '0;
       resync_delay_q <= '0;
-      clear_delay_q  <= '0;
+      clear_delay_q <= '0;
     end else begin
-      resync_delay_q <= {resync_delay_q[PulseDelay-2:0], resync_pulse_i};
-      clear_delay_q  <= {clear_delay_q[PulseDelay-2:0], clear_pulse_i};
+      settle_q <= {settle_q[PulseSettle-2:0], 1'b1};
+      resync_delay_q <= {resync_delay_q[PulseDelay-2:0], resync_pulse_i && settle_q[PulseSettle-1]};
+      clear_delay_q <= {clear_delay_q[PulseDelay-2:0], clear_pulse_i && settle_q[PulseSettle-1]};
     end
   end
 
@@ -204,14 +196,10 @@ module bpf_cfg_ctrl
   // Slots that start on the flip clock already belong to the new epoch
   assign epoch_o = epoch_q ^ flip;
 
-  always_comb begin
-    cfg_o = bank_q;
-    cfg_o[0].link_mask = link_mask;
-    cfg_o[1].link_mask = link_mask;
-  end
+  assign cfg_o = bank_q;
 
   assign commit_ack_o = ack_q;
-  assign abort_apb_o  = abort_apb_q;
+  assign abort_apb_o = abort_apb_q;
 
   // Assertions
   `BPF_ASSERT(WriteAfterGuard, write |-> guard_ok && !flip, clk_i, rst_ni)

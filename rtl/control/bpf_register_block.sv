@@ -36,7 +36,7 @@ module bpf_register_block
 
   // APB domain
   bpf_cfg_t shadow;
-  logic [MAX_LINKS-1:0] link_mask;
+
   logic commit_req;
   logic commit_ack;
   logic read_req;
@@ -51,18 +51,18 @@ module bpf_register_block
   bpf_apb_regs #(
       .LARGE(LARGE)
   ) u_apb_regs (
-      .pclk_i           (pclk_i),
-      .presetn_i        (presetn_i),
-      .psel_i           (psel_i),
-      .penable_i        (penable_i),
-      .pwrite_i         (pwrite_i),
-      .paddr_i          (paddr_i),
-      .pwdata_i         (pwdata_i),
-      .prdata_o         (prdata_o),
-      .pready_o         (pready_o),
-      .pslverr_o        (pslverr_o),
-      .shadow_o         (shadow),
-      .link_mask_o      (link_mask),
+      .pclk_i   (pclk_i),
+      .presetn_i(presetn_i),
+      .psel_i   (psel_i),
+      .penable_i(penable_i),
+      .pwrite_i (pwrite_i),
+      .paddr_i  (paddr_i),
+      .pwdata_i (pwdata_i),
+      .prdata_o (prdata_o),
+      .pready_o (pready_o),
+      .pslverr_o(pslverr_o),
+      .shadow_o (shadow),
+
       .commit_req_o     (commit_req),
       .commit_ack_i     (commit_ack),
       .read_req_o       (read_req),
@@ -102,13 +102,13 @@ module bpf_register_block
   logic read_busy;
 
   bpf_cfg_ctrl u_cfg_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .apb_rst_ni    (presetn_i),
-      .commit_req_i  (commit_req),
-      .commit_ack_o  (commit_ack),
-      .shadow_i      (shadow),
-      .link_mask_i   (link_mask),
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .apb_rst_ni  (presetn_i),
+      .commit_req_i(commit_req),
+      .commit_ack_o(commit_ack),
+      .shadow_i    (shadow),
+
       .notice_o      (core_notice),
       .notice_ack_i  (core_notice_ack),
       .read_busy_i   (read_busy),

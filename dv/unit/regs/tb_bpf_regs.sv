@@ -177,8 +177,6 @@ module tb_bpf_regs;
         bpf_cfg_t previous;
         now = cfg[b];
         previous = cfg_prev[b];
-        now.link_mask = '0;
-        previous.link_mask = '0;
         if (now != previous) begin
           bank_writes++;
           last_bank_write = clocks;
@@ -241,7 +239,6 @@ module tb_bpf_regs;
     KIND_RO,
     KIND_CTRL,
     KIND_STATUS,
-    KIND_LIVE,
     KIND_SHADOW,
     KIND_CORE
   } reg_kind_e;
@@ -262,8 +259,7 @@ module tb_bpf_regs;
     if (a == 'h000 || a == 'h004) return KIND_RO;
     if (a == 'h008) return KIND_CTRL;
     if (a == 'h00C) return KIND_STATUS;
-    if (a == 'h010) return KIND_LIVE;
-    if (a >= 'h014 && a <= 'h02C) return KIND_SHADOW;
+    if (a >= 'h010 && a <= 'h02C) return KIND_SHADOW;
     if (a >= 'h040 && a < 'h080) return KIND_SHADOW;
     if (a >= 'h100 && a < 'h200) return KIND_SHADOW;
     return KIND_UNMAPPED;
@@ -316,7 +312,7 @@ module tb_bpf_regs;
     case (reg_kind(
         addr
     ))
-      KIND_RO, KIND_LIVE, KIND_SHADOW: return m_reg[int'(addr)/4];
+      KIND_RO, KIND_SHADOW: return m_reg[int'(addr)/4];
       KIND_STATUS: return {29'd0, m_config_lost, m_abort_core, m_pending};
       default: return '0;
     endcase
@@ -346,11 +342,6 @@ module tb_bpf_regs;
     return c;
   endfunction
 
-  function automatic bpf_cfg_t with_mask(bpf_cfg_t c, logic [15:0] mask);
-    c.link_mask = mask;
-    return c;
-  endfunction
-
   // Checked accesses
   task automatic write_expect(input bpf_addr_t addr, input bpf_data_t data,
                               input logic expect_error);
@@ -361,7 +352,7 @@ module tb_bpf_regs;
           error == expect_error);
     if (addr < CORE_BASE)
       check($sformatf("write %h took %0d wait states", addr, waits), waits == 0);
-    if (!expect_error && (reg_kind(addr) == KIND_SHADOW || reg_kind(addr) == KIND_LIVE)) begin
+    if (!expect_error && reg_kind(addr) == KIND_SHADOW) begin
       m_reg[int'(addr)/4] = data & reg_mask(addr);
     end
   endtask
@@ -558,7 +549,7 @@ module tb_bpf_regs;
 
     // Every read-write register, and the low address bits ignored
     for (int a = 0; a < 'h400; a += 4) begin
-      if (reg_kind(bpf_addr_t'(a)) inside {KIND_SHADOW, KIND_LIVE}) begin
+      if (reg_kind(bpf_addr_t'(a)) == KIND_SHADOW) begin
         write_model(bpf_addr_t'(a), $urandom);
       end
     end
@@ -579,9 +570,8 @@ module tb_bpf_regs;
     wait_commit();
     wait_clocks(4);
     check("epoch unchanged before the orbit start", epoch == start_epoch);
-    check("inactive bank holds the commit", cfg[!start_epoch] == with_mask(
-          expected, m_reg['h010/4][15:0]));
-    check("active bank unchanged", cfg[start_epoch] == with_mask(CFG_RESET, m_reg['h010/4][15:0]));
+    check("inactive bank holds the commit", cfg[!start_epoch] == expected);
+    check("active bank unchanged", cfg[start_epoch] == CFG_RESET);
     randomize_shadows(40);
     expected = model_cfg();
     start_flips = flips;
@@ -627,7 +617,7 @@ module tb_bpf_regs;
     pulse_orbit_start();
     wait_clocks(2);
     check("flip after the copy", flips == start_flips + 1);
-    check("new bank active", cfg[epoch] == with_mask(expected, m_reg['h010/4][15:0]));
+    check("new bank active", cfg[epoch] == expected);
 
     // Two commits before one orbit start give one flip to the second
     phase = "double commit";
@@ -646,7 +636,7 @@ module tb_bpf_regs;
     pulse_orbit_start();
     wait_clocks(2);
     check("one flip for two commits", flips == start_flips + 1);
-    check("second commit active", cfg[epoch] == with_mask(expected, m_reg['h010/4][15:0]));
+    check("second commit active", cfg[epoch] == expected);
     check("RESYNC in the commit write", resync_pulses == 1);
 
     // Counters and CLEAR across the handshake
@@ -678,15 +668,20 @@ module tb_bpf_regs;
     wait_clocks(20);
     check("one resync pulse", resync_pulses == 2);
 
-    // APB reset during a copy in progress: no bank write, no flip, ABORT_APB
+    // APB reset during a copy in progress: no bank write, no flip, ABORT_APB. Both pulse
+    // synchronizers are left with their toggle set, which a reset would turn into a false pulse.
     phase = "apb reset during copy";
+    write_model(REG_CTRL, 32'h2);
+    wait_clocks(20);
+    check("pulse toggles set before the APB reset",
+          dut.u_resync_sync.src_toggle_q && dut.u_clear_sync.src_toggle_q);
     randomize_shadows(20);
     flip_now();
     commit();
     start_flips = flips;
     start_writes = bank_writes;
     start_pulses = resync_pulses + clear_pulses;
-    previous = with_mask(cfg[!epoch], 16'h0);
+    previous = cfg[!epoch];
     wait_clocks(100);
     apb_reset(3);
     repeat (3) @(posedge pclk);
@@ -696,7 +691,7 @@ module tb_bpf_regs;
     wait_clocks(2);
     check("no flip after an aborted copy", flips == start_flips);
     check("no bank write after an aborted copy", bank_writes == start_writes);
-    check("inactive bank unchanged", with_mask(cfg[!epoch], 16'h0) == previous);
+    check("inactive bank unchanged", cfg[!epoch] == previous);
     check("no control pulse from the APB reset", resync_pulses + clear_pulses == start_pulses);
     read_core_expect(REG_CORE_STATUS, {28'd0, 1'b1, 1'b1, 1'b1, epoch});
 
@@ -715,7 +710,7 @@ module tb_bpf_regs;
     pulse_orbit_start();
     wait_clocks(2);
     check("flip after an APB reset following the copy", flips == start_flips + 1);
-    check("copied bank active", cfg[epoch] == with_mask(expected, 16'h0));
+    check("copied bank active", cfg[epoch] == expected);
 
     // An access held through the APB reset window completes after it
     phase = "apb reset window";
@@ -789,6 +784,10 @@ module tb_bpf_regs;
 
     // Core reset alone during a commit
     phase = "core reset during commit";
+    write_model(REG_CTRL, 32'h6);
+    wait_clocks(20);
+    check("pulse toggles set before the core reset",
+          dut.u_resync_sync.src_toggle_q && dut.u_clear_sync.src_toggle_q);
     randomize_shadows(20);
     flip_now();
     commit();
@@ -800,8 +799,7 @@ module tb_bpf_regs;
     m_config_lost = 1'b1;
     repeat (8) @(posedge pclk);
     read_all_local();
-    check("banks reset by the core reset", cfg[0] == with_mask(CFG_RESET, m_reg['h010/4][15:0]
-          ) && cfg[1] == with_mask(CFG_RESET, m_reg['h010/4][15:0]));
+    check("banks reset by the core reset", cfg[0] == CFG_RESET && cfg[1] == CFG_RESET);
     check("epoch 0 after the core reset", epoch == 1'b0);
     wait_core_up();
     check("no control pulse from the core reset", resync_pulses + clear_pulses == start_pulses);
@@ -813,7 +811,7 @@ module tb_bpf_regs;
     commit();
     wait_commit();
     read_local_expect(REG_STATUS);
-    check("commit after the core reset", cfg[1] == with_mask(expected, m_reg['h010/4][15:0]));
+    check("commit after the core reset", cfg[1] == expected);
 
     // Core reset alone while a core read waits, and accesses during the core reset
     phase = "core reset during read";
