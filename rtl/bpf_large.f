@@ -13,6 +13,10 @@ rtl/engine/bpf_pu_alpha.sv
 rtl/engine/bpf_pu_weight.sv
 rtl/engine/bpf_region_sorter.sv
 rtl/engine/bpf_cand_buffer.sv
+rtl/engine/bpf_link_dr2.sv
+rtl/engine/bpf_tkcalo_linker.sv
+rtl/engine/bpf_muem_linker.sv
+rtl/engine/bpf_link_stage.sv
 rtl/ingress/bpf_timebase.sv
 rtl/ingress/bpf_link_fsm.sv
 rtl/ingress/bpf_link_lane.sv
