@@ -17,6 +17,7 @@ rtl/engine/bpf_link_dr2.sv
 rtl/engine/bpf_tkcalo_linker.sv
 rtl/engine/bpf_muem_linker.sv
 rtl/engine/bpf_link_stage.sv
+rtl/engine/bpf_region_engine.sv
 rtl/ingress/bpf_timebase.sv
 rtl/ingress/bpf_link_fsm.sv
 rtl/ingress/bpf_link_lane.sv
