@@ -1,8 +1,8 @@
-// Candidate buffer of one region: even ranks in bank 0, odd ranks in bank 1, both SECDED
+// Candidate buffer of one region, with even ranks in bank 0 and odd ranks in bank 1, both SECDED
 // protected and written together. A read returns both ranks of one address two clocks later,
-// corrected, or zero for a word with a double-bit error. The read port scrubs one address per
-// idle clock and writes a corrected word back unless the address was written in between. After
-// reset every word is written with zero first, so the scrubber never counts random contents.
+// corrected, or zero for a word with a double-bit error. In idle read clocks the scrubber reads
+// one address and writes a corrected word back unless the address was written in between. We
+// write zero into every word after reset, so the scrubber never counts random start contents.
 
 `include "bpf_assert.svh"
 
