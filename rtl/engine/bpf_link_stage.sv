@@ -121,9 +121,14 @@ module bpf_link_stage
   bpf_tag_t                                           linked_tag_q;
 
   function automatic bpf_phi_t wrap_phi(bpf_phi_t phi);
-    if (phi > bpf_phi_t'(PHI_MAX)) return bpf_phi_t'(phi - bpf_phi_t'(PHI_PERIOD));
-    if (phi < bpf_phi_t'(PHI_MIN)) return bpf_phi_t'(phi + bpf_phi_t'(PHI_PERIOD));
-    return phi;
+    logic signed [PHI_W:0] wide;
+    wide = (PHI_W + 1)'(phi);
+    if (wide > (PHI_W + 1)'(PHI_MAX)) begin
+      wide = wide - (PHI_W + 1)'(PHI_PERIOD);
+    end else if (wide < (PHI_W + 1)'(PHI_MIN)) begin
+      wide = wide + (PHI_W + 1)'(PHI_PERIOD);
+    end
+    return bpf_phi_t'(wide);
   endfunction
 
   function automatic limit_sq_t limit_square(logic [7:0] field);
