@@ -37,8 +37,8 @@ module bpf_link_stage
   localparam int unsigned FeedSteps = GroupTracks / FeedWidth;
   localparam int unsigned FeedStepW = $clog2(FeedSteps);
 
-  // Clocks after the link strobe. The linkers and the feed set the first three, the handoff
-  // is fixed by the pile-up strobe.
+  // Clocks after the link strobe. The first three are the linkers' result clocks, which the
+  // assertions below check, and the handoff is fixed by the pile-up strobe.
   localparam int unsigned StepGroupA = 29;
   localparam int unsigned StepMuem = 37;
   localparam int unsigned StepGroupB = 53;
@@ -399,7 +399,8 @@ module bpf_link_stage
     end
   end
 
-  // Handoff
+  // Handoff. The result is staged because the next event's result is complete before this
+  // one's 66 clocks at the output are over.
   always_ff @(posedge clk_i) begin
     if (step_q[StepHandoff]) begin
       linked_q     <= result_q;
@@ -419,9 +420,10 @@ module bpf_link_stage
   assign linked_valid_o = linked_valid_q;
   assign linked_tag_o   = linked_tag_q;
 
-  // Schedule checks
+  // Schedule checks. The store and the tag of an event may be replaced 66 clocks after its link
+  // strobe, so every read of them must come earlier.
   if (StepNeutral >= StepHandoff || StepNeutral >= SLOT_CLOCKS) begin : g_schedule_check
-    $error("bpf_link_stage: the neutrals are not ready before the handoff");
+    $error("bpf_link_stage: the neutrals are formed too late");
   end
 
   `BPF_ASSERT(StoreWithLink,
