@@ -95,8 +95,10 @@ module tb_bpf_timebase #(
     endcase
   endfunction
 
-  // Stimulus state
+  // Stimulus state, configuration changes take effect at the start of a clock
   longint now = 0;
+  bpf_cfg_t [1:0] cfg_want;
+  logic epoch_want;
   longint next_bc0 = Never;
   longint extra_bc0 = Never;
   bit drop_bc0 = 1'b0;
@@ -278,6 +280,8 @@ module tb_bpf_timebase #(
     end
     ocr = now == ocr_at;
     resync_req = now == resync_at;
+    cfg = cfg_want;
+    epoch = epoch_want;
     foreach (link_state[l]) link_state[l] = link_state_next[l];
     #0.1;
     if (rst_n) begin
@@ -337,20 +341,22 @@ module tb_bpf_timebase #(
     bc0 = 1'b0;
     ocr = 1'b0;
     resync_req = 1'b0;
-    epoch = 1'b0;
-    cfg[0] = CFG_RESET;
-    cfg[1] = CFG_RESET;
-    cfg[0].frame_offset = 7'd20;
-    cfg[0].bx_offset = 12'd100;
-    cfg[1].frame_offset = 7'd100;
-    cfg[1].bx_offset = 12'd4000;
+    epoch_want = 1'b0;
+    cfg_want[0] = CFG_RESET;
+    cfg_want[1] = CFG_RESET;
+    cfg_want[0].frame_offset = 7'd20;
+    cfg_want[0].bx_offset = 12'd100;
+    cfg_want[1].frame_offset = 7'd100;
+    cfg_want[1].bx_offset = 12'd4000;
     link_up = '1;
     link_up[1] = 1'b0;
-    cfg[0].link_mask[2] = 1'b1;
-    cfg[1].link_mask[2] = 1'b1;
+    cfg_want[0].link_mask[2] = 1'b1;
+    cfg_want[1].link_mask[2] = 1'b1;
     foreach (link_state[l]) link_state[l] = LINK_DOWN;
     foreach (link_state_next[l]) link_state_next[l] = LINK_DOWN;
     foreach (link_slots_left[l]) link_slots_left[l] = 0;
+    cfg   = cfg_want;
+    epoch = epoch_want;
     model_reset();
     repeat (3) @(posedge clk);
     #0.1 rst_n = 1'b1;
@@ -405,19 +411,19 @@ module tb_bpf_timebase #(
     expect_true("late bc0 other gaps 66", count_gap(gaps, SLOT_CLOCKS) == gaps.size() - 1);
 
     // Software resynchronization, new offsets from the other bank after an epoch flip
-    epoch = 1'b1;
+    epoch_want = 1'b1;
     run(ORBIT_CLOCKS / 2);
     resync_at = now + 100;
     run(2 * ORBIT_CLOCKS);
-    cfg[1].frame_offset = 7'd3;
-    cfg[1].bx_offset = 12'd3563;
+    cfg_want[1].frame_offset = 7'd3;
+    cfg_want[1].bx_offset = 12'd3563;
     resync_at = now + 5000;
     skips_before = skips_seen;
     run(2 * ORBIT_CLOCKS);
     expect_true("smaller frame offset skips one slot", skips_seen == skips_before + 1);
 
     // Frame offset one lower: the new slot would start 65 clocks after the last one
-    cfg[1].frame_offset = 7'd2;
+    cfg_want[1].frame_offset = 7'd2;
     resync_at = now + 5000;
     skips_before = skips_seen;
     mark = now;
