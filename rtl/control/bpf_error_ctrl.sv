@@ -39,8 +39,8 @@ module bpf_error_ctrl
     input  bpf_tag_t                                     sorter_tag_i,
     input  logic                                         sorter_uncorrectable_i,
     input  logic                [                   7:0] sorter_corrected_i,
-    input  logic                [         OUT_LINKS-1:0] ob_corrected_i,
-    input  logic                [         OUT_LINKS-1:0] ob_uncorrectable_i,
+    input logic ob_corrected_i,
+    input logic ob_uncorrectable_i,
     input  logic                                         event_sent_i,
     input  logic                                         clear_i,
     input  logic                                         epoch_i,
@@ -208,8 +208,8 @@ module bpf_error_ctrl
           cb_scrub
       ) + (sorter_valid_i ? inc_t'(sorter_corrected_i) : '0);
       ecc_inc_q[ECC_CB_UNCORRECTABLE] <= inc_t'(sorter_valid_i && sorter_uncorrectable_i);
-      ecc_inc_q[ECC_OB_CORRECTED] <= ones(MAX_LINKS'(ob_corrected_i));
-      ecc_inc_q[ECC_OB_UNCORRECTABLE] <= ones(MAX_LINKS'(ob_uncorrectable_i));
+      ecc_inc_q[ECC_OB_CORRECTED] <= inc_t'(ob_corrected_i);
+      ecc_inc_q[ECC_OB_UNCORRECTABLE] <= inc_t'(ob_uncorrectable_i);
       tb_inc_q[TB_SKIPPED] <= skip_pulse_i;
       tb_inc_q[TB_RESYNCS] <= resync_pulse_i;
       tb_inc_q[TB_BC0_ERRORS] <= bc0_error_pulse_i;

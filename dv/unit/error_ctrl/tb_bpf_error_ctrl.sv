@@ -40,8 +40,8 @@ module tb_bpf_error_ctrl;
   bpf_tag_t sorter_tag;
   logic sorter_uncorrectable;
   logic [7:0] sorter_corrected;
-  logic [OUT_LINKS-1:0] ob_corrected;
-  logic [OUT_LINKS-1:0] ob_uncorrectable;
+  logic ob_corrected;
+  logic ob_uncorrectable;
   logic event_sent;
   logic clear;
   logic epoch;
@@ -232,6 +232,9 @@ module tb_bpf_error_ctrl;
   // Per-cycle random background and requests from the test sequence
   int unsigned pulse_chance = 0;
   logic clear_request = 1'b0;
+  int unsigned read_chance = 0;
+  int unsigned clear_chance = 0;
+  int unsigned read_gap = 0;
   logic read_request = 1'b0;
   bpf_addr_t read_request_addr;
 
@@ -298,13 +301,15 @@ module tb_bpf_error_ctrl;
     event_sent = chance(pulse_chance);
     for (int l = 0; l < NumLinks; l++) eb_scrub[l] = chance(pulse_chance / 2);
     for (int r = 0; r < NumRegions; r++) cb_scrub[r] = chance(pulse_chance / 2);
-    for (int o = 0; o < OUT_LINKS; o++) begin
-      ob_corrected[o] = chance(pulse_chance / 2);
-      ob_uncorrectable[o] = chance(pulse_chance / 4);
-    end
-    clear   = clear_request;
-    rd_req  = read_request;
+    ob_corrected = chance(pulse_chance / 2);
+    ob_uncorrectable = chance(pulse_chance / 4);
+    clear = clear_request || chance(clear_chance);
+    rd_req = read_request;
     rd_addr = read_request_addr;
+    if (!read_request && read_gap == 0 && chance(read_chance)) begin
+      rd_req  = 1'b1;
+      rd_addr = bpf_addr_t'('h500 + 4 * $urandom_range(('h738 - 'h500) / 4 - 1));
+    end
   endtask
 
   // Model update with the inputs sampled at this edge
@@ -373,8 +378,8 @@ module tb_bpf_error_ctrl;
     m_ecc[0] = add_sat(m_ecc[0], 64'(popcount(scrub_bits)));
     scrub_bits = 16'(cb_scrub);
     m_ecc[2] = add_sat(m_ecc[2], 64'(popcount(scrub_bits)));
-    m_ecc[4] = add_sat(m_ecc[4], 64'(popcount(16'(ob_corrected))));
-    m_ecc[5] = add_sat(m_ecc[5], 64'(popcount(16'(ob_uncorrectable))));
+    m_ecc[4] = add_sat(m_ecc[4], 64'(ob_corrected));
+    m_ecc[5] = add_sat(m_ecc[5], 64'(ob_uncorrectable));
     m_tb[0] = add_sat(m_tb[0], 64'(skip_pulse));
     m_tb[1] = add_sat(m_tb[1], 64'(resync_pulse));
     m_tb[2] = add_sat(m_tb[2], 64'(bc0_error_pulse));
@@ -431,12 +436,16 @@ module tb_bpf_error_ctrl;
     drive_cycle();
     if (rd_req) begin
       reads.push_back('{addr: rd_addr, low: model_read(rd_addr), requested: cycle});
+      read_gap = 3;
+    end else if (read_gap != 0) begin
+      read_gap--;
     end
     @(posedge clk);
     if (rst_n) model_clock();
     cycle++;
     #1;
     if (rst_n) check_outputs();
+    drive_idle();
     clear_request = 1'b0;
     read_request  = 1'b0;
   endtask
@@ -446,6 +455,7 @@ module tb_bpf_error_ctrl;
   endtask
 
   task automatic read_register(input bpf_addr_t addr);
+    while (read_gap != 0) step();
     read_request = 1'b1;
     read_request_addr = addr;
     step();
@@ -547,33 +557,15 @@ module tb_bpf_error_ctrl;
     read_all();
 
     // Reads during traffic
-    fork
-      traffic(30, 9, 70, 40);
-      begin
-        repeat (120) begin
-          read_request = 1'b1;
-          read_request_addr = bpf_addr_t'('h500 + 4 * $urandom_range(('h750 - 'h500) / 4 - 1));
-          if (read_request_addr >= 12'h738 && read_request_addr < 12'h740) begin
-            read_request_addr = 12'h744;
-          end
-          repeat (3 + $urandom_range(4)) @(posedge clk);
-          #2;
-        end
-      end
-    join
+    read_chance = 30;
+    traffic(30, 9, 70, 40);
+    read_chance = 0;
     read_all();
 
     // Clear on clocks with increments
-    fork
-      traffic(30, 9, 80, 60);
-      begin
-        repeat (25) begin
-          repeat (5 + $urandom_range(20)) @(posedge clk);
-          #2;
-          clear_request = 1'b1;
-        end
-      end
-    join
+    clear_chance = 4;
+    traffic(30, 9, 80, 60);
+    clear_chance = 0;
     read_all();
 
     // Saturation from a preload just below the maximum

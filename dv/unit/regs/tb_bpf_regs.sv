@@ -120,8 +120,8 @@ module tb_bpf_regs;
       .sorter_tag_i          ('0),
       .sorter_uncorrectable_i(1'b0),
       .sorter_corrected_i    ('0),
-      .ob_corrected_i        ('0),
-      .ob_uncorrectable_i    ('0),
+      .ob_corrected_i        (1'b0),
+      .ob_uncorrectable_i    (1'b0),
       .event_sent_i          (event_sent),
       .clear_i               (clear),
       .epoch_i               (epoch),
@@ -519,6 +519,9 @@ module tb_bpf_regs;
     };
 
     model_apb_reset();
+    rst_n_in   = 1'b1;
+    presetn_in = 1'b1;
+    #0.1;
     rst_n_in   = 1'b0;
     presetn_in = 1'b0;
     #50;
