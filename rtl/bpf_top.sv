@@ -177,19 +177,44 @@ module bpf_top
   assign vertex_tag = '0;
 
   // Region engines
-  /* verilator lint_off UNUSEDSIGNAL */
+  bpf_region_store_t [NumRegions-1:0] store;
+  logic store_valid;
+  bpf_tag_t store_tag;
   logic cand_rd_en;
   logic [4:0] cand_rd_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   bpf_cand_t [NumRegions-1:0][1:0] cand_rd_data;
   logic [NumRegions-1:0][1:0] cand_rd_corrected;
   logic [NumRegions-1:0][1:0] cand_rd_uncorrectable;
   logic [NumRegions-1:0] cb_scrub_corrected;
 
-  assign cand_rd_data = '0;
-  assign cand_rd_corrected = '0;
-  assign cand_rd_uncorrectable = '0;
-  assign cb_scrub_corrected = '0;
+  for (genvar r = 0; r < NumRegions; r++) begin : gen_store
+    assign store[r] = '0;
+  end
+  assign store_valid = 1'b0;
+  assign store_tag   = '0;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : gen_engine
+    bpf_region_engine #(
+        .REGION(r)
+    ) u_region_engine (
+        .clk_i                  (clk_i),
+        .rst_ni                 (rst_n),
+        .cfg_i                  (cfg),
+        .sched_i                (sched),
+        .store_i                (store[r]),
+        .store_valid_i          (store_valid),
+        .store_tag_i            (store_tag),
+        .vertex_i               (vertex),
+        .vertex_valid_i         (vertex_valid),
+        .vertex_tag_i           (vertex_tag),
+        .cand_rd_en_i           (cand_rd_en),
+        .cand_rd_addr_i         (cand_rd_addr),
+        .cand_rd_data_o         (cand_rd_data[r]),
+        .cand_rd_corrected_o    (cand_rd_corrected[r]),
+        .cand_rd_uncorrectable_o(cand_rd_uncorrectable[r]),
+        .scrub_corrected_o      (cb_scrub_corrected[r])
+    );
+  end
 
   // Global sorter
   logic merge_valid;
