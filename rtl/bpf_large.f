@@ -34,3 +34,10 @@ rtl/backend/bpf_merge_node.sv
 rtl/backend/bpf_global_sorter.sv
 rtl/backend/bpf_output_buffer.sv
 rtl/backend/bpf_output_framer.sv
+rtl/regionizer/bpf_region_member.sv
+rtl/regionizer/bpf_region_slots.sv
+rtl/regionizer/bpf_regionizer.sv
+rtl/vertex/bpf_vertex_histogram.sv
+rtl/vertex/bpf_vertex_window_max.sv
+rtl/vertex/bpf_vertex_divider.sv
+rtl/vertex/bpf_vertex_finder.sv

@@ -1,0 +1,112 @@
+// Region membership of one lane.
+// The object's phi is wrapped once into -720 to 719, then compared against the constant core and
+// extended edges of every eta row and phi sector. The outputs are registered: the wrapped phi, the
+// one core region and the halo regions (extended but not core) of a valid object.
+
+`include "bpf_assert.svh"
+
+module bpf_region_member
+  import bpf_pkg::*;
+#(
+    parameter bit LARGE = 1'b0
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              valid_i,
+    input  bpf_eta_t                          eta_i,
+    input  bpf_phi_t                          phi_i,
+    output bpf_phi_t                          phi_o,
+    output logic     [num_regions(LARGE)-1:0] core_o,
+    output logic     [num_regions(LARGE)-1:0] halo_o
+);
+
+  localparam int unsigned NumRegions = num_regions(LARGE);
+  localparam int unsigned NumRows = num_eta_rows(LARGE);
+  localparam int signed SectorWidth = 2 * PHI_SECTOR_HALF;
+
+  // Wrap once by a full turn
+  function automatic int wrap(input int value);
+    if (value < PHI_MIN) begin
+      return value + PHI_PERIOD;
+    end
+    if (value > PHI_MAX) begin
+      return value - PHI_PERIOD;
+    end
+    return value;
+  endfunction
+
+  // Eta bands of a region row
+  function automatic logic eta_core(input int row, input int eta);
+    if (NumRows == 1) begin
+      return 1'b1;
+    end
+    case (row)
+      0: return eta < -ETA_EDGE;
+      1: return eta >= -ETA_EDGE && eta < ETA_EDGE;
+      default: return eta >= ETA_EDGE;
+    endcase
+  endfunction
+
+  function automatic logic eta_extended(input int row, input int eta);
+    if (NumRows == 1) begin
+      return 1'b1;
+    end
+    case (row)
+      0: return eta < -ETA_EDGE + HALO;
+      1: return eta >= -ETA_EDGE - HALO && eta < ETA_EDGE + HALO;
+      default: return eta >= ETA_EDGE - HALO;
+    endcase
+  endfunction
+
+  int phi_wrapped;
+  logic [NUM_PHI_SECTORS-1:0] sector_core;
+  logic [NUM_PHI_SECTORS-1:0] sector_extended;
+  logic [NumRegions-1:0] core;
+  logic [NumRegions-1:0] extended;
+
+  // Phi sectors, distance from the centre wrapped again
+  always_comb begin
+    int offset;
+
+    phi_wrapped = wrap(int'(phi_i));
+    for (int sector = 0; sector < NUM_PHI_SECTORS; sector++) begin
+      offset = wrap(phi_wrapped - (sector - 1) * SectorWidth);
+      sector_core[sector] = offset >= -PHI_SECTOR_HALF && offset < PHI_SECTOR_HALF;
+      sector_extended[sector] = offset >= -PHI_SECTOR_HALF - HALO
+          && offset < PHI_SECTOR_HALF + HALO;
+    end
+  end
+
+  // Regions of the eta-phi grid
+  always_comb begin
+    for (int row = 0; row < NumRows; row++) begin
+      for (int sector = 0; sector < NUM_PHI_SECTORS; sector++) begin
+        core[NUM_PHI_SECTORS*row+sector] = valid_i && sector_core[sector] &&
+            eta_core(row, int'(eta_i));
+        extended[NUM_PHI_SECTORS*row+sector] = valid_i && sector_extended[sector] &&
+            eta_extended(row, int'(eta_i));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_o <= '0;
+      halo_o <= '0;
+    end else begin
+      core_o <= core;
+      halo_o <= extended & ~core;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    phi_o <= PHI_W'(phi_wrapped);
+  end
+
+  `BPF_ASSERT(OneCoreRegion, valid_i |-> $onehot(core), clk_i, rst_ni)
+  `BPF_ASSERT(NoCoreWhenNull, !valid_i |-> core == '0 && extended == '0, clk_i, rst_ni)
+  `BPF_ASSERT(CoreInsideExtended, (core & ~extended) == '0, clk_i, rst_ni)
+  `BPF_ASSERT(AtMostFourCopies, $countones(extended) <= 4, clk_i, rst_ni)
+  `BPF_ASSERT(WrappedPhiInRange, phi_wrapped >= PHI_MIN && phi_wrapped <= PHI_MAX, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,326 @@
+// Regionizer: sorts the objects of the row stream into the region stores.
+// Each row is registered, every lane gets its core and halo regions from bpf_region_member, and one
+// bpf_region_slots per region and kind allocates slots and writes the copies into the store bank of
+// the event's sequence parity. The bank, the event tag and the drop counts are shown from
+// W + T_STORE for one slot period, while the other bank takes the next event.
+
+`include "bpf_assert.svh"
+
+module bpf_regionizer
+  import bpf_pkg::*;
+#(
+    parameter bit LARGE = 1'b0
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        row_valid_i,
+    input  logic               [                   5:0] row_index_i,
+    input  bpf_word_t          [  num_links(LARGE)-1:0] row_data_i,
+    input  bpf_tag_t                                    row_tag_i,
+    // Only the store strobe is used, by the schedule checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bpf_sched_t                                  sched_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output bpf_region_store_t  [num_regions(LARGE)-1:0] store_o,
+    output logic                                        store_valid_o,
+    output bpf_tag_t                                    store_tag_o,
+    output bpf_region_report_t [num_regions(LARGE)-1:0] report_o
+);
+
+  localparam int unsigned NumLinks = num_links(LARGE);
+  localparam int unsigned NumRegions = num_regions(LARGE);
+  localparam int unsigned LastRow = PAYLOAD_WORDS - 1;
+  // Clocks from the last row at the input to the store strobe
+  localparam int unsigned StoreDelay = T_STORE - T_ROW0 - LastRow;
+  // Input register, membership, ranks, slots, bank write
+  localparam int unsigned PipeDepth = 5;
+
+  localparam int unsigned TrackFirst = first_link(LARGE, KIND_TRACK);
+  localparam int unsigned HadFirst = first_link(LARGE, KIND_HAD);
+  localparam int unsigned EmFirst = first_link(LARGE, KIND_EM);
+  localparam int unsigned MuonFirst = first_link(LARGE, KIND_MUON);
+  localparam int unsigned TrackLanes = num_kind_links(LARGE, KIND_TRACK);
+  localparam int unsigned HadLanes = num_kind_links(LARGE, KIND_HAD);
+  localparam int unsigned EmLanes = num_kind_links(LARGE, KIND_EM);
+  localparam int unsigned MuonLanes = num_kind_links(LARGE, KIND_MUON);
+
+  if (StoreDelay < PipeDepth) begin : g_schedule_check
+    $error("bpf_regionizer: the store strobe comes before the last row is written");
+  end
+
+  // Input register
+  logic                     in_valid_q;
+  logic      [         5:0] in_index_q;
+  logic                     in_bank_q;
+  bpf_word_t [NumLinks-1:0] in_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+      in_index_q <= '0;
+      in_bank_q  <= 1'b0;
+    end else begin
+      in_valid_q <= row_valid_i;
+      in_index_q <= row_index_i;
+      in_bank_q  <= row_tag_i.seq[0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_data_q <= row_data_i;
+  end
+
+  // Membership
+  logic                                     member_valid_q;
+  logic                                     member_first_q;
+  logic                                     member_bank_q;
+  logic      [         5:0]                 member_index_q;
+  bpf_word_t [NumLinks-1:0]                 member_data_q;
+  bpf_phi_t  [NumLinks-1:0]                 member_phi;
+  logic      [NumLinks-1:0][NumRegions-1:0] member_core;
+  logic      [NumLinks-1:0][NumRegions-1:0] member_halo;
+
+  for (genvar link = 0; link < NumLinks; link++) begin : g_member
+    bpf_region_member #(
+        .LARGE(LARGE)
+    ) u_member (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .valid_i(in_valid_q && in_data_q[link][WORD_W-1]),
+        .eta_i  (in_data_q[link][46:36]),
+        .phi_i  (in_data_q[link][35:25]),
+        .phi_o  (member_phi[link]),
+        .core_o (member_core[link]),
+        .halo_o (member_halo[link])
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      member_valid_q <= 1'b0;
+      member_first_q <= 1'b0;
+      member_bank_q  <= 1'b0;
+      member_index_q <= '0;
+    end else begin
+      member_valid_q <= in_valid_q;
+      member_first_q <= in_valid_q && in_index_q == '0;
+      member_bank_q  <= in_bank_q;
+      member_index_q <= in_index_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    member_data_q <= in_data_q;
+  end
+
+  // Store entries without the valid and core bits, which the allocators add
+  localparam int unsigned TrackW = $bits(bpf_trk_t) - 2;
+  localparam int unsigned CaloW = $bits(bpf_calo_t) - 2;
+  localparam int unsigned MuonW = $bits(bpf_mu_t) - 2;
+
+  logic [TrackLanes-1:0][TrackW-1:0] track_entry;
+  logic [  HadLanes-1:0][ CaloW-1:0] had_entry;
+  logic [   EmLanes-1:0][ CaloW-1:0] em_entry;
+  logic [ MuonLanes-1:0][ MuonW-1:0] muon_entry;
+
+  // Valid, raw phi and reserved bits of the words are not copied
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    bpf_track_word_t track_word;
+    bpf_calo_word_t  calo_word;
+    bpf_muon_word_t  muon_word;
+
+    for (int lane = 0; lane < TrackLanes; lane++) begin
+      track_word = member_data_q[TrackFirst+lane];
+      track_entry[lane] = {
+        member_index_q,
+        4'(TrackFirst + lane),
+        track_word.pt,
+        track_word.eta,
+        member_phi[TrackFirst+lane],
+        track_word.z0,
+        track_word.charge,
+        track_word.quality
+      };
+    end
+    for (int lane = 0; lane < HadLanes; lane++) begin
+      calo_word = member_data_q[HadFirst+lane];
+      had_entry[lane] = {
+        member_index_q, 4'(HadFirst + lane), calo_word.et, calo_word.eta, member_phi[HadFirst+lane]
+      };
+    end
+    for (int lane = 0; lane < EmLanes; lane++) begin
+      calo_word = member_data_q[EmFirst+lane];
+      em_entry[lane] = {
+        member_index_q, 4'(EmFirst + lane), calo_word.et, calo_word.eta, member_phi[EmFirst+lane]
+      };
+    end
+    for (int lane = 0; lane < MuonLanes; lane++) begin
+      muon_word = member_data_q[MuonFirst+lane];
+      muon_entry[lane] = {
+        member_index_q,
+        4'(MuonFirst + lane),
+        muon_word.pt,
+        muon_word.eta,
+        member_phi[MuonFirst+lane],
+        muon_word.charge,
+        muon_word.quality
+      };
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Entries wait for the slot stage of the allocators
+  logic [1:0][TrackLanes-1:0][TrackW-1:0] track_entry_q;
+  logic [1:0][  HadLanes-1:0][ CaloW-1:0] had_entry_q;
+  logic [1:0][   EmLanes-1:0][ CaloW-1:0] em_entry_q;
+  logic [1:0][ MuonLanes-1:0][ MuonW-1:0] muon_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    track_entry_q <= {track_entry_q[0], track_entry};
+    had_entry_q   <= {had_entry_q[0], had_entry};
+    em_entry_q    <= {em_entry_q[0], em_entry};
+    muon_entry_q  <= {muon_entry_q[0], muon_entry};
+  end
+
+  // Allocators and banks
+  logic show_q;
+  logic [NumRegions-1:0][NUM_KINDS-1:0][DROP_COUNT_W-1:0] trunc_count;
+  logic [NumRegions-1:0][NUM_KINDS-1:0][DROP_COUNT_W-1:0] drop_count;
+
+  for (genvar region = 0; region < NumRegions; region++) begin : g_region
+    logic [NumLinks-1:0] core;
+    logic [NumLinks-1:0] halo;
+
+    for (genvar link = 0; link < NumLinks; link++) begin : g_link
+      assign core[link] = member_core[link][region];
+      assign halo[link] = member_halo[link][region];
+    end
+
+    bpf_region_slots #(
+        .CAP  (CAP_TRACK),
+        .LANES(TrackLanes),
+        .WIDTH($bits(bpf_trk_t))
+    ) u_track (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .row_valid_i(member_valid_q),
+        .row_first_i(member_first_q),
+        .bank_i     (member_bank_q),
+        .core_i     (core[TrackFirst+:TrackLanes]),
+        .halo_i     (halo[TrackFirst+:TrackLanes]),
+        .entry_i    (track_entry_q[1]),
+        .show_i     (show_q),
+        .slot_o     (store_o[region].trk),
+        .trunc_o    (trunc_count[region][KIND_TRACK]),
+        .drop_o     (drop_count[region][KIND_TRACK])
+    );
+
+    bpf_region_slots #(
+        .CAP  (CAP_HAD),
+        .LANES(HadLanes),
+        .WIDTH($bits(bpf_calo_t))
+    ) u_had (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .row_valid_i(member_valid_q),
+        .row_first_i(member_first_q),
+        .bank_i     (member_bank_q),
+        .core_i     (core[HadFirst+:HadLanes]),
+        .halo_i     (halo[HadFirst+:HadLanes]),
+        .entry_i    (had_entry_q[1]),
+        .show_i     (show_q),
+        .slot_o     (store_o[region].had),
+        .trunc_o    (trunc_count[region][KIND_HAD]),
+        .drop_o     (drop_count[region][KIND_HAD])
+    );
+
+    bpf_region_slots #(
+        .CAP  (CAP_EM),
+        .LANES(EmLanes),
+        .WIDTH($bits(bpf_calo_t))
+    ) u_em (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .row_valid_i(member_valid_q),
+        .row_first_i(member_first_q),
+        .bank_i     (member_bank_q),
+        .core_i     (core[EmFirst+:EmLanes]),
+        .halo_i     (halo[EmFirst+:EmLanes]),
+        .entry_i    (em_entry_q[1]),
+        .show_i     (show_q),
+        .slot_o     (store_o[region].em),
+        .trunc_o    (trunc_count[region][KIND_EM]),
+        .drop_o     (drop_count[region][KIND_EM])
+    );
+
+    bpf_region_slots #(
+        .CAP  (CAP_MUON),
+        .LANES(MuonLanes),
+        .WIDTH($bits(bpf_mu_t))
+    ) u_muon (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .row_valid_i(member_valid_q),
+        .row_first_i(member_first_q),
+        .bank_i     (member_bank_q),
+        .core_i     (core[MuonFirst+:MuonLanes]),
+        .halo_i     (halo[MuonFirst+:MuonLanes]),
+        .entry_i    (muon_entry_q[1]),
+        .show_i     (show_q),
+        .slot_o     (store_o[region].mu),
+        .trunc_o    (trunc_count[region][KIND_MUON]),
+        .drop_o     (drop_count[region][KIND_MUON])
+    );
+  end
+
+  // Store strobe, counted from the last row of the event
+  logic [StoreDelay-2:0] done_q;
+  bpf_tag_t last_tag_q;
+  logic store_valid_q;
+  bpf_tag_t store_tag_q;
+  bpf_region_report_t [NumRegions-1:0] report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q        <= '0;
+      last_tag_q    <= '0;
+      store_valid_q <= 1'b0;
+      store_tag_q   <= '0;
+      show_q        <= 1'b0;
+      report_q      <= '0;
+    end else begin
+      done_q        <= {done_q[StoreDelay-3:0], row_valid_i && row_index_i == 6'(LastRow)};
+      store_valid_q <= done_q[StoreDelay-2];
+      if (row_valid_i && row_index_i == 6'(LastRow)) begin
+        last_tag_q <= row_tag_i;
+      end
+      if (done_q[StoreDelay-2]) begin
+        store_tag_q <= last_tag_q;
+        show_q      <= last_tag_q.seq[0];
+        for (int region = 0; region < NumRegions; region++) begin
+          report_q[region].core_trunc <= trunc_count[region];
+          report_q[region].halo_drop  <= drop_count[region];
+          report_q[region].overflow   <= trunc_count[region] != '0 || drop_count[region] != '0;
+        end
+      end
+    end
+  end
+
+  assign store_valid_o = store_valid_q;
+  assign store_tag_o   = store_tag_q;
+  assign report_o      = report_q;
+
+  // Row stream and schedule checks
+  `BPF_ASSERT_KNOWN(RowValidKnown, row_valid_i, clk_i, rst_ni)
+  `BPF_ASSERT(RowIndexInRange, row_valid_i |-> row_index_i <= 6'(LastRow), clk_i, rst_ni)
+  `BPF_ASSERT(RowsInOrder, row_valid_i && row_index_i != '0 |-> $past(row_valid_i) && $past
+                           (row_index_i) + 6'd1 == row_index_i, clk_i, rst_ni)
+  `BPF_ASSERT(RowTagSteady, row_valid_i && row_index_i != '0 |-> row_tag_i == $past(row_tag_i),
+              clk_i, rst_ni)
+  `BPF_ASSERT(StoreOnStrobe, store_valid_o |-> sched_i.store.pulse, clk_i, rst_ni)
+  `BPF_ASSERT(StrobeHasStore, sched_i.store.pulse |-> store_valid_o, clk_i, rst_ni)
+  `BPF_ASSERT(StoreTagMatches, store_valid_o |-> store_tag_o == sched_i.store.tag, clk_i, rst_ni)
+  `BPF_ASSERT(StoreValidSingle, store_valid_o |=> !store_valid_o, clk_i, rst_ni)
+
+endmodule
