@@ -153,7 +153,6 @@ module tb_bpf_ingress #(
     return ~c;
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // Link transmitters
 
   typedef struct packed {
@@ -167,6 +166,8 @@ module tb_bpf_ingress #(
   longint      up_low_from   [NumLinks];
   longint      up_low_to     [NumLinks];
   kind_e       next_kind     [NumLinks];
+  int          force_skew    [NumLinks];
+  bit          silent        [NumLinks];
   kind_e       phase_kind    [NumLinks];
   int          only_parity   [NumLinks];
   int          max_skew;
@@ -211,12 +212,14 @@ module tb_bpf_ingress #(
     next_kind[l] = KIND_RANDOM;
     if (kind == KIND_RANDOM) kind = draw_kind();
     if (only_parity[l] >= 0 && tag.seq[0] != only_parity[l][0]) kind = KIND_NONE;
+    silent[l] = kind == KIND_NONE;
     if (kind == KIND_NONE) begin
       intended[n*16+l] = VERDICT_MISSING;
       return;
     end
 
-    skew = $urandom_range(max_skew);
+    skew = force_skew[l] >= 0 ? force_skew[l] : $urandom_range(max_skew);
+    force_skew[l] = -1;
     if (kind == KIND_LATE) skew = DESKEW_WORDS + 1 + $urandom_range(3);
     if (kind == KIND_RESTART && skew > 5) skew = 5;
 
@@ -355,7 +358,6 @@ module tb_bpf_ingress #(
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Model
 
   logic            h_valid     [NumLinks] [History];
@@ -377,6 +379,7 @@ module tb_bpf_ingress #(
     bit id[NumLinks];
     bit missing[NumLinks];
     bit lock_lost[NumLinks];
+    bit silent[NumLinks];
     bpf_word_t payload[NumLinks][Rows];
     int flip[NumLinks][Rows];  // 0 none, 1 single, 2 double, 3 single fixed by the scrubber
   endclass
@@ -541,7 +544,6 @@ module tb_bpf_ingress #(
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // ECC fault injection
 
   typedef struct {
@@ -606,10 +608,11 @@ module tb_bpf_ingress #(
     if (!scrub_test || scrub_flips >= 4) return;
     if (!u_dut.g_link[0].u_buffer.scrub_read) return;
     addr = u_dut.g_link[0].u_buffer.scrub_addr_q;
-    foreach (events[i]) begin
+    for (int i = 0; i + 1 < events.size(); i++) begin
       event_c e;
       e = events[i];
-      if ((now == e.w || now == e.w + 1) && e.deliver[0] && addr[6] == e.tag.seq[0] &&
+      if ((now == e.w || now == e.w + 1) && e.deliver[0] && events[i+1].silent[0] &&
+          addr[6] == e.tag.seq[0] &&
           addr[5:0] >= 6'd8 && addr[5:0] < 6'(Rows) && e.flip[0][addr[5:0]] == 0) begin
         flips[0].push_back('{addr: addr, bit_index: $urandom_range(ECC_WORD_W - 1)});
         e.flip[0][addr[5:0]] = 3;
@@ -617,12 +620,32 @@ module tb_bpf_ingress #(
         outstanding_singles[0]++;
         scrub_pulse_by = now + 8;
         scrub_pulses_at_flip = scrub_pulses_link0;
+        if (debug_link == 0) $display("debug scrub flip %0d addr %h event w %0d", now, addr, e.w);
         ->flip_go;
       end
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
+  // A flip at the location the scrubber of link 1 reads while the lane writes it on this or the
+  // next clock: the live write must win, so no write-back may follow
+  int unsigned race_flips;
+
+  task automatic race_probe();
+    logic [6:0] addr;
+    bit hit;
+    if (NumLinks < 2 || !u_dut.g_link[1].u_buffer.scrub_read) return;
+    addr = u_dut.g_link[1].u_buffer.scrub_addr_q;
+    hit  = u_dut.g_link[1].write && u_dut.g_link[1].write_addr == addr;
+    if (u_dut.g_link[1].u_lane.store_word &&
+        {u_dut.g_link[1].u_lane.frame_seq_q[0], u_dut.g_link[1].u_lane.count_q} == addr) begin
+      hit = 1;
+    end
+    if (!hit) return;
+    flips[1].push_back('{addr: addr, bit_index: $urandom_range(ECC_WORD_W - 1)});
+    race_flips++;
+    ->flip_go;
+  endtask
+
   // Output checks
 
   task automatic check_outputs();
@@ -708,7 +731,6 @@ module tb_bpf_ingress #(
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Clock loop
 
   longint next_bc0;
@@ -765,7 +787,10 @@ module tb_bpf_ingress #(
         expect_true("slot start at F + 66k",
                     now - last_bc0 == longint'(cfg[0].frame_offset) + SLOT_CLOCKS * e.tag.slot);
       end
-      for (int l = 0; l < NumLinks; l++) plan_frame(l, now, e.tag);
+      for (int l = 0; l < NumLinks; l++) begin
+        plan_frame(l, now, e.tag);
+        e.silent[l] = silent[l];
+      end
     end
 
     // Link words of this clock
@@ -794,6 +819,7 @@ module tb_bpf_ingress #(
       check_outputs();
       foreach (events[i]) if (events[i].w + T_RELEASE == now) inject_flips(events[i]);
       scrub_probe();
+      race_probe();
     end
     while (events.size() > 0 && events[0].w + T_ROW0 + Rows < now) void'(events.pop_front());
   endtask
@@ -870,6 +896,7 @@ module tb_bpf_ingress #(
       up_low_from[l] = Never;
       up_low_to[l] = Never;
       next_kind[l] = KIND_RANDOM;
+      force_skew[l] = -1;
       phase_kind[l] = KIND_GOOD;
       only_parity[l] = -1;
       outstanding_singles[l] = 0;
@@ -908,7 +935,10 @@ module tb_bpf_ingress #(
     run_slots(20);
 
     // Skew 8 and one bubble: the trailer misses the deadline
-    next_kind[1] = KIND_SLOW;
+    next_kind[1]  = KIND_SLOW;
+    force_skew[1] = DESKEW_WORDS;
+    run_slots(3);
+    next_kind[2] = KIND_SLOW;
     run_slots(3);
 
     // Bubbles in consecutive frames push the next headers later
@@ -1022,10 +1052,11 @@ module tb_bpf_ingress #(
              errors, reports_seen, delivered_words, crc_bits, id_bits);
     $display("%0d lock losses, %0d single flips, %0d double flips, %0d scrub flips,", lock_losses,
              single_flips, double_flips, scrub_flips);
-    $display("%0d scrub corrections, %0d verdicts cross-checked", scrub_pulses, cross_checks);
+    $display("%0d scrub corrections, %0d scrub and write races, %0d verdicts cross-checked",
+             scrub_pulses, race_flips, cross_checks);
     expect_true("enough coverage",
                 reports_seen > 300 && crc_bits > 0 && id_bits > 0 &&
-                lock_losses > 0 && double_flips > 0 && single_flips > 0);
+                lock_losses > 0 && double_flips > 0 && single_flips > 0 && race_flips > 0);
     if (errors == 0) begin
       $display("PASS ingress");
       $finish;
