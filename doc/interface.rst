@@ -218,15 +218,16 @@ Link states
 
 Every link has a state: ``DOWN``, ``HUNTING``, ``QUALIFYING`` or ``ACTIVE``.
 
-* On any clock with ``link_up_i`` low the link is ``DOWN``. When ``link_up_i`` is high a
-  ``DOWN`` link moves to ``HUNTING``.
+* On any clock with ``link_up_i`` low the link is ``DOWN``, the verdict clock included. When
+  ``link_up_i`` is high a ``DOWN`` link moves to ``HUNTING``.
 * At each verdict a ``HUNTING`` link with a good frame starts qualifying with a count of one, and
   any link in ``QUALIFYING`` adds one per good frame and goes back to ``HUNTING`` on any other
   verdict. When the count reaches ``LINK_QUAL.QUAL_COUNT`` (0 is taken as 1) the link is
   ``ACTIVE`` from the next slot on.
 * An ``ACTIVE`` link counts consecutive verdicts that are not good. When the count reaches
   ``LINK_QUAL.ERR_LIMIT`` (0 is taken as 1) the link goes back to ``HUNTING`` and its lock-lost
-  counter increments. A good verdict clears the count.
+  counter increments. A good verdict clears the count. A resynchronization also sends the link
+  back to ``HUNTING`` but is not a lock loss.
 
 The state machine runs for masked links too, so unmasking a link does not need a new
 qualification.
@@ -559,7 +560,8 @@ Memory protection
 The link event buffers, the region candidate buffers and the output buffer hold (72,64) SECDED
 words. A single-bit error is corrected on every read and counted. A double-bit error found when an
 event's data is read drops the word: an input object becomes a null word, a region candidate is
-lost and the ``ecc`` bit is set, and an output buffer word is sent as a null word with the
+lost (its output rank holds a null word, so the ranks below it do not move) and the ``ecc`` bit
+is set, and an output buffer word is sent as a null word with the
 trailer's late error bit set. Each buffer has a background scrubber that reads locations in
 otherwise idle read cycles and writes back the corrected word, but only when the location was not
 written since the scrubber read it. A live write always wins over a scrub write-back.
@@ -622,9 +624,9 @@ offset           name               access fields
 0x600+32r+8k+4x  REGION_COUNT       RO     region ``r``, kind ``k`` (0 track, 1 hadronic, 2 EM,
                                            3 muon): x = 0 core truncations, 1 halo drops
 0x720            EB_CORRECTED       RO     event buffer single-bit corrections
-0x724            EB_UNCORRECTABLE   RO     event buffer double-bit errors on release
+0x724            EB_UNCORRECTABLE   RO     events with a double-bit error on release
 0x728            CB_CORRECTED       RO     candidate buffer single-bit corrections
-0x72C            CB_UNCORRECTABLE   RO     candidate buffer double-bit errors on merge reads
+0x72C            CB_UNCORRECTABLE   RO     events with a double-bit error on merge reads
 0x730            OB_CORRECTED       RO     output buffer single-bit corrections
 0x734            OB_UNCORRECTABLE   RO     output buffer double-bit errors on send
 0x740            SKIPPED            RO     skipped slots
@@ -636,7 +638,7 @@ offset           name               access fields
 ``ABORT_APB`` is set when an APB reset aborts a copy and is cleared by the next completed commit.
 Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by ``CTRL.CLEAR``. A link counter
 increments once for every event on which the link had that error bit (crc, id, missing) and once
-per transition from ``ACTIVE`` to ``HUNTING`` (lock lost). Region counters add the event's
+per transition from ``ACTIVE`` to ``HUNTING`` at the error limit (lock lost). Region counters add the event's
 counts.
 
 Configuration commit and epochs

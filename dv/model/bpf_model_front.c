@@ -385,7 +385,7 @@ static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
     lane_t *lane = &model.lanes[link];
     int verdict = frame_verdict(slot, link);
     int masked = (config->link_mask >> link) & 1;
-    int active = previous[link] == STATE_ACTIVE;
+    int active = previous[link] == STATE_ACTIVE && ((up >> link) & 1);
     int delivered = !masked && active && verdict == VERDICT_GOOD;
     node->verdict[link] = verdict;
     node->state[link] = previous[link];
@@ -510,9 +510,7 @@ void bpf_model_clock(int bc0, int ocr, unsigned int valid, unsigned int ctrl, un
   if (resync) {
     for (int link = 0; link < bpf_build.links; link++) {
       lane_t *lane = &model.lanes[link];
-      if (lane->state == STATE_ACTIVE) {
-        lose_lock(link);
-      } else if (lane->state == STATE_QUALIFYING) {
+      if (lane->state == STATE_ACTIVE || lane->state == STATE_QUALIFYING) {
         lane->state = STATE_HUNTING;
       }
     }

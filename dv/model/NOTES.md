@@ -26,7 +26,8 @@ reading below, one per line. A test that depends on one of these points should s
 - A link that was DOWN before the verdict clock ignores the verdict and only moves to HUNTING (when link_up_i is high).
 - State changes from a verdict take effect on the verdict clock W(k), which is what LINK_STATE and the resynchronization flag see.
 - On a clock with both a verdict and a resynchronization, the verdict is applied first and the resynchronization then sends QUALIFYING and ACTIVE links to HUNTING.
-- The lock-lost counter counts every transition from ACTIVE to HUNTING, including one forced by a resynchronization, and never a drop to DOWN.
+- The lock-lost counter counts only the transition from ACTIVE to HUNTING at the error limit, never one forced by a resynchronization or a drop to DOWN.
+- A link whose link_up_i is low on its verdict clock is DOWN for that verdict: nothing is delivered and the missing bit is set.
 - QUAL_COUNT and ERR_LIMIT at a verdict come from the bank of that slot's epoch.
 - The resynchronization flag is updated after the link updates of a clock, a slot starting on that clock takes the updated flag, and the flag can end on the resynchronization clock itself when every link is masked or down.
 - Only the links of the build take part in the end condition of a resynchronization.
