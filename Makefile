@@ -89,3 +89,21 @@ weights:
 MUTANTS ?=
 mutants:
 	$(PYTHON) scripts/mutants.py run --out $(BUILD_DIR)/mutants --jobs $(JOBS) $(MUTANTS)
+
+# Synthesis of one top with the OpenROAD flow scripts (ASAP7) and setup timing at the slow corner.
+# Single units: make synth SYNTH_TOP=bpf_merge_node. Large build: SYNTH_LIST=rtl/bpf_large.f
+# SYNTH_PARAMS="LARGE 1". Files outside the list go in SYNTH_EXTRA.
+SYNTH_TOP ?= bpf_top
+SYNTH_LIST ?= rtl/bpf_small.f
+SYNTH_EXTRA ?=
+SYNTH_PARAMS ?=
+SYNTH_DIR ?= $(BUILD_DIR)/syn
+SYNTH_FILES = $(shell grep -v '^\s*\(#\|$$\)' $(SYNTH_LIST)) $(SYNTH_EXTRA)
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(abspath $(SYNTH_DIR)/$(SYNTH_TOP)) SYNTH_TOP=$(SYNTH_TOP) \
+	  SYNTH_FILES="$(abspath $(SYNTH_FILES))" SYNTH_INCDIRS="$(abspath $(INCDIRS))" \
+	  SYNTH_PARAMS="$(SYNTH_PARAMS)" RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=2_sta synth run

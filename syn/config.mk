@@ -1,0 +1,31 @@
+# OpenROAD flow configuration for every synthesis top, set from the synth target of the Makefile
+
+SYN_DIR := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(SYNTH_TOP)
+export DESIGN_NICKNAME = $(SYNTH_TOP)
+
+# Design
+export VERILOG_FILES = $(SYNTH_FILES)
+export VERILOG_INCLUDE_DIRS = $(SYNTH_INCDIRS)
+export VERILOG_DEFINES = -D SYNTHESIS
+export VERILOG_TOP_PARAMS = $(SYNTH_PARAMS)
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# Front end
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS ?= -noabc
+
+# The RAM wrapper is mapped to flops, and its largest instances hold 128 x 72 = 9216 bits
+export SYNTH_MEMORY_MAX_BITS ?= 9216
+
+# Slow corner for timing, fast corner kept for hold
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+# No full-adder cell map, ABC maps the adders with the rest of the logic
+export ADDER_MAP_FILE :=

@@ -1,0 +1,68 @@
+# Butuan-PF constraints for the whole block and for single units, times in ps
+
+# The flow takes the ABC target from the first clk_period line
+set clk_period 2268
+set apb_period 10000
+
+# Clocks
+create_clock -name clk_i -period $clk_period [get_ports clk_i]
+
+set apb_clock_port [get_ports -quiet pclk_i]
+if { [llength $apb_clock_port] > 0 } {
+  create_clock -name pclk_i -period $apb_period $apb_clock_port
+
+  # Every crossing goes through a synchronizer or a handshake, so no path between the clocks is timed
+  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
+}
+
+# Port groups
+set apb_names {presetn_i psel_i penable_i pwrite_i paddr_i pwdata_i prdata_o pready_o pslverr_o}
+
+proc bpf_apb_port { port } {
+  global apb_names
+  regsub {\[.*$} [get_full_name $port] {} base
+  return [expr { [lsearch -exact $apb_names $base] >= 0 }]
+}
+
+set core_inputs {}
+set apb_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if { [bpf_apb_port $port] } { lappend apb_inputs $port } else { lappend core_inputs $port }
+}
+
+set core_outputs {}
+set apb_outputs {}
+foreach port [all_outputs] {
+  if { [bpf_apb_port $port] } { lappend apb_outputs $port } else { lappend core_outputs $port }
+}
+
+# External delays, 30 % of the period for setup
+if { [llength $core_inputs] > 0 } {
+  set_input_delay -clock clk_i -max 680 $core_inputs
+  set_input_delay -clock clk_i -min 50 $core_inputs
+}
+if { [llength $core_outputs] > 0 } {
+  set_output_delay -clock clk_i -max 680 $core_outputs
+  set_output_delay -clock clk_i -min 20 $core_outputs
+}
+if { [llength $apb_clock_port] > 0 } {
+  if { [llength $apb_inputs] > 0 } {
+    set_input_delay -clock pclk_i -max 3000 $apb_inputs
+    set_input_delay -clock pclk_i -min 200 $apb_inputs
+  }
+  if { [llength $apb_outputs] > 0 } {
+    set_output_delay -clock pclk_i -max 3000 $apb_outputs
+    set_output_delay -clock pclk_i -min 100 $apb_outputs
+  }
+}
+
+# Reset inputs assert asynchronously and are released through bpf_reset_sync, and their
+# recovery and removal are timed once the reset trees are buffered after placement
+set_false_path -from [get_ports -quiet {rst_ni presetn_i}]
+
+# The first flop of bpf_sync_2ff samples a signal of the other clock domain, so its input has no
+# timing relation to the capturing clock
+set sync_flops [get_cells -quiet -hierarchical *meta_q*]
+if { [llength $sync_flops] > 0 } {
+  set_false_path -to $sync_flops
+}
