@@ -1,10 +1,9 @@
 // Slot allocator and store banks of one region and one object kind.
-// Per row, prefix counts over the kind's lanes give every core and halo copy its rank, and the
-// running counts nc and nh turn the ranks into slots: core copies fill up from slot 0, halo copies
-// fill down from the top, and a core copy that finds the store full takes the newest halo slot.
-// Copies are written into the bank of the event's parity, a core copy winning over a halo copy of
-// the same row in one slot, and the first row of an event also clears every slot it does not
-// write. Three stages after the row flags: ranks, slots, bank write.
+// Prefix counts over the kind's lanes rank every core and halo copy of a row, and the running
+// counts nc and nh turn the ranks into slots: core copies fill up from slot 0, halo copies fill
+// down from the top, and a core copy that finds the store full takes the newest halo slot. We write
+// into the bank of the event's parity, and the first row of an event also clears every slot it
+// does not write, which costs no extra clock.
 
 `include "bpf_assert.svh"
 
@@ -147,7 +146,8 @@ module bpf_region_slots
     end
   end
 
-  // Bank write, one copy per slot, a core copy before a halo copy
+  // Bank write, one copy per slot. A halo copy that is stored and evicted within one row meets
+  // its evicting core copy here, and the core copy wins.
   for (genvar slot = 0; slot < CAP; slot++) begin : g_slot
     logic [LANES-1:0] core_pick;
     logic [LANES-1:0] halo_pick;
