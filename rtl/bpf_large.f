@@ -41,3 +41,4 @@ rtl/vertex/bpf_vertex_histogram.sv
 rtl/vertex/bpf_vertex_window_max.sv
 rtl/vertex/bpf_vertex_divider.sv
 rtl/vertex/bpf_vertex_finder.sv
+rtl/bpf_top.sv

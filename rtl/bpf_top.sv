@@ -124,12 +124,10 @@ module bpf_top
   );
 
   // Link ingress
-  /* verilator lint_off UNUSEDSIGNAL */
   logic row_valid;
   logic [5:0] row_index;
   bpf_word_t [NumLinks-1:0] row_data;
   bpf_tag_t row_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic ingress_valid;
   bpf_ingress_report_t ingress_report;
   bpf_tag_t ingress_tag;
@@ -159,39 +157,55 @@ module bpf_top
   );
 
   // Regionizer
-  logic region_valid;
-  bpf_tag_t region_tag;
+  bpf_region_store_t [NumRegions-1:0] store;
+  logic store_valid;
+  bpf_tag_t store_tag;
   bpf_region_report_t [NumRegions-1:0] region_report;
 
-  assign region_valid = 1'b0;
-  assign region_tag = '0;
-  assign region_report = '0;
+  bpf_regionizer #(
+      .LARGE(LARGE)
+  ) u_regionizer (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .row_valid_i  (row_valid),
+      .row_index_i  (row_index),
+      .row_data_i   (row_data),
+      .row_tag_i    (row_tag),
+      .sched_i      (sched),
+      .store_o      (store),
+      .store_valid_o(store_valid),
+      .store_tag_o  (store_tag),
+      .report_o     (region_report)
+  );
 
   // Vertex finder
   bpf_vertex_t vertex;
   logic vertex_valid;
   bpf_tag_t vertex_tag;
 
-  assign vertex = '0;
-  assign vertex_valid = 1'b0;
-  assign vertex_tag = '0;
+  bpf_vertex_finder #(
+      .LARGE(LARGE)
+  ) u_vertex_finder (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .row_valid_i   (row_valid),
+      .row_index_i   (row_index),
+      .row_data_i    (row_data),
+      .row_tag_i     (row_tag),
+      .cfg_i         (cfg),
+      .sched_i       (sched),
+      .vertex_o      (vertex),
+      .vertex_valid_o(vertex_valid),
+      .vertex_tag_o  (vertex_tag)
+  );
 
   // Region engines
-  bpf_region_store_t [NumRegions-1:0] store;
-  logic store_valid;
-  bpf_tag_t store_tag;
   logic cand_rd_en;
   logic [4:0] cand_rd_addr;
   bpf_cand_t [NumRegions-1:0][1:0] cand_rd_data;
   logic [NumRegions-1:0][1:0] cand_rd_corrected;
   logic [NumRegions-1:0][1:0] cand_rd_uncorrectable;
   logic [NumRegions-1:0] cb_scrub_corrected;
-
-  for (genvar r = 0; r < NumRegions; r++) begin : gen_store
-    assign store[r] = '0;
-  end
-  assign store_valid = 1'b0;
-  assign store_tag   = '0;
 
   for (genvar r = 0; r < NumRegions; r++) begin : gen_engine
     bpf_region_engine #(
@@ -295,8 +309,8 @@ module bpf_top
       .ingress_tag_i         (ingress_tag),
       .eb_scrub_corrected_i  (eb_scrub_corrected),
       .link_state_i          (link_state),
-      .region_valid_i        (region_valid),
-      .region_tag_i          (region_tag),
+      .region_valid_i        (store_valid),
+      .region_tag_i          (store_tag),
       .region_report_i       (region_report),
       .cb_scrub_corrected_i  (cb_scrub_corrected),
       .sorter_valid_i        (sorter_valid),
