@@ -113,6 +113,9 @@ module bpf_tb;
   int src_count = 0;
   longint src_skip_before = -1;
 
+  // Slots from this clock on carry empty events, so that the counters settle before a read
+  longint quiet_after = -1;
+
   class source_slot;
     int index;
     longint start;
@@ -299,7 +302,7 @@ module bpf_tb;
     s.slot = slot;
     s.crossing = (src_bx_offset + 6 * slot) % CROSSINGS;
     s.orbit = orbit;
-    s.mode = event_mode(s.index);
+    s.mode = quiet_after >= 0 && start >= quiet_after ? GEN_EMPTY : event_mode(s.index);
     event_settings(s.index);
     s.objects = bpf_gen_event(s.mode, s.payload);
     event_generated(s);
@@ -572,7 +575,8 @@ module bpf_tb;
       int valid;
       int ctrl;
       longint unsigned data;
-      if (!out_valid[l] && out_data[l] != 0) begin
+      // Data is only defined once the block is out of reset
+      if (!out_valid[l] && out_data[l] != 0 && model_base >= 0 && now - model_base >= 2) begin
         idle_errors++;
         if (idle_errors <= 5)
           fail($sformatf("clock %0d: link %0d idle with data %016h", now, l, out_data[l]));
@@ -696,8 +700,9 @@ module bpf_tb;
 
   // APB master
 
-  task automatic apb_transfer(input bit write, input int unsigned addr, input int unsigned wdata,
-                              output int unsigned rdata, output bit error, output int waits);
+  // One transfer, started on the current pclk edge
+  task automatic apb_cycle(input bit write, input int unsigned addr, input int unsigned wdata,
+                           output int unsigned rdata, output bit error, output int waits);
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
@@ -726,13 +731,12 @@ module bpf_tb;
     return addr == REG_CTRL && (data & CTRL_COMMIT) == 0;
   endfunction
 
-  task automatic apb_write(input int unsigned addr, input int unsigned data);
+  task automatic apb_checked_write(input int unsigned addr, input int unsigned data,
+                                   output bit error);
     int unsigned rdata;
-    bit error;
     int waits;
     model_write_t w;
-    @(posedge pclk);
-    apb_transfer(1, addr, data, rdata, error, waits);
+    apb_cycle(1, addr, data, rdata, error, waits);
     if (deferred_write(addr, data)) begin
       // Core-side effects are given to the model once the write has certainly crossed over
       w.due = cycle + APB_TO_CORE;
@@ -753,16 +757,16 @@ module bpf_tb;
   endtask
 
   // Read checked against the model over the request window
-  task automatic apb_read(input int unsigned addr, output int unsigned data, output bit error);
+  task automatic apb_checked_read(input int unsigned addr, output int unsigned data,
+                                  output bit error);
     int unsigned first_value;
     int unsigned last_value;
     int unsigned seen;
     int first_error;
     int last_error;
     int waits;
-    @(posedge pclk);
     first_value = bpf_model_apb_read(addr, first_error);
-    apb_transfer(0, addr, 0, data, error, waits);
+    apb_cycle(0, addr, 0, data, error, waits);
     last_value = bpf_model_apb_read(addr, last_error);
     seen = data;
     if (addr == REG_STATUS) begin
@@ -786,47 +790,106 @@ module bpf_tb;
     end
   endtask
 
+  // Every access goes through one agent process. Verilator inlines a task at each call site,
+  // so the checking code above then exists once instead of at every register access.
+  typedef enum int {
+    APB_WRITE,
+    APB_READ,
+    APB_RAW_WRITE,
+    APB_RAW_READ
+  } apb_kind_e;
+
+  typedef struct {
+    apb_kind_e   kind;
+    int unsigned addr;
+    int unsigned data;
+  } apb_request_t;
+
+  apb_request_t apb_requests[$];
+  int apb_issued = 0;
+  int apb_completed = 0;
+  int unsigned apb_result_data;
+  bit apb_result_error;
+  int apb_result_waits;
+
+  initial begin : apb_agent
+    apb_request_t request;
+    forever begin
+      @(posedge pclk);
+      if (apb_requests.size() == 0) continue;
+      request = apb_requests.pop_front();
+      case (request.kind)
+        APB_WRITE: begin
+          apb_checked_write(request.addr, request.data, apb_result_error);
+          apb_result_data  = 0;
+          apb_result_waits = 0;
+        end
+        APB_READ: begin
+          apb_checked_read(request.addr, apb_result_data, apb_result_error);
+          apb_result_waits = 0;
+        end
+        default: begin
+          apb_cycle(request.kind == APB_RAW_WRITE, request.addr, request.data, apb_result_data,
+                    apb_result_error, apb_result_waits);
+        end
+      endcase
+      apb_completed++;
+    end
+  end
+
+  task automatic apb_do(input apb_kind_e kind, input int unsigned addr, input int unsigned data,
+                        output int unsigned rdata, output bit error, output int waits);
+    int ticket;
+    apb_requests.push_back('{kind, addr, data});
+    apb_issued++;
+    ticket = apb_issued;
+    wait (apb_completed >= ticket);
+    rdata = apb_result_data;
+    error = apb_result_error;
+    waits = apb_result_waits;
+  endtask
+
+  // Unchecked transfer
+  task automatic apb_transfer(input bit write, input int unsigned addr, input int unsigned wdata,
+                              output int unsigned rdata, output bit error, output int waits);
+    apb_do(write ? APB_RAW_WRITE : APB_RAW_READ, addr, wdata, rdata, error, waits);
+  endtask
+
+  task automatic apb_write(input int unsigned addr, input int unsigned data);
+    int unsigned rdata;
+    bit error;
+    int waits;
+    apb_do(APB_WRITE, addr, data, rdata, error, waits);
+  endtask
+
+  task automatic apb_read(input int unsigned addr, output int unsigned data, output bit error);
+    int waits;
+    apb_do(APB_READ, addr, 0, data, error, waits);
+  endtask
+
   task automatic apb_check(input int unsigned addr);
     int unsigned data;
     bit error;
-    apb_read(addr, data, error);
+    int waits;
+    apb_do(APB_READ, addr, 0, data, error, waits);
   endtask
 
   // Configuration
 
-  config_t shadow_now;
+  tb_config shadow_now;
 
-  task automatic write_if_changed(input int unsigned addr, input int unsigned value,
-                                  input int unsigned previous, input bit force_write);
-    if (force_write || value != previous) apb_write(addr, value);
-  endtask
-
-  task automatic program_config(input config_t cfg, input bit force_write);
-    write_if_changed(REG_TIMING, cfg.frame_offset | cfg.bx_offset << 16,
-                     shadow_now.frame_offset | shadow_now.bx_offset << 16, force_write);
-    write_if_changed(REG_LINK_QUAL, cfg.qual_count | cfg.err_limit << 8,
-                     shadow_now.qual_count | shadow_now.err_limit << 8, force_write);
-    write_if_changed(REG_VTX_CUT, cfg.qual_min | cfg.pt_min << 16,
-                     shadow_now.qual_min | shadow_now.pt_min << 16, force_write);
-    write_if_changed(REG_VTX_SAT, cfg.vtx_sat, shadow_now.vtx_sat, force_write);
-    write_if_changed(REG_LINK_LIMIT, cfg.limit_had | cfg.limit_em << 8 | cfg.limit_mu << 16,
-                     shadow_now.limit_had | shadow_now.limit_em << 8 | shadow_now.limit_mu << 16,
-                     force_write);
-    write_if_changed(REG_PU_ZCUT, cfg.zcut, shadow_now.zcut, force_write);
-    write_if_changed(REG_NEUTRAL_PT_MIN, cfg.neutral_pt_min, shadow_now.neutral_pt_min,
-                     force_write);
-    for (int i = 0; i < 8; i++) begin
-      write_if_changed(REG_PU_MEDIAN + 4 * i, cfg.median[i], shadow_now.median[i], force_write);
-      write_if_changed(REG_PU_INVRMS + 4 * i, cfg.invrms[i], shadow_now.invrms[i], force_write);
+  task automatic program_config(input tb_config cfg, input bit force_write);
+    int unsigned addrs[$];
+    int unsigned values[$];
+    int unsigned old_addrs[$];
+    int unsigned old_values[$];
+    cfg.registers(addrs, values);
+    shadow_now.registers(old_addrs, old_values);
+    foreach (addrs[i]) begin
+      if (force_write || values[i] != old_values[i]) apb_write(addrs[i], values[i]);
     end
-    for (int i = 0; i < 64; i++) begin
-      write_if_changed(REG_RES_THR + 4 * i, cfg.res_thr[i], shadow_now.res_thr[i], force_write);
-    end
-    write_if_changed(REG_LINK_MASK, cfg.link_mask, shadow_now.link_mask, force_write);
-    shadow_now = cfg;
-    for (int i = 0; i < 8; i++) begin
-      bpf_gen_set($sformatf("median%0d", i), int'(cfg.median[i]));
-    end
+    shadow_now = cfg.clone();
+    for (int i = 0; i < 8; i++) bpf_gen_set($sformatf("median%0d", i), int'(cfg.median[i]));
   endtask
 
   // Commit and wait for the copy; the model is told when STATUS shows it done
@@ -838,7 +901,6 @@ module bpf_tb;
     polls = 0;
     forever begin
       int waits;
-      @(posedge pclk);
       apb_transfer(0, REG_STATUS, 0, status, error, waits);
       if (error) fail("STATUS read with PSLVERR");
       if ((status & 1) == 0) break;
@@ -883,6 +945,11 @@ module bpf_tb;
   // Power-on and first orbit
 
   task automatic power_on();
+    // Both resets fall after time 0, so that the asynchronous reset sees an edge whatever the
+    // random initial values
+    rst_ni  = 1'b1;
+    presetn = 1'b1;
+    #(0.2ns);
     rst_ni = 1'b0;
     presetn = 1'b0;
     psel = 1'b0;
@@ -905,25 +972,36 @@ module bpf_tb;
   endtask
 
   // Counters and state against the model at the end of a run
-  task automatic check_registers();
-    apb_check(REG_STATUS);
-    apb_check(REG_CORE_STATUS);
-    apb_check(REG_LINK_STATE);
-    apb_check(REG_EVENTS);
-    apb_check(REG_SKIPPED);
-    apb_check(REG_RESYNCS);
-    apb_check(REG_BC0_ERRORS);
+  function automatic void status_registers(output int unsigned addrs[$]);
+    addrs = '{
+        REG_STATUS,
+        REG_CORE_STATUS,
+        REG_LINK_STATE,
+        REG_EVENTS,
+        REG_SKIPPED,
+        REG_RESYNCS,
+        REG_BC0_ERRORS
+    };
     for (int l = 0; l < NL; l++)
-      for (int c = 0; c < 4; c++) apb_check(REG_LINK_COUNT + 16 * l + 4 * c);
-    for (int r = 0; r < NR; r++) begin
-      for (int k = 0; k < 4; k++)
-      for (int x = 0; x < 2; x++) apb_check(REG_REGION_COUNT + 32 * r + 8 * k + 4 * x);
-    end
+    for (int c = 0; c < 4; c++) addrs.push_back(REG_LINK_COUNT + 16 * l + 4 * c);
+    for (int r = 0; r < NR; r++)
+    for (int c = 0; c < 8; c++) addrs.push_back(REG_REGION_COUNT + 32 * r + 4 * c);
+  endfunction
+
+  task automatic check_registers();
+    int unsigned addrs[$];
+    status_registers(addrs);
+    foreach (addrs[i]) apb_check(addrs[i]);
   endtask
 
   task automatic finish_test(input longint end_cycle);
     int latency;
     wait_clock(end_cycle);
+
+    // Region counters count an event some time after its verdict, a time the specification
+    // leaves open, so they are read once only empty events are in flight.
+    quiet_after = cycle;
+    wait_clocks(10 * SLOT_CLOCKS);
     check_registers();
     sb.check_overdue(cycle - OUT_WORDS - SLOT_CLOCKS);
     latency = sb.single_latency();

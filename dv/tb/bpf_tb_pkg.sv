@@ -115,46 +115,87 @@ package bpf_tb_pkg;
   typedef logic [63:0] word_t;
   typedef word_t frame_t[66];
 
-  // Configuration as programmed over APB
-  typedef struct {
-    int unsigned link_mask;
-    int unsigned frame_offset;
-    int unsigned bx_offset;
-    int unsigned qual_count;
-    int unsigned err_limit;
-    int unsigned qual_min;
-    int unsigned pt_min;
-    int unsigned vtx_sat;
-    int unsigned limit_had;
-    int unsigned limit_em;
-    int unsigned limit_mu;
-    int unsigned zcut;
-    int unsigned neutral_pt_min;
+  // Configuration as programmed over APB, starting from the register reset values
+  class tb_config;
+    int unsigned link_mask = 0;
+    int unsigned frame_offset = 0;
+    int unsigned bx_offset = 0;
+    int unsigned qual_count = 4;
+    int unsigned err_limit = 4;
+    int unsigned qual_min = 1;
+    int unsigned pt_min = 8;
+    int unsigned vtx_sat = 400;
+    int unsigned limit_had = 'h1E;
+    int unsigned limit_em = 'h14;
+    int unsigned limit_mu = 'h14;
+    int unsigned zcut = 20;
+    int unsigned neutral_pt_min = 4;
     int unsigned median[8];
     int unsigned invrms[8];
     int unsigned res_thr[64];
-  } config_t;
 
-  function automatic config_t config_reset();
-    config_t cfg;
-    cfg.link_mask = 0;
-    cfg.frame_offset = 0;
-    cfg.bx_offset = 0;
-    cfg.qual_count = 4;
-    cfg.err_limit = 4;
-    cfg.qual_min = 1;
-    cfg.pt_min = 8;
-    cfg.vtx_sat = 400;
-    cfg.limit_had = 'h1E;
-    cfg.limit_em = 'h14;
-    cfg.limit_mu = 'h14;
-    cfg.zcut = 20;
-    cfg.neutral_pt_min = 4;
-    foreach (cfg.median[i]) cfg.median[i] = 'h040000;
-    foreach (cfg.invrms[i]) cfg.invrms[i] = 'h2000;
-    foreach (cfg.res_thr[i]) cfg.res_thr[i] = 16;
-    return cfg;
-  endfunction
+    function new();
+      foreach (median[i]) median[i] = 'h040000;
+      foreach (invrms[i]) invrms[i] = 'h2000;
+      foreach (res_thr[i]) res_thr[i] = 16;
+    endfunction
+
+    function tb_config clone();
+      tb_config copy;
+      copy = new();
+      copy.link_mask = link_mask;
+      copy.frame_offset = frame_offset;
+      copy.bx_offset = bx_offset;
+      copy.qual_count = qual_count;
+      copy.err_limit = err_limit;
+      copy.qual_min = qual_min;
+      copy.pt_min = pt_min;
+      copy.vtx_sat = vtx_sat;
+      copy.limit_had = limit_had;
+      copy.limit_em = limit_em;
+      copy.limit_mu = limit_mu;
+      copy.zcut = zcut;
+      copy.neutral_pt_min = neutral_pt_min;
+      copy.median = median;
+      copy.invrms = invrms;
+      copy.res_thr = res_thr;
+      return copy;
+    endfunction
+
+    // Shadow registers in the order they are written, with their values
+    function void registers(output int unsigned addrs[$], output int unsigned values[$]);
+      addrs = '{
+          REG_TIMING,
+          REG_LINK_QUAL,
+          REG_VTX_CUT,
+          REG_VTX_SAT,
+          REG_LINK_LIMIT,
+          REG_PU_ZCUT,
+          REG_NEUTRAL_PT_MIN,
+          REG_LINK_MASK
+      };
+      values = '{
+          frame_offset | bx_offset << 16,
+          qual_count | err_limit << 8,
+          qual_min | pt_min << 16,
+          vtx_sat,
+          limit_had | limit_em << 8 | limit_mu << 16,
+          zcut,
+          neutral_pt_min,
+          link_mask
+      };
+      for (int i = 0; i < 8; i++) begin
+        addrs.push_back(REG_PU_MEDIAN + 4 * i);
+        values.push_back(median[i]);
+        addrs.push_back(REG_PU_INVRMS + 4 * i);
+        values.push_back(invrms[i]);
+      end
+      for (int i = 0; i < 64; i++) begin
+        addrs.push_back(REG_RES_THR + 4 * i);
+        values.push_back(res_thr[i]);
+      end
+    endfunction
+  endclass
 
   // Frame offset and crossing offset as the timebase uses them
   function automatic int effective_offset(int unsigned frame_offset);
@@ -344,6 +385,13 @@ package bpf_tb_pkg;
 
     function word_t error_word();
       return words[1][0];
+    endfunction
+
+    function int candidates();
+      int n;
+      n = 0;
+      for (int l = 0; l < 2; l++) for (int w = 1; w <= 64; w++) n += int'(words[l][w][63]);
+      return n;
     endfunction
   endclass
 
@@ -545,6 +593,7 @@ package bpf_tb_pkg;
              want.orbit,
              now
              ));
+        $fatal(1, "expected event overdue");
       end
     endfunction
 
