@@ -854,6 +854,23 @@ module tb_bpf_regs;
     wait_commit();
     read_local_expect(REG_STATUS);
 
+    // A core reset much shorter than a pclk cycle is still seen
+    phase = "short core reset";
+    for (int n = 0; n < 4; n++) begin
+      randomize_shadows(4);
+      commit();
+      wait_commit();
+      read_local_expect(REG_STATUS);
+      #($urandom_range(1000) / 100.0);
+      rst_n_in = 1'b0;
+      #0.4;
+      rst_n_in = 1'b1;
+      m_config_lost = 1'b1;
+      repeat (12) @(posedge pclk);
+      read_local_expect(REG_STATUS);
+      wait_core_up();
+    end
+
     // Both resets together leave STATUS clear
     phase = "joint reset";
     @(negedge clk);
