@@ -320,6 +320,7 @@ module bpf_tb;
       s.clean[link] = 0;
       if (!link_is_up(link, start) || s.injection[link] == INJ_DROP) continue;
       build_frame(s, link, words, ctrl, count);
+      if (planned_skew(s.index, link) >= 0) phy[link].skew = planned_skew(s.index, link);
       s.sent[link] = phy[link].send(start, words, ctrl, count, s.injection[link], first, last);
       if (!s.sent[link]) continue;
       up = 1;

@@ -312,43 +312,47 @@ task automatic test_largest_last();
   if (checked < 20) fail($sformatf("only %0d events checked", checked));
 endtask
 
-task automatic set_skews(input int skews[16], input int bubbles[16]);
-  for (int l = 0; l < NL; l++) begin
-    phy[l].skew = skews[l];
-    phy[l].bubble_max = bubbles[l];
-  end
-endtask
+// Skew of a link for a source slot, -1 to keep the current one
+bit skew_sweep = 0;
 
-task automatic test_skew(input bit high);
+function automatic int planned_skew(int index, int link);
+  int skew;
+  if (!skew_sweep) return -1;
+  skew = (index - 2 * link) / 4;
+  return skew < 0 ? 0 : skew > 8 ? 8 : skew;
+endfunction
+
+// The sweep steps every link through skews 0 to 8, only ever upwards, with up to two bubbles
+// and never more than 8 clocks of skew plus bubbles. The high setting holds skews of 6 to 8
+// with two bubbles allowed, so that many frames end exactly at the deadline.
+task automatic test_skew(input bit sweep);
   tb_config cfg;
-  int skews[16];
-  int bubbles[16];
-  int seen_offsets[16];
   int full;
   cfg = new();
-  foreach (skews[l]) begin
-    skews[l]   = high ? 8 - (l % 3) : l % 6;
-    bubbles[l] = high ? 2 : 8 - l % 6;
+  skew_sweep = sweep;
+  for (int l = 0; l < NL; l++) begin
+    phy[l].skew = sweep ? 0 : 8 - l % 3;
+    phy[l].bubble_max = 2;
   end
-  set_skews(skews, bubbles);
   standard_start(cfg, 1);
   min_events = 40;
-  finish_checks_at(slot_end(50));
-  expect_no_link_errors(6, 50, "skew");
-  foreach (seen_offsets[i]) seen_offsets[i] = 0;
+  finish_checks_at(slot_end(54));
+  expect_no_link_errors(6, 54, "skew");
   full = 0;
   for (int l = 0; l < NL; l++) begin
-    for (int i = 0; i < 16; i++) seen_offsets[i] += phy[l].offset_seen[i];
     full += phy[l].full_budget_frames;
-  end
-  for (int i = high ? 6 : 0; i <= (high ? 8 : 5); i++) begin
-    if (seen_offsets[i] == 0) fail($sformatf("no frame started with skew %0d", i));
+    for (int i = 0; i <= 8; i++) begin
+      if ((sweep || i == 8 - l % 3) && phy[l].offset_seen[i] == 0) begin
+        fail($sformatf("no frame on link %0d started with skew %0d", l, i));
+      end
+    end
+    $display("skew: link %0d frames per start offset 0..8: %0d %0d %0d %0d %0d %0d %0d %0d %0d", l,
+             phy[l].offset_seen[0], phy[l].offset_seen[1], phy[l].offset_seen[2],
+             phy[l].offset_seen[3], phy[l].offset_seen[4], phy[l].offset_seen[5],
+             phy[l].offset_seen[6], phy[l].offset_seen[7], phy[l].offset_seen[8]);
   end
   if (full == 0) fail("no frame with skew plus bubbles equal to 8");
-  $display(
-      "skew: frames per start offset 0..8: %0d %0d %0d %0d %0d %0d %0d %0d %0d, %0d at the limit",
-      seen_offsets[0], seen_offsets[1], seen_offsets[2], seen_offsets[3], seen_offsets[4],
-      seen_offsets[5], seen_offsets[6], seen_offsets[7], seen_offsets[8], full);
+  $display("skew: %0d frames with skew plus bubbles equal to 8", full);
 endtask
 
 task automatic test_link_down();
@@ -865,8 +869,8 @@ task automatic run_test();
     "tb_full_region": test_full_region();
     "tb_edges": test_edges();
     "tb_largest_last": test_largest_last();
-    "tb_skew_low": test_skew(0);
-    "tb_skew_high": test_skew(1);
+    "tb_skew_sweep": test_skew(1);
+    "tb_skew_high": test_skew(0);
     "tb_link_down": test_link_down();
     "tb_frame_errors": test_frame_errors();
     "tb_bc0_early": test_bc0_shift(-5);
