@@ -35,6 +35,7 @@ module bpf_cfg_ctrl
   localparam int unsigned CheckClocks = 4;
   localparam int unsigned PulseDelay = 2;
   localparam int unsigned PulseSettle = 4;
+  localparam int unsigned PulseHoldoff = 3;
 
   typedef enum logic [1:0] {
     COPY_IDLE,
@@ -74,26 +75,36 @@ module bpf_cfg_ctrl
 
   // Control pulses. A reset of either domain can make a pulse synchronizer emit one false
   // pulse. After a core reset it comes on the third clock, so the first clocks are ignored. After
-  // an APB reset it comes as the APB reset state arrives here, so pulses are delayed by two
-  // clocks and dropped while the APB side is in reset.
+  // an APB reset it comes within a clock of the APB reset state, so pulses are delayed by two
+  // clocks and dropped from the APB reset until a few clocks after it ends. This holds while the
+  // APB reset, synchronizer included, lasts at least one core clock.
   logic [PulseSettle-1:0] settle_q;
-  logic [ PulseDelay-1:0] resync_delay_q;
-  logic [ PulseDelay-1:0] clear_delay_q;
+  logic [$clog2(PulseHoldoff+1)-1:0] holdoff_q;
+  logic [PulseDelay-1:0] resync_delay_q;
+  logic [PulseDelay-1:0] clear_delay_q;
+  logic pulse_open;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       settle_q <= '0;
+      holdoff_q <= $bits(holdoff_q)'(PulseHoldoff);
       resync_delay_q <= '0;
       clear_delay_q <= '0;
     end else begin
       settle_q <= {settle_q[PulseSettle-2:0], 1'b1};
+      if (!apb_up) begin
+        holdoff_q <= $bits(holdoff_q)'(PulseHoldoff);
+      end else if (holdoff_q != '0) begin
+        holdoff_q <= holdoff_q - 1'b1;
+      end
       resync_delay_q <= {resync_delay_q[PulseDelay-2:0], resync_pulse_i && settle_q[PulseSettle-1]};
       clear_delay_q <= {clear_delay_q[PulseDelay-2:0], clear_pulse_i && settle_q[PulseSettle-1]};
     end
   end
 
-  assign resync_req_o = resync_delay_q[PulseDelay-1] && apb_up && !notice_q;
-  assign clear_o = clear_delay_q[PulseDelay-1] && apb_up && !notice_q;
+  assign pulse_open = apb_up && holdoff_q == '0 && !notice_q;
+  assign resync_req_o = resync_delay_q[PulseDelay-1] && pulse_open;
+  assign clear_o = clear_delay_q[PulseDelay-1] && pulse_open;
 
   // Epoch and flip guard
   logic epoch_q;

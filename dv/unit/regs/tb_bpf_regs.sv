@@ -159,6 +159,7 @@ module tb_bpf_regs;
   int unsigned resync_pulses = 0;
   int unsigned clear_pulses = 0;
   logic monitor_armed = 1'b0;
+  logic flip_since_reset = 1'b0;
   bpf_cfg_t [1:0] cfg_prev;
   logic epoch_prev;
 
@@ -171,6 +172,7 @@ module tb_bpf_regs;
       if (epoch != epoch_prev) begin
         flips++;
         last_flip = clocks;
+        flip_since_reset = 1'b1;
       end
       for (int b = 0; b < 2; b++) begin
         bpf_cfg_t now;
@@ -182,10 +184,11 @@ module tb_bpf_regs;
           last_bank_write = clocks;
           check($sformatf("bank %0d written while active", b), b != int'(epoch_prev));
           check($sformatf("bank written %0d clocks after a flip", clocks - last_flip),
-                flips == 0 || clocks - last_flip >= FlipGuard);
+                !flip_since_reset || clocks - last_flip >= FlipGuard);
         end
       end
     end
+    if (!rst_n) flip_since_reset = 1'b0;
     cfg_prev <= cfg;
     epoch_prev <= epoch;
     monitor_armed <= rst_n;
