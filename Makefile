@@ -54,8 +54,11 @@ $(addprefix lint-verilator-,$(CONFIGS)): lint-verilator-%:
 	$(VERILATOR) --lint-only -Wall --Mdir $(BUILD_DIR)/lint/$* $(addprefix +incdir+,$(INCDIRS)) \
 	  $(call verilator_top,$*) $(WAIVERS) -f $(call filelist,$*)
 
+# Waiver: a width cast sized by the build parameter is needed in one build and the same type in
+# the other, which slang reports as a useless cast
 $(addprefix lint-slang-,$(CONFIGS)): lint-slang-%:
-	$(SLANG) -q -Wextra -Werror $(addprefix -I ,$(INCDIRS)) $(call slang_top,$*) -f $(call filelist,$*)
+	$(SLANG) -q -Wextra -Werror -Wno-useless-cast $(addprefix -I ,$(INCDIRS)) $(call slang_top,$*) \
+	  -f $(call filelist,$*)
 
 # verible --verify exits with 0 on a syntax error, so any message counts as a failure
 format-check:

@@ -264,7 +264,7 @@ module bpf_vertex_finder
         + (FineW + 2)'(gather_fine_q[2]);
     scaled_q <= ProductW'(scaled_wide);
     scaled_fine_q <= fine_sum_q;
-    num_q <= NumW'({scaled_q, 3'b000}) + NumW'(scaled_fine_q);
+    num_q <= {scaled_q, 3'b000} + NumW'(scaled_fine_q);
   end
 
   // Floor division
