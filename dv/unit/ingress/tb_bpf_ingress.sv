@@ -290,8 +290,9 @@ module tb_bpf_ingress #(
     start = n + skew;
     if (kind == KIND_EARLY) start = n + SLOT_CLOCKS - 1;
     if (start <= busy_until[l]) start = busy_until[l] + 1;
-    if (start > n + 20 && kind != KIND_EARLY) begin
-      // A link this far behind drops the frame and catches up
+    if (kind == KIND_EARLY ? start > n + SLOT_CLOCKS - 1 : start > n + 20) begin
+      // A link this far behind drops the frame and catches up. An early frame pushed later
+      // would open the next slot's window, so it is dropped too.
       intended[n*16+l] = VERDICT_MISSING;
       return;
     end
