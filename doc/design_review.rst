@@ -10,68 +10,69 @@ The last column names the test or run that covers the case, or says that none do
 First review
 ============
 
-=== ============================================ ======== ===================================== ==================================
+=== ============================================ ======== ===================================== ================================================
 id  failing case                                 severity fix                                   covered by
-=== ============================================ ======== ===================================== ==================================
-R1  A track above its cluster's ET wrapped an    high     Signed 22-bit sums and residuals.     not covered yet
+=== ============================================ ======== ===================================== ================================================
+R1  A track above its cluster's ET wrapped an    high     Signed 22-bit sums and residuals.     link_stage_directed
     unsigned residual into a huge neutral, and a          Charged share is ET minus neutral,
     sub-threshold residual lost energy.                   so share plus neutral equals ET.
-R2  Halo copies arriving first pushed core       high     Core copies fill up, halo copies fill not covered yet
+R2  Halo copies arriving first pushed core       high     Core copies fill up, halo copies fill regionizer_small, regionizer_large
     copies out, and a dropped halo copy was               down, a core copy evicts the newest
     counted as a truncation.                              halo copy; core and halo drops are
                                                           counted apart.
-R3  A weight table indexed by chi-square cannot  high     Index the table by the signed         not covered yet
+R3  A weight table indexed by chi-square cannot  high     Index the table by the signed         make weights, pu_weight
     meet 1/256 near the median.                           deviation t, with interpolation.
-R4  The merge started before the region sort's   medium   Every stage starts after the worst    not covered yet
+R4  The merge started before the region sort's   medium   Every stage starts after the worst    tb_largest_last, tag assertions
     worst-case finish and read a stale list.              case of the stage before it.
-R5  An EM cluster near a muon track, or a second medium   An electron absorbs only its closest  not covered yet
+R5  An EM cluster near a muon track, or a second medium   An electron absorbs only its closest  link_stage_directed
     EM cluster on an electron, vanished.                  EM cluster; every other one is a
                                                           photon.
-R6  One region holding all top ranks needs two   high     Candidate buffers split into even and not covered yet
+R6  One region holding all top ranks needs two   high     Candidate buffers split into even and gs_small_one_region, gs_large_one_region
     reads per clock from a one-port buffer.               odd ranks; one output bank per link.
-R7  66-word frames in 66 clocks leave no idle    high     64-word frames, two idle words per    not covered yet
+R7  66-word frames in 66 clocks leave no idle    high     64-word frames, two idle words per    ingress_small, tb_skew_high
     words, so bubbles turn into lasting skew.             period, skew plus bubbles at most 8.
-R8  A merge node with two comparator levels in   medium   One comparator level in the loop,     not covered yet
+R8  A merge node with two comparator levels in   medium   One comparator level in the loop,     make synth of bpf_merge_node
     its loop misses 2.268 ns.                             bitonic stages outside it.
-R9  A bc0 10 clocks early starts a slot 56       high     The timebase only lengthens a slot;   not covered yet
+R9  A bc0 10 clocks early starts a slot 56       high     The timebase only lengthens a slot;   timebase_small, tb_bc0_early, tb_bc0_late
     clocks after the last one.                            a too-short slot is skipped, counted
                                                           and flagged.
-R10 A 0.25 link limit lets two regions subtract  medium   Link limits clamped in hardware (now  not covered yet
+R10 A 0.25 link limit lets two regions subtract  medium   Link limits clamped in hardware (now  link_stage_directed
     one track from different clusters.                    to 30 units, see S1).
-R11 An APB-only reset between commit and orbit   medium   The copy runs under a handshake, the  not covered yet
+R11 An APB-only reset between commit and orbit   medium   The copy runs under a handshake, the  regs_small, tb_commit_traffic
     boundary let the core flip to a reset or              flip waits for a complete copy, and
     half-copied bank.                                     an APB reset aborts the copy.
-R12 Latency measured from the actual last word   low      Latency is defined from the deadline  not covered yet
+R12 Latency measured from the actual last word   low      Latency is defined from the deadline  tb_skew_low, tb_skew_high, tb_link_down
     varies with skew.                                     W(k) - 1, with L = 400.
-=== ============================================ ======== ===================================== ==================================
+=== ============================================ ======== ===================================== ================================================
 
 Second review
 =============
 
-=== ============================================ ======== ===================================== ==================================
+=== ============================================ ======== ===================================== ================================================
 id  failing case                                 severity fix                                   covered by
-=== ============================================ ======== ===================================== ==================================
-S1  With 46-unit limits, the decision on a core  high     Limits are clamped to 30 units, a     not covered yet
+=== ============================================ ======== ===================================== ================================================
+S1  With 46-unit limits, the decision on a core  high     Limits are clamped to 30 units, a     link_stage_directed (phi edge only)
     cluster depends on a chain of three links             third of the halo, so the whole chain
     (cluster, track, EM cluster, competing                lies in the extended region.
     track) that can reach 138 units, beyond the
     92-unit halo, so two regions identify one
     track differently and count its energy
     twice.
-S2  Equal distances were broken by the local     high     Every stored object carries its input not covered yet
+S2  Equal distances were broken by the local     high     Every stored object carries its input link_stage_directed
     slot index, which differs between regions,            position (row, link), and every
     so two regions subtract one track from                linker breaks ties on it.
     different clusters.
-S3  A core reset alone was undefined: a commit   medium   The core reset state is synchronized  not covered yet
+S3  A core reset alone was undefined: a commit   medium   The core reset state is synchronized  regs_small, tb_core_reset
     or a status read could wait forever and the           into the APB domain; a waiting read
     shadow set could stay locked.                         ends with PSLVERR, a commit is
                                                           aborted and unlocked, and
                                                           CONFIG_LOST asks for a new commit.
-S4  The small build's one hadronic link carries  high     The small build uses links 0 and 1    not covered yet
+S4  The small build's one hadronic link carries  high     The small build uses links 0 and 1    the link map only; no test loads 72 clusters
     62 clusters, fewer than the 72 the regions            for tracks and 2 and 3 for hadronic
     accept, and the loss is invisible.                    clusters.
-S5  Rounding the vertex to 0.05 cm flips the     high     The divider gives the floor of z and  not covered yet
+S5  Rounding the vertex to 0.05 cm flips the     high     The divider gives the floor of z and  pu_weight, vertex_small
     keep decision of a track at the cut and               a fraction flag, and a track is kept
     breaks the 1/256 weight target.                       when z + f - cut <= z0 <= z + cut,
                                                           which is exact.
-=== ============================================ ======== ===================================== ==================================
+=== ============================================ ======== ===================================== ================================================
+
