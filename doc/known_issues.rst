@@ -1,0 +1,59 @@
+============
+Known issues
+============
+
+This list holds every failing test, missed target, unbuilt feature and known weakness of the
+block as it stands, one line and a reason each. Tests named here are also in
+``dv/known_failures.txt``, so they run on every ``make test`` and are reported as ``XFAIL``
+without failing it.
+
+Failing tests
+=============
+
+* ``tb_bc0_early`` and ``tb_bc0_late``: after a resynchronization in mid-traffic, the error word
+  of the following slots lacks the resync bit (58) while links are still requalifying, so the
+  timebase ends its resynchronization flag too early. The bit is right after the first start.
+  The rest of those events, the missing bits and every candidate word, matches the model.
+
+Features and sign-off steps not built yet
+=========================================
+
+* ``make coverage`` (line, branch and cover-point coverage with exclusions) does not exist yet.
+* ``make formal`` (SymbiYosys proofs at small sizes, each also as concurrent SVA) does not exist
+  yet.
+* ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
+  in Icarus have not been set up.
+* The RAM wrapper is a behavioural model that synthesizes to flops. It is not yet mapped to the
+  ASAP7 register-file macros.
+* The mutant table is drawn, but ``make mutants`` is not part of CI yet.  The units' own
+  tests were run against their rows during development (for example every control-plane row is
+  killed), but no complete ``make mutants`` run over all 30 rows has finished yet, so no kill
+  count is claimed.
+
+Known weaknesses
+================
+
+* The reference model does not model memory errors. The ``ecc`` and late-error bits and the six
+  memory counters are checked only in the unit tests of the event buffer, the candidate buffer,
+  the output buffer and the global sorter, never at the top level.
+* The per-event count of single-bit corrections in the ingress report is 8 bits and saturates at
+  255, and so does the global sorter's, so ``EB_CORRECTED`` and ``CB_CORRECTED`` undercount an
+  event with more than 255 corrections.
+* The candidate buffer raises one scrub-correction pulse when both of its banks write back in the
+  same clock, so ``CB_CORRECTED`` counts one correction where there were two.
+* The three-link chain case of the link clamp is tested across a phi edge only, not across an
+  eta edge.
+* No test loads 72 hadronic clusters into one small-build event.
+* The large build runs only a smoke test at the top level. Its units run their own tests on both
+  builds.
+* ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
+  top-level testbench and the larger unit testbenches.
+* A late ``bc0_i`` counts two orbit starts (the clock with ``c = 0`` and the resynchronization
+  a few clocks later), so the orbit number runs one ahead of the upstream count until the next
+  ``ocr_i``. The specification allows this, but a user would expect the orbit number to follow
+  the bc0 count.
+* Synthesis and slow-corner timing have been run on single units only. A synthesis of the whole
+  small-build top level was stopped after 25 minutes without a result.
+* ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
+  the output register. The specification only requires it to be zero once the core is out of
+  reset.
