@@ -99,6 +99,7 @@ module bpf_top
   logic resync_pulse;
   logic bc0_error_pulse;
   bpf_link_state_e [NumLinks-1:0] link_state;
+  bpf_link_state_e [NumLinks-1:0] link_state_now;
 
   bpf_timebase #(
       .LARGE(LARGE)
@@ -110,7 +111,7 @@ module bpf_top
       .resync_req_i     (resync_req),
       .cfg_i            (cfg),
       .epoch_i          (epoch),
-      .link_state_i     (link_state),
+      .link_state_i     (link_state_now),
       .link_up_i        (link_up_i),
       .sched_o          (sched),
       .flags_o          (tb_flags),
@@ -153,6 +154,7 @@ module bpf_top
       .report_o         (ingress_report),
       .report_tag_o     (ingress_tag),
       .link_state_o     (link_state),
+      .link_state_now_o (link_state_now),
       .scrub_corrected_o(eb_scrub_corrected)
   );
 

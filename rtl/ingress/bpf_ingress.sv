@@ -28,6 +28,7 @@ module bpf_ingress
     output bpf_ingress_report_t                        report_o,
     output bpf_tag_t                                   report_tag_o,
     output bpf_link_state_e     [num_links(LARGE)-1:0] link_state_o,
+    output bpf_link_state_e     [num_links(LARGE)-1:0] link_state_now_o,
     output logic                [num_links(LARGE)-1:0] scrub_corrected_o
 );
 
@@ -96,6 +97,13 @@ module bpf_ingress
   assign verdict_qual_count = cfg_i[deadline_q.tag.epoch].qual_count;
   assign verdict_err_limit = cfg_i[deadline_q.tag.epoch].err_limit;
 
+  // The same on the pins' clock, for the link states the timebase sees
+  logic [7:0] now_qual_count;
+  logic [7:0] now_err_limit;
+
+  assign now_qual_count = cfg_i[sched_i.deadline.tag.epoch].qual_count;
+  assign now_err_limit  = cfg_i[sched_i.deadline.tag.epoch].err_limit;
+
   // Release read control
   logic           release_q;
   logic     [5:0] release_row_q;
@@ -145,31 +153,37 @@ module bpf_ingress
     bpf_link_lane #(
         .LINK(l)
     ) u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .word_i         (data_q[l]),
-        .valid_i        (valid_q[l]),
-        .ctrl_i         (ctrl_q[l]),
-        .up_i           (up_q[l]),
-        .window_open_i  (window_open),
-        .window_tag_i   (window_tag),
-        .slot_start_i   (slot_start_q),
-        .deadline_i     (deadline_q),
-        .requalify_i    (requalify_q),
-        .masked_i       (verdict_mask[l]),
-        .qual_count_i   (verdict_qual_count),
-        .err_limit_i    (verdict_err_limit),
-        .write_o        (write),
-        .write_addr_o   (write_addr),
-        .write_data_o   (write_data),
-        .verdict_valid_o(verdict_valid[l]),
-        .verdict_tag_o  (verdict_tag[l]),
-        .deliver_o      (deliver[l]),
-        .crc_error_o    (crc_error[l]),
-        .id_error_o     (id_error[l]),
-        .missing_o      (missing[l]),
-        .lock_lost_o    (lock_lost[l]),
-        .state_o        (link_state_o[l])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .word_i          (data_q[l]),
+        .valid_i         (valid_q[l]),
+        .ctrl_i          (ctrl_q[l]),
+        .up_i            (up_q[l]),
+        .window_open_i   (window_open),
+        .window_tag_i    (window_tag),
+        .slot_start_i    (slot_start_q),
+        .deadline_i      (deadline_q),
+        .requalify_i     (requalify_q),
+        .masked_i        (verdict_mask[l]),
+        .qual_count_i    (verdict_qual_count),
+        .err_limit_i     (verdict_err_limit),
+        .up_now_i        (link_up_i[l]),
+        .requalify_now_i (requalify_i),
+        .deadline_now_i  (sched_i.deadline),
+        .qual_count_now_i(now_qual_count),
+        .err_limit_now_i (now_err_limit),
+        .write_o         (write),
+        .write_addr_o    (write_addr),
+        .write_data_o    (write_data),
+        .verdict_valid_o (verdict_valid[l]),
+        .verdict_tag_o   (verdict_tag[l]),
+        .deliver_o       (deliver[l]),
+        .crc_error_o     (crc_error[l]),
+        .id_error_o      (id_error[l]),
+        .missing_o       (missing[l]),
+        .lock_lost_o     (lock_lost[l]),
+        .state_o         (link_state_o[l]),
+        .state_now_o     (link_state_now_o[l])
     );
 
     bpf_event_buffer u_buffer (

@@ -1,7 +1,8 @@
 // Link state machine, moved by the PHY lock, the slot verdicts and resynchronization.
 // One counter serves both states that count: good frames while qualifying and consecutive bad
 // verdicts while active. The targets are compared with >= so that a commit lowering them
-// mid-count cannot strand a link.
+// mid-count cannot strand a link. The lane runs one clock behind the pins, so we take one more
+// step on the pins' own inputs to give the timebase the state on the pins' clock.
 
 `include "bpf_assert.svh"
 
@@ -16,64 +17,74 @@ module bpf_link_fsm
     input  logic                  verdict_good_i,
     input  logic            [7:0] qual_count_i,
     input  logic            [7:0] err_limit_i,
+    input  logic                  link_up_ahead_i,
+    input  logic                  requalify_ahead_i,
+    input  logic                  verdict_valid_ahead_i,
+    input  logic                  verdict_good_ahead_i,
+    input  logic            [7:0] qual_count_ahead_i,
+    input  logic            [7:0] err_limit_ahead_i,
     output bpf_link_state_e       state_o,
+    output bpf_link_state_e       state_ahead_o,
     output logic                  active_o,
     output logic                  lock_lost_o
 );
 
-  bpf_link_state_e       state_q;
-  bpf_link_state_e       state_d;
-  logic            [7:0] count_q;
-  logic            [7:0] count_d;
-  logic            [7:0] count_next;
-  logic            [7:0] qual_target;
-  logic            [7:0] err_target;
+  typedef struct packed {
+    bpf_link_state_e state;
+    logic [7:0]      count;
+    logic            lock_lost;
+  } step_t;
 
-  assign qual_target = (qual_count_i == '0) ? 8'd1 : qual_count_i;
-  assign err_target  = (err_limit_i == '0) ? 8'd1 : err_limit_i;
-  assign count_next  = count_q + 8'd1;
+  // One clock of the link rules
+  function automatic step_t step(input bpf_link_state_e state, input logic [7:0] count,
+                                 input logic up, input logic requalify, input logic verdict_valid,
+                                 input logic verdict_good, input logic [7:0] qual_count,
+                                 input logic [7:0] err_limit);
+    step_t next;
+    logic [7:0] qual_target;
+    logic [7:0] err_target;
+    logic [7:0] count_next;
 
-  // Next state
-  always_comb begin
-    state_d = state_q;
-    count_d = count_q;
-    lock_lost_o = 1'b0;
+    qual_target = (qual_count == '0) ? 8'd1 : qual_count;
+    err_target = (err_limit == '0) ? 8'd1 : err_limit;
+    count_next = count + 8'd1;
+    next = '{state: state, count: count, lock_lost: 1'b0};
 
-    if (!link_up_i) begin
-      state_d = LINK_DOWN;
-      count_d = '0;
-    end else if (state_q == LINK_DOWN) begin
-      state_d = LINK_HUNTING;
-      count_d = '0;
+    if (!up) begin
+      next.state = LINK_DOWN;
+      next.count = '0;
+    end else if (state == LINK_DOWN) begin
+      next.state = LINK_HUNTING;
+      next.count = '0;
     end else begin
-      if (verdict_valid_i) begin
-        case (state_q)
+      if (verdict_valid) begin
+        case (state)
           LINK_HUNTING: begin
-            if (verdict_good_i) begin
-              state_d = (qual_target == 8'd1) ? LINK_ACTIVE : LINK_QUALIFYING;
-              count_d = (qual_target == 8'd1) ? 8'd0 : 8'd1;
+            if (verdict_good) begin
+              next.state = (qual_target == 8'd1) ? LINK_ACTIVE : LINK_QUALIFYING;
+              next.count = (qual_target == 8'd1) ? 8'd0 : 8'd1;
             end
           end
           LINK_QUALIFYING: begin
-            if (!verdict_good_i) begin
-              state_d = LINK_HUNTING;
-              count_d = '0;
+            if (!verdict_good) begin
+              next.state = LINK_HUNTING;
+              next.count = '0;
             end else if (count_next >= qual_target) begin
-              state_d = LINK_ACTIVE;
-              count_d = '0;
+              next.state = LINK_ACTIVE;
+              next.count = '0;
             end else begin
-              count_d = count_next;
+              next.count = count_next;
             end
           end
           LINK_ACTIVE: begin
-            if (verdict_good_i) begin
-              count_d = '0;
+            if (verdict_good) begin
+              next.count = '0;
             end else if (count_next >= err_target) begin
-              state_d = LINK_HUNTING;
-              count_d = '0;
-              lock_lost_o = 1'b1;
+              next.state = LINK_HUNTING;
+              next.count = '0;
+              next.lock_lost = 1'b1;
             end else begin
-              count_d = count_next;
+              next.count = count_next;
             end
           end
           default: ;
@@ -81,25 +92,61 @@ module bpf_link_fsm
       end
 
       // A resynchronization on the verdict clock still sends the link back to hunting
-      if (requalify_i) begin
-        state_d = LINK_HUNTING;
-        count_d = '0;
+      if (requalify) begin
+        next.state = LINK_HUNTING;
+        next.count = '0;
       end
     end
-  end
+    return next;
+  endfunction
+
+  bpf_link_state_e state_q;
+  logic [7:0] count_q;
+  step_t current;
+  step_t ahead;
+
+  assign current = step(
+      state_q,
+      count_q,
+      link_up_i,
+      requalify_i,
+      verdict_valid_i,
+      verdict_good_i,
+      qual_count_i,
+      err_limit_i
+  );
+
+  // State on the pins' clock
+  assign ahead = step(
+      current.state,
+      current.count,
+      link_up_ahead_i,
+      requalify_ahead_i,
+      verdict_valid_ahead_i,
+      verdict_good_ahead_i,
+      qual_count_ahead_i,
+      err_limit_ahead_i
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= LINK_DOWN;
       count_q <= '0;
     end else begin
-      state_q <= state_d;
-      count_q <= count_d;
+      state_q <= current.state;
+      count_q <= current.count;
     end
   end
 
-  assign state_o  = state_q;
+  assign state_o = state_q;
+  assign state_ahead_o = ahead.state;
   assign active_o = link_up_i && state_q == LINK_ACTIVE;
+  assign lock_lost_o = current.lock_lost;
+
+  // The look-ahead count and lock loss are not needed
+  logic unused_ahead;
+
+  assign unused_ahead = ^{ahead.count, ahead.lock_lost};
 
   // Checks
   `BPF_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
@@ -107,5 +154,7 @@ module bpf_link_fsm
   `BPF_ASSERT(IdleCountZero, (state_q == LINK_DOWN || state_q == LINK_HUNTING) |-> count_q == '0,
               clk_i, rst_ni)
   `BPF_ASSERT(LockLostFromActive, lock_lost_o |-> state_q == LINK_ACTIVE, clk_i, rst_ni)
+  `BPF_ASSERT(StateAhead, $past(rst_ni) && $past(rst_ni, 2) |-> state_q == $past(state_ahead_o, 2),
+              clk_i, rst_ni)
 
 endmodule

@@ -25,6 +25,11 @@ module bpf_link_lane
     input  logic                  masked_i,
     input  logic            [7:0] qual_count_i,
     input  logic            [7:0] err_limit_i,
+    input  logic                  up_now_i,
+    input  logic                  requalify_now_i,
+    input  bpf_strobe_t           deadline_now_i,
+    input  logic            [7:0] qual_count_now_i,
+    input  logic            [7:0] err_limit_now_i,
     output logic                  write_o,
     output logic            [6:0] write_addr_o,
     output bpf_word_t             write_data_o,
@@ -35,7 +40,8 @@ module bpf_link_lane
     output logic                  id_error_o,
     output logic                  missing_o,
     output logic                  lock_lost_o,
-    output bpf_link_state_e       state_o
+    output bpf_link_state_e       state_o,
+    output bpf_link_state_e       state_now_o
 );
 
   localparam logic [5:0] LastPayload = 6'(PAYLOAD_WORDS);
@@ -175,18 +181,35 @@ module bpf_link_lane
   assign verdict_id = !verdict_missing && !verdict_crc && !ids_ok_q[verdict_parity];
   assign verdict_good = !verdict_missing && !verdict_crc && !verdict_id;
 
+  // Verdict on the pins' clock, from the trailer the lane takes on this clock
+  logic now_parity;
+  logic now_complete;
+  logic now_good;
+
+  assign now_parity = deadline_now_i.tag.seq[0];
+  assign now_complete = complete && frame_seq_q[0] == now_parity;
+  assign now_good = now_complete ? trailer.crc == ~crc_q && id_ok_q :
+      done_q[now_parity] && crc_ok_q[now_parity] && ids_ok_q[now_parity];
+
   bpf_link_fsm u_fsm (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .link_up_i      (up_i),
-      .requalify_i    (requalify_i),
-      .verdict_valid_i(deadline_i.pulse),
-      .verdict_good_i (verdict_good),
-      .qual_count_i   (qual_count_i),
-      .err_limit_i    (err_limit_i),
-      .state_o        (state_o),
-      .active_o       (active),
-      .lock_lost_o    (lock_lost)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .link_up_i            (up_i),
+      .requalify_i          (requalify_i),
+      .verdict_valid_i      (deadline_i.pulse),
+      .verdict_good_i       (verdict_good),
+      .qual_count_i         (qual_count_i),
+      .err_limit_i          (err_limit_i),
+      .link_up_ahead_i      (up_now_i),
+      .requalify_ahead_i    (requalify_now_i),
+      .verdict_valid_ahead_i(deadline_now_i.pulse),
+      .verdict_good_ahead_i (now_good),
+      .qual_count_ahead_i   (qual_count_now_i),
+      .err_limit_ahead_i    (err_limit_now_i),
+      .state_o              (state_o),
+      .state_ahead_o        (state_now_o),
+      .active_o             (active),
+      .lock_lost_o          (lock_lost)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

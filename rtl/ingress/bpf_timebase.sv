@@ -165,7 +165,9 @@ module bpf_timebase
     end
   end
 
-  assign resync_now = new_phase || (resync_active_q && |link_busy);
+  // link_state_i must be the state on this clock, after this clock's verdict and requalify,
+  // because the flag ends on the very clock the last link qualifies or goes down
+  assign resync_now = (new_phase || resync_active_q) && |link_busy;
 
   // Timebase registers
   always_ff @(posedge clk_i or negedge rst_ni) begin

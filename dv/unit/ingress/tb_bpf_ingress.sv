@@ -65,6 +65,7 @@ module tb_bpf_ingress #(
   bpf_ingress_report_t                report;
   bpf_tag_t                           report_tag;
   bpf_link_state_e     [NumLinks-1:0] link_state;
+  bpf_link_state_e     [NumLinks-1:0] link_state_now;
   logic                [NumLinks-1:0] scrub_corrected;
 
   always #1 clk = ~clk;
@@ -79,7 +80,7 @@ module tb_bpf_ingress #(
       .resync_req_i     (resync_req),
       .cfg_i            (cfg),
       .epoch_i          (epoch),
-      .link_state_i     (link_state),
+      .link_state_i     (link_state_now),
       .link_up_i        (link_up),
       .sched_o          (sched),
       .flags_o          (flags),
@@ -112,6 +113,7 @@ module tb_bpf_ingress #(
       .report_o         (report),
       .report_tag_o     (report_tag),
       .link_state_o     (link_state),
+      .link_state_now_o (link_state_now),
       .scrub_corrected_o(scrub_corrected)
   );
 
@@ -361,14 +363,17 @@ module tb_bpf_ingress #(
 
   // Model
 
-  logic            h_valid     [NumLinks] [History];
-  logic            h_ctrl      [NumLinks] [History];
-  bpf_word_t       h_data      [NumLinks] [History];
-  logic            h_up        [NumLinks] [History];
-  bpf_link_state_e m_state     [NumLinks];
-  int              m_count     [NumLinks];
-  bpf_link_state_e state_hist  [NumLinks] [      4];
+  logic            h_valid           [NumLinks] [History];
+  logic            h_ctrl            [NumLinks] [History];
+  bpf_word_t       h_data            [NumLinks] [History];
+  logic            h_up              [NumLinks] [History];
+  bpf_link_state_e m_state           [NumLinks];
+  int              m_count           [NumLinks];
+  bpf_link_state_e state_hist        [NumLinks] [      4];
   longint          model_since;
+  bit              m_resync;
+  int              resync_first_flag;
+  bit              resync_seen;
 
   class event_c;
     longint n;
@@ -441,6 +446,7 @@ module tb_bpf_ingress #(
     end
     events.delete();
     model_since = now;
+    m_resync = 0;
   endfunction
 
   // Link states and verdicts of one clock
@@ -647,6 +653,32 @@ module tb_bpf_ingress #(
     ->flip_go;
   endtask
 
+  // Resynchronization flag: from the clock it is performed until no unmasked link with link_up
+  // high is hunting or qualifying, on the link states of this very clock
+  task automatic check_resync();
+    bit busy;
+    bit resync_now;
+    busy = 0;
+    for (int l = 0; l < NumLinks; l++) begin
+      if (!cfg[epoch].link_mask[l] && link_up[l] &&
+          (m_state[l] == LINK_HUNTING || m_state[l] == LINK_QUALIFYING)) begin
+        busy = 1;
+      end
+    end
+    resync_now = (requalify || m_resync) && busy;
+    expect_true($sformatf("resync_active %b want %b", resync_active, m_resync),
+                resync_active == m_resync);
+    if (requalify) resync_seen = 1;
+    if (sched.slot_start.pulse) begin
+      expect_true(
+          $sformatf(
+          "slot %0d resync flag %b want %b", sched.slot_start.tag.slot, flags.resync, resync_now),
+          flags.resync == resync_now);
+      if (resync_seen && resync_first_flag < 0) resync_first_flag = int'(flags.resync);
+    end
+    m_resync = resync_now;
+  endtask
+
   // Output checks
 
   task automatic check_outputs();
@@ -716,6 +748,12 @@ module tb_bpf_ingress #(
                     link_state[l] == state_hist[l][2]);
       end
     end
+    for (int l = 0; l < NumLinks; l++) begin
+      expect_true($sformatf(
+                  "link %0d state now %s want %s", l, link_state_now[l].name(), m_state[l].name()),
+                  link_state_now[l] == m_state[l]);
+    end
+    check_resync();
 
     for (int l = 0; l < NumLinks; l++) begin
       if (scrub_corrected[l]) begin
@@ -909,6 +947,7 @@ module tb_bpf_ingress #(
     scrub_test = 0;
     scrub_pulse_by = Never;
     resync_at = Never;
+    resync_first_flag = -1;
     phase_known = 1;
     model_reset();
     cfg   = cfg_want;
@@ -992,6 +1031,22 @@ module tb_bpf_ingress #(
     phase_kind[1] = KIND_RANDOM;
     error_percent = 30;
     run_slots(15);
+
+    // bc0 late by 5, 6 and 7 with QUAL_COUNT 1 and good frames. The last old-phase verdict, 15
+    // clocks after the nominal bc0, makes every link active again, and the first new slot starts
+    // 9 clocks after the late bc0, so only the shift of 5 leaves the flag on that slot.
+    phase_kind[1] = KIND_GOOD;
+    error_percent = 0;
+    run_slots(4);
+    for (int shift = 5; shift <= 7; shift++) begin
+      resync_first_flag = -1;
+      resync_seen = 0;
+      next_bc0 += shift;
+      run_cycles(int'(next_bc0 - now) + 2 * SLOT_CLOCKS);
+      expect_true($sformatf("bc0 late by %0d: first slot resync flag %0d", shift, resync_first_flag
+                  ), resync_first_flag == int'(shift < 6));
+      run_slots(3);
+    end
     epoch_want = 1'b0;
     phase_kind[1] = KIND_GOOD;
     error_percent = 0;

@@ -195,7 +195,7 @@ module tb_bpf_timebase #(
         busy = 1;
       end
     end
-    resync_now = new_phase || (m_resync && busy);
+    resync_now = (new_phase || m_resync) && busy;
 
     scheduled = 0;
     skipped = 0;
@@ -284,16 +284,25 @@ module tb_bpf_timebase #(
     epoch = epoch_want;
     foreach (link_state[l]) link_state[l] = link_state_next[l];
     #0.1;
+    // Lane stand-in: the state on this clock, hunting from the clock of a resynchronization
+    if (requalify) begin
+      for (int l = 0; l < NumLinks; l++) begin
+        if (link_up[l]) begin
+          link_state[l] = LINK_HUNTING;
+          link_slots_left[l] = 1 + $urandom_range(4);
+        end
+      end
+    end
+    #0.1;
     if (rst_n) begin
       model_step();
     end
-    // Lane stand-in, moved on the clock after the timebase outputs
     for (int l = 0; l < NumLinks; l++) begin
+      link_state_next[l] = link_state[l];
       if (!link_up[l]) begin
         link_state_next[l] = LINK_DOWN;
-      end else if (requalify) begin
+      end else if (link_state[l] == LINK_DOWN) begin
         link_state_next[l] = LINK_HUNTING;
-        link_slots_left[l] = 1 + $urandom_range(4);
       end else if (sched.slot_start.pulse && link_state[l] != LINK_ACTIVE) begin
         link_slots_left[l]--;
         link_state_next[l] = (link_slots_left[l] <= 0) ? LINK_ACTIVE : LINK_QUALIFYING;
