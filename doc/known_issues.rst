@@ -52,8 +52,13 @@ Known weaknesses
   a few clocks later), so the orbit number runs one ahead of the upstream count until the next
   ``ocr_i``. The specification allows this, but a user would expect the orbit number to follow
   the bc0 count.
-* Synthesis and slow-corner timing have been run on single units only. A synthesis of the whole
-  small-build top level was stopped after 25 minutes without a result.
+* Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole
+  small-build top level, of ``bpf_region_engine`` and of ``bpf_pu_weight`` was stopped after 25
+  minutes without a result. Most of that logic is the inverse table of the pile-up lanes: each of
+  the 32 lanes of an engine reads the table at two indices, which synthesizes to about 7 kbit of
+  table logic per lane (about 5,900 cells). Sharing or narrowing the table is open.
+* No hold analysis, placement or routing has been run, and the synthesis figures have no wire
+  load or clock uncertainty.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
   the output register. The specification only requires it to be zero once the core is out of
   reset.
