@@ -10,10 +10,7 @@ without failing it.
 Failing tests
 =============
 
-* ``tb_bc0_early`` and ``tb_bc0_late``: after a resynchronization in mid-traffic, the error word
-  of the following slots lacks the resync bit (58) while links are still requalifying, so the
-  timebase ends its resynchronization flag too early. The bit is right after the first start.
-  The rest of those events, the missing bits and every candidate word, matches the model.
+None. The last complete run of ``make test`` passed all 90 tests.
 
 Features and sign-off steps not built yet
 =========================================
