@@ -48,29 +48,29 @@ own event's tag, and it measures the latency of every event from ``W(k) - 1``.
 Tests
 =====
 
-================== =====================================================================
-folder             what the tests check
-================== =====================================================================
-dv/unit/common     SECDED with every single and double error, CRC-32 against a bitwise C
-                   reference, the RAM model, the pulse synchronizer
-dv/unit/timebase   strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
-                   ocr, reset in mid-traffic
-dv/unit/ingress    skew 0 to 8, bubbles, late frames, CRC, ID and link ID errors, bad control
-                   words, link down, the link state machine, masks, ECC flips and scrubbing
-dv/unit/regionizer edges, corners and the seam, evictions, back-to-back overflow, accounting
-dv/unit/vertex     histogram, window ties, floor and fraction, cuts, saturation, no tracks
-dv/unit/link_stage linking, identities, residuals, ties by input position, the clamp and the
-                   three-link chain, the energy invariant
-dv/unit/pu_weight  the fixed-point weighting against a C implementation and double precision
+===================== =====================================================================
+folder                what the tests check
+===================== =====================================================================
+dv/unit/common        SECDED with every single and double error, CRC-32 against a bitwise C
+                      reference, the RAM model, the pulse synchronizer
+dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
+                      ocr, reset in mid-traffic
+dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID errors, bad control
+                      words, link down, the link state machine, masks, ECC flips and scrubbing
+dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overflow, accounting
+dv/unit/vertex        histogram, window ties, floor and fraction, cuts, saturation, no tracks
+dv/unit/link_stage    linking, identities, residuals, ties by input position, the clamp and the
+                      three-link chain, the energy invariant
+dv/unit/pu_weight     the fixed-point weighting against a C implementation and double precision
 dv/unit/region_sorter sort order and ties, the candidate buffer with ECC flips and scrubbing
-dv/unit/engine     a whole region engine against the model
+dv/unit/engine        a whole region engine against the model
 dv/unit/global_sorter merge order and ties, all ranks in one region, fixed merge time, ECC
-dv/unit/framer     output timing, words and trailer CRC, output buffer ECC and scrubbing
-dv/unit/error_ctrl error word bits, counters, saturation, clear against increment
-dv/unit/regs       register map, PSLVERR, commit and epoch, each reset alone, first access
-dv/unit/model      the reference model's self-test on hand-worked cases
-dv/tb              top-level tests on the small build and a smoke test on the large build
-================== =====================================================================
+dv/unit/framer        output timing, words and trailer CRC, output buffer ECC and scrubbing
+dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment
+dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access
+dv/unit/model         the reference model's self-test on hand-worked cases
+dv/tb                 top-level tests on the small build and a smoke test on the large build
+===================== =====================================================================
 
 Mutants
 =======
