@@ -54,6 +54,10 @@ Known weaknesses
   minutes without a result. Most of that logic is the inverse table of the pile-up lanes: each of
   the 32 lanes of an engine reads the table at two indices, which synthesizes to about 7 kbit of
   table logic per lane (about 5,900 cells). Sharing or narrowing the table is open.
+* The event buffer, the candidate buffer and the output buffer each carry their own SECDED
+  write, decode and scrubber logic, with different read latencies and start-up rules. One
+  protected-RAM module behind the RAM wrapper should serve all three. The two linkers likewise
+  repeat their side-band delay lines and closest-match logic around the shared distance module.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
