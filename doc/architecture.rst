@@ -189,7 +189,9 @@ Memories
 ========
 
 Every RAM is the ``bpf_ram_1r1w`` wrapper, with a behavioural model for simulation. The model
-allows tests to flip stored bits. Region stores and engine lanes are flops.
+allows tests to flip stored bits. Region stores and engine lanes are flops. The three protected
+buffers are each built on ``bpf_ecc_ram``, which holds the RAM, the SECDED encoder and decoder
+and the scrubber, so the counting rules of the interface specification are implemented once.
 
 ========================= ============== ============ ========================================
 memory                    per            words x bits notes
@@ -198,3 +200,36 @@ event buffer              link           128 x 72     two slots, SECDED, scrubbe
 candidate buffer          region, parity 2 x 32 x 72  even and odd ranks, SECDED, scrubbed
 output buffer             output link    128 x 72     two events, SECDED, scrubbed
 ========================= ============== ============ ========================================
+
+Fault injection in simulation
+-----------------------------
+
+Tests inject memory errors by flipping stored bits. Every ``bpf_ecc_ram`` has a simulation-only
+function ``flip_bit(addr, bit_index)`` that inverts bit ``bit_index`` (0 to 71) of the stored
+codeword at ``addr``. One flip in a word is a correctable error, and two flips of different bits
+in one word are a detected double-bit error. The instances below are relative to the
+``bpf_top`` instance. In the address, ``s`` is the low bit of the event's sequence number, which
+is 0 for the first slot scheduled after a core reset and increments for every scheduled slot.
+
+================== ======================================================== ====================
+buffer             instance                                                 address
+================== ======================================================== ====================
+event buffer       ``u_ingress.g_link[l].u_buffer.u_ecc_ram`` (link ``l``)  ``{s, row}``
+candidate buffer   ``gen_engine[r].u_region_engine.u_buffer.g_bank[b]``     ``{s, rank >> 1}``
+                   ``.u_ecc_ram`` (region ``r``, bank ``b = rank & 1``)
+output buffer      ``u_output_framer.g_link[o].u_buffer.u_ecc_ram`` (link   ``{s, p}``
+                   ``o``), pair ``p`` holds output rank ``2p + o``
+================== ======================================================== ====================
+
+A flip changes the data of event ``k`` only when it lands while the word holds that event's data
+and before the word is read. The windows below follow the schedule table and are inside that
+period for every word of the event. They move with the schedule.
+
+================== ================================================
+buffer             flip window
+================== ================================================
+event buffer       ``W + 0`` to ``W + 1`` (row_release - 1)
+candidate buffer   ``W + 277`` to ``W + 284`` (merge - 8 to merge - 1)
+output buffer      ``W + 360`` to ``W + 396`` (frame to out - 1)
+================== ================================================
+

@@ -566,6 +566,12 @@ trailer's late error bit set. Each buffer has a background scrubber that reads l
 otherwise idle read cycles and writes back the corrected word, but only when the location was not
 written since the scrubber read it. A live write always wins over a scrub write-back.
 
+The scrubber reads every location of its buffer at least once every 128 slots. It never writes
+back or counts a word with a double-bit error. A word that holds a single-bit error adds exactly
+one to its buffer's ``CORRECTED`` counter, at the first read that corrects it, live or scrub,
+however often it is read before it is written again. Two corrections found on the same clock
+count two.
+
 Registers
 =========
 
