@@ -126,6 +126,13 @@ orbit clock counter ``c`` (0 to 39,203) and a 24-bit orbit number ``O``.
   phase. That clock becomes ``c = 0`` and an orbit start, the frame and crossing offsets are
   reloaded from the active bank, and every link in the ``QUALIFYING`` or ``ACTIVE`` state goes
   back to ``HUNTING``. Several requests before that clock are merged into one.
+* A ``bc0_i`` pulse that performs a resynchronization less than 19,602 clocks (half an orbit)
+  after an orbit start without a ``bc0_i`` pulse is the late bc0 of that orbit. Its orbit start
+  leaves ``O`` unchanged, or sets it to 0 when an ``ocr_i`` pulse was seen since the previous
+  orbit start, so ``O`` keeps following the count of bc0 pulses. For example, when bc0 arrives
+  10 clocks late, the clock with ``c = 0`` before it increments ``O`` and the resynchronization
+  on the late pulse does not. Slots scheduled between the two orbit starts carry the same
+  expected orbit ID.
 
 Event slots
 -----------
