@@ -422,11 +422,13 @@ candidate ``n`` gets its weight from the following steps, which are exact intege
 
 1. Neighbours are the kept tracks ``j`` of the region (core and halo) with
    ``|deta| <= 91``, ``|dphi| <= 91`` and ``dr2 <= 8403``, which is ``dR < 0.4``.
-2. For each neighbour, ``p = min(pT_j, 4095)``, ``P2 = p^2`` and ``d = max(dr2, 16)``. Let ``b`` be
-   the bit length of ``d`` (5 to 14). The mantissa is ``M = d << (13 - b)`` when ``b <= 13`` and
-   ``M = d >> 1`` when ``b = 14``, so ``M`` is 4096 to 8191. With ``i = M[11:5]`` and
-   ``g = M[4:0]``, the inverse is ``V = T[i] - (((T[i] - T[i+1]) x g) >> 5)``, and the term is
-   ``P2 x V << (14 - b)``.
+2. For each neighbour, ``p = min(pT_j, 4095)`` and ``P2 = p^2``. A neighbour with ``p = 0`` adds
+   nothing. Otherwise let ``c`` be the bit length of ``P2`` (1 to 24). The mantissa
+   ``R = ((P2 << 14) + 2^c) >> (c + 1)`` is ``P2 x 2^(13 - c)`` rounded half up, 4096 to 8191 (no
+   square rounds up to 8192). With ``d = max(dr2, 16)`` and ``b`` the bit length of ``d`` (5 to
+   14), the mantissa of ``d`` is ``M = d << (14 - b)``, 8192 to 16383. With ``i = M[12:7]`` and
+   ``g = M[6:0]``, the inverse is ``V = T[i] - ((K[i] x g) >> 7)``, 8193 to 16383, and the term is
+   ``((R x V) >> 10) << (c - b + 15)``.
 3. ``S`` is the sum of the terms over all neighbours (57 bits, units of 2^-31). When ``S = 0`` the
    weight is 0.
 4. Let ``e`` be the bit position of the leading one of ``S`` and ``x`` the 16 bits below it
@@ -440,20 +442,23 @@ candidate ``n`` gets its weight from the following steps, which are exact intege
    When ``ti >= 256`` the weight is 256. Otherwise
    ``q = E[ti] + (((E[ti+1] - E[ti]) x tf) >> 8)`` and the weight is ``(q + 128) >> 8``.
 
-The right shifts of negative differences in steps 2, 4 and 6 cannot occur, because the tables are
+The right shifts of negative differences in steps 4 and 6 cannot occur, because the tables are
 monotonic. The constant tables are:
 
 ====== ========= ====================================================================
 table  entries   value
 ====== ========= ====================================================================
-T      0 to 128  ``floor((2^31 + D) / (2 D))`` with ``D = 4096 + 32 i``, which is 2^30 / D
-                 rounded half up
+T, K   0 to 63   ``T[i] = floor(2^27 / N - C / 2)`` and ``K[i] = 2^27 / N - 2^27 / (N + 128)``
+                 rounded to nearest, with ``N = 8192 + 128 i`` and
+                 ``C = 2^27 x (N^(-1/2) - (N + 128)^(-1/2))^2``, the largest error of the chord
+                 of ``2^27 / M`` over the segment
 G      0 to 256  ``ln(1 + i / 256) x 2^16``, rounded to nearest
 E      0 to 256  ``erf(i / 64 / sqrt(2)) x 2^16``, rounded to nearest
 ====== ========= ====================================================================
 
-No entry of G or E lies within 10^-6 of a rounding tie, so any double-precision evaluation of the
-formulas gives the same tables.
+No entry of K, G or E lies within 10^-6 of a rounding tie and no entry of T within 10^-6 of an
+integer, so any double-precision evaluation of the formulas gives the same tables. The term is
+within 3 x 10^-4 of ``P2 / d x 2^31``, relative.
 
 A neutral's weighted pT is ``(pT x weight) >> 8``. A neutral whose weighted pT is zero or below
 ``NEUTRAL_PT_MIN`` is removed. The candidate keeps its weight in the weight field.
