@@ -1,7 +1,7 @@
-// One pair lane of the pile-up weighting: the term P2 x V << (14 - b) of one track against the
-// neutral on the broadcast bus, zero when the track is no neighbour. The inverse 1/d comes from
-// the T table with linear interpolation, and the 24 x 19 bit product is split into 16-bit
-// partial products over three stages. A new neutral can enter every clock.
+// One pair lane of the pile-up weighting: the term ((R x V) >> 10) << (c - b + 15) of one track
+// against the neutral on the broadcast bus, zero when the track is no neighbour. The inverse V
+// comes from one read of the T table, value and slope in one word, and the product is shifted
+// into place in the stage that forms it. A new neutral can enter every clock.
 
 `include "bpf_assert.svh"
 
@@ -9,174 +9,141 @@ module bpf_pu_lane
   import bpf_pkg::*;
   import bpf_pu_tables_pkg::*;
 #(
-    parameter int unsigned P2_W   = 2 * $clog2(PU_PT_SAT + 1),
-    parameter int unsigned TERM_W = PU_SUM_W - $clog2(CAP_TRACK)
+    parameter int unsigned MANTISSA_W = 13,
+    parameter int unsigned LENGTH_W   = 5,
+    parameter int unsigned TERM_W     = PU_SUM_W - $clog2(CAP_TRACK)
 ) (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  neutral_valid_i,
-    input  bpf_eta_t              neutral_eta_i,
-    input  bpf_phi_t              neutral_phi_i,
-    input  bpf_eta_t              track_eta_i,
-    input  bpf_phi_t              track_phi_i,
-    input  logic                  track_kept_i,
-    input  logic     [  P2_W-1:0] track_p2_i,
-    output logic                  term_valid_o,
-    output logic     [TERM_W-1:0] term_o
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  logic                      neutral_valid_i,
+    input  bpf_eta_t                  neutral_eta_i,
+    input  bpf_phi_t                  neutral_phi_i,
+    input  bpf_eta_t                  track_eta_i,
+    input  bpf_phi_t                  track_phi_i,
+    input  logic                      track_kept_i,
+    input  logic     [MANTISSA_W-1:0] track_mantissa_i,
+    input  logic     [  LENGTH_W-1:0] track_length_i,
+    output logic                      term_valid_o,
+    output logic     [    TERM_W-1:0] term_o
 );
 
-  localparam int unsigned Stages = 10;
+  localparam int unsigned Stages = 4;
   localparam int unsigned DiffW = ETA_W + 1;
-  localparam int unsigned SquareW = 14;
-  localparam int unsigned Dr2W = SquareW + 1;
+  localparam int unsigned NearW = 8;
+  localparam int unsigned Dr2W = 15;
   localparam int unsigned DistW = 14;
-  localparam int unsigned ShiftW = 4;
-  localparam int unsigned ProductW = 42;
+  localparam int unsigned LengthW = 4;
+  localparam int unsigned FractionW = 7;
+  localparam int unsigned StepW = T_SLOPE_W + FractionW;
+  localparam int unsigned InverseW = T_VALUE_W + 1;
+  localparam int unsigned ProductW = MANTISSA_W + InverseW;
+  localparam int unsigned ProductDrop = 10;
+  localparam int unsigned ShiftW = 6;
   localparam int signed PhiHalfTurn = PHI_PERIOD / 2;
 
-  logic [Stages:1] valid_q;
+  logic        [ Stages:1] valid_q;
 
-  // Differences
-  logic signed [DiffW-1:0] eta_diff_q;
-  logic signed [DiffW-1:0] phi_diff_q;
-
-  always_ff @(posedge clk_i) begin
-    logic signed [DiffW-1:0] phi_raw;
-
-    eta_diff_q <= DiffW'(neutral_eta_i) - DiffW'(track_eta_i);
-    phi_raw = DiffW'(neutral_phi_i) - DiffW'(track_phi_i);
-    if (phi_raw >= DiffW'(PhiHalfTurn)) begin
-      phi_diff_q <= phi_raw - DiffW'(PHI_PERIOD);
-    end else if (phi_raw < -DiffW'(PhiHalfTurn)) begin
-      phi_diff_q <= phi_raw + DiffW'(PHI_PERIOD);
-    end else begin
-      phi_diff_q <= phi_raw;
-    end
-  end
-
-  // Window and squares
-  logic               window_q;
-  logic [SquareW-1:0] eta_square_q;
-  logic [SquareW-1:0] phi_square_q;
+  // Differences and window
+  logic                    window_q;
+  logic signed [NearW-1:0] eta_diff_q;
+  logic signed [NearW-1:0] phi_diff_q;
 
   function automatic logic in_window(logic signed [DiffW-1:0] diff);
     return diff <= signed'(DiffW'(PU_DCOORD_MAX)) && diff >= -signed'(DiffW'(PU_DCOORD_MAX));
   endfunction
 
-  // Inside the window both differences fit eight signed bits, so the squares are 8 x 8
-  function automatic logic [SquareW-1:0] square(logic signed [7:0] diff);
-    return SquareW'(diff * diff);
-  endfunction
-
   always_ff @(posedge clk_i) begin
-    window_q     <= in_window(eta_diff_q) && in_window(phi_diff_q);
-    eta_square_q <= square(eta_diff_q[7:0]);
-    phi_square_q <= square(phi_diff_q[7:0]);
+    logic signed [DiffW-1:0] eta_diff;
+    logic signed [DiffW-1:0] phi_raw;
+    logic signed [DiffW-1:0] phi_diff;
+
+    eta_diff = DiffW'(neutral_eta_i) - DiffW'(track_eta_i);
+    phi_raw  = DiffW'(neutral_phi_i) - DiffW'(track_phi_i);
+    if (phi_raw >= DiffW'(PhiHalfTurn)) begin
+      phi_diff = phi_raw - DiffW'(PHI_PERIOD);
+    end else if (phi_raw < -DiffW'(PhiHalfTurn)) begin
+      phi_diff = phi_raw + DiffW'(PHI_PERIOD);
+    end else begin
+      phi_diff = phi_raw;
+    end
+    window_q   <= in_window(eta_diff) && in_window(phi_diff);
+    eta_diff_q <= eta_diff[NearW-1:0];
+    phi_diff_q <= phi_diff[NearW-1:0];
   end
 
   // Distance and neighbour decision
+
+  // Square of a difference inside the window, written as a sum of bit products so that each
+  // cross product appears once. A negative difference is squared through its one's complement y
+  // as y^2 + 2y + 1.
+  function automatic logic [DistW-1:0] square(logic signed [NearW-1:0] diff);
+    logic             negative;
+    logic [NearW-2:0] magnitude;
+    logic [DistW-1:0] sum;
+
+    negative = diff[NearW-1];
+    magnitude = diff[NearW-2:0] ^ {(NearW - 1) {negative}};
+    sum = DistW'(negative);
+    for (int unsigned low = 0; low < NearW - 1; low++) begin
+      sum = sum + (DistW'(magnitude[low]) << (2 * low));
+      sum = sum + (DistW'(magnitude[low] & negative) << (low + 1));
+      for (int unsigned high = low + 1; high < NearW - 1; high++) begin
+        sum = sum + (DistW'(magnitude[low] & magnitude[high]) << (low + high + 1));
+      end
+    end
+    return sum;
+  endfunction
+
   logic             near_q;
   logic [DistW-1:0] dist_q;
 
   always_ff @(posedge clk_i) begin
     logic [Dr2W-1:0] dr2;
 
-    dr2 = Dr2W'(eta_square_q) + Dr2W'(phi_square_q);
-    near_q <= window_q && track_kept_i && dr2 <= Dr2W'(PU_DR2_MAX);
-    dist_q <= (dr2 < Dr2W'(PU_DR2_MIN)) ? DistW'(PU_DR2_MIN) : dr2[DistW-1:0];
+    dr2 = Dr2W'(square(eta_diff_q)) + Dr2W'(square(phi_diff_q));
+    near_q <= window_q && track_kept_i && track_mantissa_i[MANTISSA_W-1] &&
+        dr2 <= Dr2W'(PU_DR2_MAX);
+    dist_q <= dr2[DistW-1:0];
   end
 
-  // Normalization and table read
-  logic               near_table_q;
-  logic [T_WIDTH-1:0] inverse_lo_q;
-  logic [T_WIDTH-1:0] inverse_hi_q;
-  logic [        4:0] fraction_q;
-  logic [ ShiftW-1:0] shift_q;
+  // Normalization, table read and interpolation
+  logic                 near_inverse_q;
+  logic [T_VALUE_W-1:0] inverse_q;
+  logic [   ShiftW-1:0] shift_q;
 
   always_ff @(posedge clk_i) begin
-    logic [ 3:0] length;
-    logic [11:0] mantissa;
-    logic [ 6:0] index;
+    logic [  DistW-1:0] floored;
+    logic [LengthW-1:0] length;
+    logic [  DistW-2:0] fraction;
+    logic [T_WIDTH-1:0] word;
+    logic [  StepW-1:0] step;
 
-    length = 4'd5;
-    for (int unsigned position = 5; position < DistW; position++) begin
-      if (dist_q[position]) length = 4'(position + 1);
+    floored = (dist_q < DistW'(PU_DR2_MIN)) ? DistW'(PU_DR2_MIN) : dist_q;
+    length  = LengthW'($clog2(PU_DR2_MIN) + 1);
+    for (int unsigned position = $clog2(PU_DR2_MIN) + 1; position < DistW; position++) begin
+      if (floored[position]) length = LengthW'(position + 1);
     end
-    if (length == 4'd14) begin
-      mantissa = 12'(dist_q >> 1);
+    fraction = (DistW - 1)'(floored << (LengthW'(DistW) - length));
+    word = T_TABLE[fraction[DistW-2:FractionW]];
+    step = StepW'(word[T_SLOPE_W-1:0]) * StepW'(fraction[FractionW-1:0]);
+
+    near_inverse_q <= near_q;
+    inverse_q      <= word[T_WIDTH-1:T_SLOPE_W] - T_VALUE_W'(step >> FractionW);
+    shift_q        <= ShiftW'(track_length_i) + ShiftW'(15) - ShiftW'(length);
+  end
+
+  // Product R x V and the shift into place. Both operands have their top bit set, so only the
+  // bits below it are carried.
+  always_ff @(posedge clk_i) begin
+    logic [ProductW-ProductDrop-1:0] product;
+
+    product = (ProductW - ProductDrop)'((ProductW'({1'b1, track_mantissa_i[MANTISSA_W-2:0]}) *
+                                         ProductW'({1'b1, inverse_q})) >> ProductDrop);
+    if (near_inverse_q) begin
+      term_o <= TERM_W'(product) << shift_q;
     end else begin
-      mantissa = 12'(dist_q << (4'd13 - length));
+      term_o <= '0;
     end
-    index = mantissa[11:5];
-
-    near_table_q <= near_q;
-    inverse_lo_q <= T_TABLE[index];
-    inverse_hi_q <= T_TABLE[8'(index)+8'd1];
-    fraction_q   <= mantissa[4:0];
-    shift_q      <= 4'd14 - length;
-  end
-
-  // Interpolation
-  localparam int unsigned StepW = T_WIDTH + 5;
-
-  logic               near_step_q;
-  logic [T_WIDTH-1:0] inverse_base_q;
-  logic [  StepW-1:0] step_q;
-  logic [ ShiftW-1:0] shift_step_q;
-  logic               near_inverse_q;
-  logic [T_WIDTH-1:0] inverse_q;
-  logic [ ShiftW-1:0] shift_inverse_q;
-
-  always_ff @(posedge clk_i) begin
-    near_step_q     <= near_table_q;
-    inverse_base_q  <= inverse_lo_q;
-    step_q          <= StepW'(inverse_lo_q - inverse_hi_q) * StepW'(fraction_q);
-    shift_step_q    <= shift_q;
-
-    near_inverse_q  <= near_step_q;
-    inverse_q       <= inverse_base_q - T_WIDTH'(step_q >> 5);
-    shift_inverse_q <= shift_step_q;
-  end
-
-  // Product P2 x V in partial products of at most 16 x 16 bits
-  logic              near_partial_q;
-  logic [      31:0] partial_ll_q;
-  logic [      18:0] partial_lh_q;
-  logic [      23:0] partial_hl_q;
-  logic [      10:0] partial_hh_q;
-  logic [ShiftW-1:0] shift_partial_q;
-
-  always_ff @(posedge clk_i) begin
-    near_partial_q  <= near_inverse_q;
-    partial_ll_q    <= 32'(track_p2_i[15:0]) * 32'(inverse_q[15:0]);
-    partial_lh_q    <= 19'(track_p2_i[15:0]) * 19'(inverse_q[18:16]);
-    partial_hl_q    <= 24'(track_p2_i[23:16]) * 24'(inverse_q[15:0]);
-    partial_hh_q    <= 11'(track_p2_i[23:16]) * 11'(inverse_q[18:16]);
-    shift_partial_q <= shift_inverse_q;
-  end
-
-  logic                near_cross_q;
-  logic [ProductW-1:0] outer_q;
-  logic [        24:0] cross_q;
-  logic [  ShiftW-1:0] shift_cross_q;
-  logic                near_product_q;
-  logic [ProductW-1:0] product_q;
-  logic [  ShiftW-1:0] shift_product_q;
-
-  always_ff @(posedge clk_i) begin
-    near_cross_q    <= near_partial_q;
-    outer_q         <= ProductW'({partial_hh_q, partial_ll_q});
-    cross_q         <= 25'(partial_lh_q) + 25'(partial_hl_q);
-    shift_cross_q   <= shift_partial_q;
-
-    near_product_q  <= near_cross_q;
-    product_q       <= outer_q + (ProductW'(cross_q) << 16);
-    shift_product_q <= shift_cross_q;
-  end
-
-  // Scaled term
-  always_ff @(posedge clk_i) begin
-    term_o <= near_product_q ? (TERM_W'(product_q) << shift_product_q) : '0;
   end
 
   // Stage valid bits
@@ -191,7 +158,10 @@ module bpf_pu_lane
   assign term_valid_o = valid_q[Stages];
 
   `BPF_ASSERT(TermKnown, term_valid_o |-> !$isunknown(term_o), clk_i, rst_ni)
-  `BPF_ASSERT(InverseMonotonic, valid_q[4] |-> inverse_lo_q >= inverse_hi_q, clk_i, rst_ni)
-  `BPF_ASSERT(ShiftInRange, valid_q[4] && near_table_q |-> shift_q <= 4'd9, clk_i, rst_ni)
+  `BPF_ASSERT(InverseInRange, valid_q[3] && near_inverse_q |-> inverse_q != '0, clk_i, rst_ni)
+  `BPF_ASSERT(ShiftInRange, valid_q[3] && near_inverse_q |-> shift_q inside {[2 : 34]}, clk_i,
+              rst_ni)
+  `BPF_ASSERT(MantissaNormal, valid_q[3] && near_inverse_q |-> track_mantissa_i[MANTISSA_W-1],
+              clk_i, rst_ni)
 
 endmodule

@@ -29,13 +29,16 @@ module bpf_pu_weight
   localparam int unsigned IndexW = $clog2(NumNeutrals);
   localparam int unsigned BinW = $clog2(PU_ETA_BINS);
   localparam int unsigned PtSatW = $clog2(PU_PT_SAT + 1);
-  localparam int unsigned P2W = 2 * PtSatW;
+  localparam int unsigned PtLengthW = $clog2(PtSatW + 1);
+  localparam int unsigned MantissaW = 13;
+  localparam int unsigned LengthW = 5;
+  localparam int unsigned SquareW = 2 * PtSatW;
   localparam int unsigned TermW = PU_SUM_W - $clog2(NumLanes);
   localparam int unsigned ZW = Z0_W + 2;
   localparam int unsigned CountW = 7;
 
   // Pipeline depths from the broadcast register to each result
-  localparam int unsigned LaneStages = 10;
+  localparam int unsigned LaneStages = 4;
   localparam int unsigned TreeStages = $clog2(NumLanes);
   localparam int unsigned AlphaStages = 10;
   localparam int unsigned SumDelay = LaneStages + TreeStages;
@@ -103,14 +106,15 @@ module bpf_pu_weight
   end
 
   // Event state latched at the start
-  bpf_tag_t                                   tag_q;
-  logic                                       vertex_ok_q;
-  logic signed [         ZW-1:0]              z_low_q;
-  logic signed [         ZW-1:0]              z_high_q;
-  bpf_pt_t                                    pt_min_q;
-  logic        [PU_ETA_BINS-1:0][ALPHA_W-1:0] median_q;
-  logic        [PU_ETA_BINS-1:0][       15:0] invrms_q;
-  logic        [   NumLanes-1:0][ PtSatW-1:0] track_p_q;
+  bpf_tag_t                                     tag_q;
+  logic                                         vertex_ok_q;
+  logic signed [         ZW-1:0]                z_low_q;
+  logic signed [         ZW-1:0]                z_high_q;
+  bpf_pt_t                                      pt_min_q;
+  logic        [PU_ETA_BINS-1:0][  ALPHA_W-1:0] median_q;
+  logic        [PU_ETA_BINS-1:0][         15:0] invrms_q;
+  logic        [   NumLanes-1:0][   PtSatW-1:0] track_norm_q;
+  logic        [   NumLanes-1:0][PtLengthW-1:0] track_p_length_q;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
@@ -127,27 +131,53 @@ module bpf_pu_weight
       median_q    <= cfg_i[linked_tag_i.epoch].pu_median;
       invrms_q    <= cfg_i[linked_tag_i.epoch].pu_invrms;
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        logic [   PtSatW-1:0] p;
+        logic [PtLengthW-1:0] length;
+
         if (linked_i.trk[lane].pt > bpf_pt_t'(PU_PT_SAT)) begin
-          track_p_q[lane] <= PtSatW'(PU_PT_SAT);
+          p = PtSatW'(PU_PT_SAT);
         end else begin
-          track_p_q[lane] <= PtSatW'(linked_i.trk[lane].pt);
+          p = PtSatW'(linked_i.trk[lane].pt);
         end
+        length = '0;
+        for (int unsigned position = 0; position < PtSatW; position++) begin
+          if (p[position]) length = PtLengthW'(position + 1);
+        end
+        track_norm_q[lane]     <= p << (PtLengthW'(PtSatW) - length);
+        track_p_length_q[lane] <= length;
       end
     end
   end
 
-  // Vertex window and P2 per track, ready on the second clock of the event
-  logic [NumLanes-1:0]          kept_q;
-  logic [NumLanes-1:0][P2W-1:0] track_p2_q;
+  // Vertex window and the mantissa R and bit length c of P2 per track, ready on the second clock
+  // of the event. The square of the normalized p has the same rounding as P2, and its top bit is
+  // known from p alone (2896^2 < 2^23 <= 2897^2), so the rounding constant enters the product.
+  localparam int unsigned SquareHalf = 2897;
+
+  logic [NumLanes-1:0]                kept_q;
+  logic [NumLanes-1:0][MantissaW-1:0] track_mantissa_q;
+  logic [NumLanes-1:0][  LengthW-1:0] track_length_q;
 
   always_ff @(posedge clk_i) begin
     if (running_q && count_q == CountW'(1)) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        logic signed [ZW-1:0] z0;
+        logic signed [     ZW-1:0] z0;
+        logic                      upper;
+        logic        [SquareW-1:0] square;
 
         z0 = ZW'(linked_i.trk[lane].z0);
+        upper = track_norm_q[lane] >= PtSatW'(SquareHalf);
+        square = SquareW'(track_norm_q[lane]) * SquareW'(track_norm_q[lane]) +
+            (upper ? SquareW'(1) << (SquareW - MantissaW - 1) :
+                     SquareW'(1) << (SquareW - MantissaW - 2));
         kept_q[lane] <= vertex_ok_q && linked_i.trk[lane].valid && z0 >= z_low_q && z0 <= z_high_q;
-        track_p2_q[lane] <= P2W'(track_p_q[lane]) * P2W'(track_p_q[lane]);
+        if (upper) begin
+          track_mantissa_q[lane] <= MantissaW'(square >> (SquareW - MantissaW));
+          track_length_q[lane]   <= LengthW'(2 * track_p_length_q[lane]);
+        end else begin
+          track_mantissa_q[lane] <= MantissaW'(square >> (SquareW - MantissaW - 1));
+          track_length_q[lane]   <= LengthW'(2 * track_p_length_q[lane] - 1);
+        end
       end
     end
   end
@@ -189,20 +219,22 @@ module bpf_pu_weight
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
     bpf_pu_lane #(
-        .P2_W  (P2W),
-        .TERM_W(TermW)
+        .MANTISSA_W(MantissaW),
+        .LENGTH_W  (LengthW),
+        .TERM_W    (TermW)
     ) u_lane (
-        .clk_i          (clk_i),
-        .rst_ni         (rst_ni),
-        .neutral_valid_i(bcast_valid_q),
-        .neutral_eta_i  (bcast_eta_q),
-        .neutral_phi_i  (bcast_phi_q),
-        .track_eta_i    (linked_i.trk[lane].eta),
-        .track_phi_i    (linked_i.trk[lane].phi),
-        .track_kept_i   (kept_q[lane]),
-        .track_p2_i     (track_p2_q[lane]),
-        .term_valid_o   (term_valid[lane]),
-        .term_o         (term[lane])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .neutral_valid_i (bcast_valid_q),
+        .neutral_eta_i   (bcast_eta_q),
+        .neutral_phi_i   (bcast_phi_q),
+        .track_eta_i     (linked_i.trk[lane].eta),
+        .track_phi_i     (linked_i.trk[lane].phi),
+        .track_kept_i    (kept_q[lane]),
+        .track_mantissa_i(track_mantissa_q[lane]),
+        .track_length_i  (track_length_q[lane]),
+        .term_valid_o    (term_valid[lane]),
+        .term_o          (term[lane])
     );
   end
 

@@ -17,6 +17,7 @@ enum {
   COVER_DPHI_92_SEAM,
   COVER_LENGTH_14,
   COVER_PT_CLAMP,
+  COVER_PT_ZERO,
   COVER_SUM_ZERO_NEIGHBOURS,
   COVER_SUM_SMALL,
   COVER_DEV_ZERO,
@@ -49,7 +50,7 @@ static int zcut, pt_min;
 static int64_t medians[NUM_BINS];
 static int64_t invrms[NUM_BINS];
 
-static int64_t table_t[129], table_g[257], table_e[257];
+static int64_t table_t[64], table_k[64], table_g[257], table_e[257];
 static int tables_ready;
 
 // Results of the last run
@@ -69,10 +70,20 @@ static int64_t round_checked(double value, const char* name, int index) {
   return (int64_t)floor(value + 0.5);
 }
 
+static int64_t floor_checked(double value, const char* name, int index) {
+  if (fabs(value - floor(value + 0.5)) <= 1e-6) {
+    fprintf(stderr, "FAIL pu_model: %s[%d] is too close to an integer\n", name, index);
+    exit(1);
+  }
+  return (int64_t)floor(value);
+}
+
 static void build_tables(void) {
-  for (int i = 0; i <= 128; i++) {
-    int64_t d = 4096 + 32 * i;
-    table_t[i] = ((INT64_C(1) << 31) + d) / (2 * d);
+  for (int i = 0; i < 64; i++) {
+    double n = 8192.0 + 128.0 * i;
+    double chord = 134217728.0 * pow(1.0 / sqrt(n) - 1.0 / sqrt(n + 128.0), 2.0);
+    table_t[i] = floor_checked(134217728.0 / n - chord / 2.0, "T", i);
+    table_k[i] = round_checked(134217728.0 / n - 134217728.0 / (n + 128.0), "K", i);
   }
   for (int i = 0; i <= 256; i++) {
     table_g[i] = round_checked(log(1.0 + i / 256.0) * 65536.0, "G", i);
@@ -154,11 +165,22 @@ static int neutral_weight(int n) {
     int64_t d = dr2 < 16 ? 16 : dr2;
     int b = bit_length(d);
     if (b == 14) coverage[COVER_LENGTH_14]++;
-    int64_t m = b <= 13 ? d << (13 - b) : d >> 1;
-    int i = (int)((m >> 5) & 127);
-    int64_t g = m & 31;
-    int64_t v = table_t[i] - (((table_t[i] - table_t[i + 1]) * g) >> 5);
-    sum += (uint64_t)(p2 * v) << (14 - b);
+    if (p2 == 0) {
+      coverage[COVER_PT_ZERO]++;
+    } else {
+      int c = bit_length(p2);
+      int64_t r = ((p2 << 14) + (INT64_C(1) << c)) >> (c + 1);
+      int64_t m = d << (14 - b);
+      int i = (int)((m >> 7) & 63);
+      int64_t g = m & 127;
+      int64_t v = table_t[i] - ((table_k[i] * g) >> 7);
+      if (r < 4096 || r > 8191 || v < 8193 || v > 16383) {
+        fprintf(stderr, "FAIL pu_model: R = %lld or V = %lld out of range\n", (long long)r,
+                (long long)v);
+        exit(1);
+      }
+      sum += (uint64_t)((r * v) >> 10) << (c - b + 15);
+    }
     exact_sum += (double)p2 / (double)d;
   }
   if (neighbours) coverage[COVER_NEIGHBOUR]++;
@@ -277,10 +299,10 @@ const char* pum_cover_name(int item) {
   static const char* names[COVER_ITEMS] = {
       "neighbour",          "dr2 below 16",       "dr2 = 16",          "dr2 = 8402 (limit)",
       "dr2 beyond 8403",    "|dphi| = 91 seam",   "|dphi| = 92 seam",  "d bit length 14",
-      "pt above 4095",      "S = 0, neighbours",  "S with e <= 17",     "D = 0",
-      "D < 0",              "t >= 4",             "pt min cut",        "weighted pt = min",
-      "weighted pt zero",   "z0 = z + zcut",      "z0 = z + f - zcut", "z0 = z + zcut + 1",
-      "z0 = z + f - zcut - 1", "vertex invalid",  "halo neighbour"};
+      "pt above 4095",      "pt 0 neighbour",     "S = 0, neighbours", "S with e <= 17",
+      "D = 0",              "D < 0",              "t >= 4",            "pt min cut",
+      "weighted pt = min",  "weighted pt zero",   "z0 = z + zcut",     "z0 = z + f - zcut",
+      "z0 = z + zcut + 1",  "z0 = z + f - zcut - 1", "vertex invalid", "halo neighbour"};
   return names[item];
 }
 
