@@ -136,11 +136,15 @@ One engine per region, with four stages.
   and the 32 tracks, 512 pairs in 32 clocks. Then identities, per-cluster charged sums, residuals
   and neutrals are formed, and the result is handed over as ``bpf_linked_t`` at ``W + 150``,
   stable for 66 clocks.
-* The pile-up stage (``bpf_pu_weight``) latches the vertex and the linked event at ``W + 150``.
-  It runs 32 pair lanes against one neutral per clock, 36 clocks, computes the terms with the
-  inverse table, sums them in an adder tree, and takes alpha, the deviation and the weight in a
-  pipeline. It hands 68 candidate slots (``bpf_cand_t``, index order of the interface rules) to
-  the sorter at ``W + 215``.
+* The pile-up stage (``bpf_pu_weight``) latches the vertex and the linked event at ``W + 150``,
+  with each track's ``p`` shifted up to its leading one. On the next clock it squares that value
+  into the rounded mantissa ``R`` and the bit length ``c`` of ``P2``. It runs 32 pair lanes
+  (``bpf_pu_lane``) against one neutral per clock, 36 clocks. A lane has four stages: the
+  differences and the window, ``dr2`` and the neighbour decision, the inverse ``V`` from one read
+  of the 64-word T table (value and slope in one word), and the product ``R x V`` shifted into
+  place. The terms are summed in an adder tree, and alpha, the deviation and the weight are taken
+  in a pipeline. The stage hands 68 candidate slots (``bpf_cand_t``, index order of the interface
+  rules) to the sorter at ``W + 215``.
 * The region sorter (``bpf_region_sorter``) orders the 68 slots by pT and index and writes ranks
   0 to 31 into the candidate buffer by ``W + 285``.
 * The candidate buffer (``bpf_cand_buffer``) has two banks, even ranks and odd ranks, each a 1R1W

@@ -39,7 +39,6 @@ module bpf_pu_lane
   localparam int unsigned ProductW = MANTISSA_W + InverseW;
   localparam int unsigned ProductDrop = 10;
   localparam int unsigned ShiftW = 6;
-  localparam int signed PhiHalfTurn = PHI_PERIOD / 2;
 
   logic        [ Stages:1] valid_q;
 
@@ -48,47 +47,58 @@ module bpf_pu_lane
   logic signed [NearW-1:0] eta_diff_q;
   logic signed [NearW-1:0] phi_diff_q;
 
-  function automatic logic in_window(logic signed [DiffW-1:0] diff);
-    return diff <= signed'(DiffW'(PU_DCOORD_MAX)) && diff >= -signed'(DiffW'(PU_DCOORD_MAX));
+  function automatic logic in_window(logic signed [DiffW-1:0] diff, int signed centre);
+    return diff <= signed'(DiffW'(centre + PU_DCOORD_MAX)) &&
+        diff >= signed'(DiffW'(centre - PU_DCOORD_MAX));
   endfunction
 
+  // A phi difference is in the window when it lies within the window of 0 or of a full turn
+  // either side. Only the low bits of a difference inside the window are kept, so the full turn
+  // is taken off those bits alone.
   always_ff @(posedge clk_i) begin
     logic signed [DiffW-1:0] eta_diff;
     logic signed [DiffW-1:0] phi_raw;
-    logic signed [DiffW-1:0] phi_diff;
+    logic                    phi_above;
+    logic                    phi_below;
 
-    eta_diff = DiffW'(neutral_eta_i) - DiffW'(track_eta_i);
-    phi_raw  = DiffW'(neutral_phi_i) - DiffW'(track_phi_i);
-    if (phi_raw >= DiffW'(PhiHalfTurn)) begin
-      phi_diff = phi_raw - DiffW'(PHI_PERIOD);
-    end else if (phi_raw < -DiffW'(PhiHalfTurn)) begin
-      phi_diff = phi_raw + DiffW'(PHI_PERIOD);
-    end else begin
-      phi_diff = phi_raw;
-    end
-    window_q   <= in_window(eta_diff) && in_window(phi_diff);
+    eta_diff  = DiffW'(neutral_eta_i) - DiffW'(track_eta_i);
+    phi_raw   = DiffW'(neutral_phi_i) - DiffW'(track_phi_i);
+    phi_above = in_window(phi_raw, PHI_PERIOD);
+    phi_below = in_window(phi_raw, -PHI_PERIOD);
+    window_q   <= in_window(eta_diff, 0) && (in_window(phi_raw, 0) || phi_above || phi_below);
     eta_diff_q <= eta_diff[NearW-1:0];
-    phi_diff_q <= phi_diff[NearW-1:0];
+    if (phi_above) begin
+      phi_diff_q <= phi_raw[NearW-1:0] - NearW'(PHI_PERIOD);
+    end else if (phi_below) begin
+      phi_diff_q <= phi_raw[NearW-1:0] + NearW'(PHI_PERIOD);
+    end else begin
+      phi_diff_q <= phi_raw[NearW-1:0];
+    end
   end
 
   // Distance and neighbour decision
 
-  // Square of a difference inside the window, written as a sum of bit products so that each
-  // cross product appears once. A negative difference is squared through its one's complement y
-  // as y^2 + 2y + 1.
-  function automatic logic [DistW-1:0] square(logic signed [NearW-1:0] diff);
-    logic             negative;
-    logic [NearW-2:0] magnitude;
-    logic [DistW-1:0] sum;
+  // Sum of the squares of the two differences inside the window, written as a sum of bit
+  // products so that each cross product appears once and both squares share one adder tree. A
+  // negative difference is squared through its one's complement y as y^2 + 2y + 1.
+  function automatic logic [Dr2W-1:0] distance(logic signed [NearW-1:0] eta_diff,
+                                               logic signed [NearW-1:0] phi_diff);
+    logic [Dr2W-1:0] sum;
 
-    negative = diff[NearW-1];
-    magnitude = diff[NearW-2:0] ^ {(NearW - 1) {negative}};
-    sum = DistW'(negative);
-    for (int unsigned low = 0; low < NearW - 1; low++) begin
-      sum = sum + (DistW'(magnitude[low]) << (2 * low));
-      sum = sum + (DistW'(magnitude[low] & negative) << (low + 1));
-      for (int unsigned high = low + 1; high < NearW - 1; high++) begin
-        sum = sum + (DistW'(magnitude[low] & magnitude[high]) << (low + high + 1));
+    sum = '0;
+    for (int unsigned axis = 0; axis < 2; axis++) begin
+      logic             negative;
+      logic [NearW-2:0] magnitude;
+
+      negative = axis == 0 ? eta_diff[NearW-1] : phi_diff[NearW-1];
+      magnitude = (axis == 0 ? eta_diff[NearW-2:0] : phi_diff[NearW-2:0]) ^ {(NearW - 1){negative}};
+      sum = sum + Dr2W'(negative);
+      for (int unsigned low = 0; low < NearW - 1; low++) begin
+        sum = sum + (Dr2W'(magnitude[low]) << (2 * low));
+        sum = sum + (Dr2W'(magnitude[low] & negative) << (low + 1));
+        for (int unsigned high = low + 1; high < NearW - 1; high++) begin
+          sum = sum + (Dr2W'(magnitude[low] & magnitude[high]) << (low + high + 1));
+        end
       end
     end
     return sum;
@@ -100,7 +110,7 @@ module bpf_pu_lane
   always_ff @(posedge clk_i) begin
     logic [Dr2W-1:0] dr2;
 
-    dr2 = Dr2W'(square(eta_diff_q)) + Dr2W'(square(phi_diff_q));
+    dr2 = distance(eta_diff_q, phi_diff_q);
     near_q <= window_q && track_kept_i && track_mantissa_i[MANTISSA_W-1] &&
         dr2 <= Dr2W'(PU_DR2_MAX);
     dist_q <= dr2[DistW-1:0];
@@ -129,18 +139,19 @@ module bpf_pu_lane
 
     near_inverse_q <= near_q;
     inverse_q      <= word[T_WIDTH-1:T_SLOPE_W] - T_VALUE_W'(step >> FractionW);
-    shift_q        <= ShiftW'(track_length_i) + ShiftW'(15) - ShiftW'(length);
+    shift_q        <= ShiftW'(track_length_i) + ShiftW'(15 - 2) - ShiftW'(length);
   end
 
   // Product R x V and the shift into place. Both operands have their top bit set, so only the
-  // bits below it are carried.
+  // bits below it are carried. The shift c - b + 15 is at least two, so shift_q holds it less two
+  // and the two low bits of the term are zero.
   always_ff @(posedge clk_i) begin
     logic [ProductW-ProductDrop-1:0] product;
 
     product = (ProductW - ProductDrop)'((ProductW'({1'b1, track_mantissa_i[MANTISSA_W-2:0]}) *
                                          ProductW'({1'b1, inverse_q})) >> ProductDrop);
     if (near_inverse_q) begin
-      term_o <= TERM_W'(product) << shift_q;
+      term_o <= TERM_W'({(TERM_W - 2)'(product) << shift_q, 2'b00});
     end else begin
       term_o <= '0;
     end
@@ -159,8 +170,7 @@ module bpf_pu_lane
 
   `BPF_ASSERT(TermKnown, term_valid_o |-> !$isunknown(term_o), clk_i, rst_ni)
   `BPF_ASSERT(InverseInRange, valid_q[3] && near_inverse_q |-> inverse_q != '0, clk_i, rst_ni)
-  `BPF_ASSERT(ShiftInRange, valid_q[3] && near_inverse_q |-> shift_q inside {[2 : 34]}, clk_i,
-              rst_ni)
+  `BPF_ASSERT(ShiftInRange, valid_q[3] && near_inverse_q |-> shift_q <= ShiftW'(32), clk_i, rst_ni)
   `BPF_ASSERT(MantissaNormal, valid_q[3] && near_inverse_q |-> track_mantissa_i[MANTISSA_W-1],
               clk_i, rst_ni)
 
