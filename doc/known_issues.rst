@@ -30,6 +30,12 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
+* The pile-up pair lane misses its target of 1,500 cells. ``make synth SYNTH_TOP=bpf_pu_lane``
+  gives 3,198 cells with 341.8 ps of setup slack at the slow corner. In trial syntheses with parts
+  of the lane removed, the 13 x 14 product ``R x V`` took about a third of the cells, and the
+  window and distance stage, the T table with its interpolation and the final shift most of the
+  rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
+  target needs a lane without a general multiplier.
 * The reference model does not model memory errors. The ``ecc`` and late-error bits and the six
   memory counters are checked only in the unit tests of the event buffer, the candidate buffer,
   the output buffer and the global sorter, never at the top level.
@@ -51,9 +57,9 @@ Known weaknesses
   the bc0 count.
 * Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole
   small-build top level, of ``bpf_region_engine`` and of ``bpf_pu_weight`` was stopped after 25
-  minutes without a result. Most of that logic is the inverse table of the pile-up lanes: each of
-  the 32 lanes of an engine reads the table at two indices, which synthesizes to about 7 kbit of
-  table logic per lane (about 5,900 cells). Sharing or narrowing the table is open.
+  minutes without a result. At that time each pile-up lane read a 129-entry inverse table at two
+  indices and synthesized to about 5,900 cells. None of the three has been run again since the
+  lane was rebuilt.
 * The event buffer, the candidate buffer and the output buffer each carry their own SECDED
   write, decode and scrubber logic, with different read latencies and start-up rules. One
   protected-RAM module behind the RAM wrapper should serve all three. The two linkers likewise
