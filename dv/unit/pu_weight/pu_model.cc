@@ -18,6 +18,8 @@ enum {
   COVER_LENGTH_14,
   COVER_PT_CLAMP,
   COVER_PT_ZERO,
+  COVER_P2_EXACT,
+  COVER_P2_ROUNDED_UP,
   COVER_SUM_ZERO_NEIGHBOURS,
   COVER_SUM_SMALL,
   COVER_DEV_ZERO,
@@ -170,6 +172,8 @@ static int neutral_weight(int n) {
     } else {
       int c = bit_length(p2);
       int64_t r = ((p2 << 14) + (INT64_C(1) << c)) >> (c + 1);
+      if (c <= 13) coverage[COVER_P2_EXACT]++;
+      if (r != (p2 << 13) >> c) coverage[COVER_P2_ROUNDED_UP]++;
       int64_t m = d << (14 - b);
       int i = (int)((m >> 7) & 63);
       int64_t g = m & 127;
@@ -299,10 +303,11 @@ const char* pum_cover_name(int item) {
   static const char* names[COVER_ITEMS] = {
       "neighbour",          "dr2 below 16",       "dr2 = 16",          "dr2 = 8402 (limit)",
       "dr2 beyond 8403",    "|dphi| = 91 seam",   "|dphi| = 92 seam",  "d bit length 14",
-      "pt above 4095",      "pt 0 neighbour",     "S = 0, neighbours", "S with e <= 17",
-      "D = 0",              "D < 0",              "t >= 4",            "pt min cut",
-      "weighted pt = min",  "weighted pt zero",   "z0 = z + zcut",     "z0 = z + f - zcut",
-      "z0 = z + zcut + 1",  "z0 = z + f - zcut - 1", "vertex invalid", "halo neighbour"};
+      "pt above 4095",      "pt 0 neighbour",     "P2 below 2^13",     "R rounded up",
+      "S = 0, neighbours",  "S with e <= 17",     "D = 0",             "D < 0",
+      "t >= 4",             "pt min cut",         "weighted pt = min", "weighted pt zero",
+      "z0 = z + zcut",      "z0 = z + f - zcut",  "z0 = z + zcut + 1", "z0 = z + f - zcut - 1",
+      "vertex invalid",     "halo neighbour"};
   return names[item];
 }
 
