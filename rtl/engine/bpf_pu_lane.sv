@@ -107,6 +107,7 @@ module bpf_pu_lane
   logic             near_q;
   logic [DistW-1:0] dist_q;
 
+  // The top bit of R is clear only for p = 0, whose term is zero
   always_ff @(posedge clk_i) begin
     logic [Dr2W-1:0] dr2;
 
