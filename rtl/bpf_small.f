@@ -14,6 +14,7 @@ rtl/engine/bpf_pu_weight.sv
 rtl/engine/bpf_region_sorter.sv
 rtl/engine/bpf_cand_buffer.sv
 rtl/engine/bpf_link_dr2.sv
+rtl/engine/bpf_closest_match.sv
 rtl/engine/bpf_tkcalo_linker.sv
 rtl/engine/bpf_muem_linker.sv
 rtl/engine/bpf_link_stage.sv

@@ -29,55 +29,39 @@ module bpf_muem_linker
 
   localparam int unsigned Lanes = CAP_MUON + CAP_EM;
   localparam int unsigned IndexW = $clog2(CAP_TRACK);
-  localparam int unsigned Dr2W = DR2_W;
-  localparam int unsigned Depth = 3;
 
   typedef logic [IndexW-1:0] index_t;
-  typedef logic [Dr2W-1:0] dr2_t;
+  typedef logic [DR2_W-1:0] dr2_t;
+  typedef logic [LIMIT_SQ_W-1:0] limit_sq_t;
 
   // Stream control
-  logic                            run_q;
-  index_t                          track_q;
+  logic                  run_q;
+  index_t                track_q;
 
   // Pair inputs
-  logic                            in_valid_q;
-  logic                            in_first_q;
-  logic                            in_last_q;
-  index_t                          in_index_q;
-  bpf_src_t                        in_src_q;
-  logic                            in_track_valid_q;
-  bpf_eta_t                        in_track_eta_q;
-  bpf_phi_t                        in_track_phi_q;
-  logic     [Lanes-1:0]            in_object_valid_q;
-  bpf_eta_t [Lanes-1:0]            in_object_eta_q;
-  bpf_phi_t [Lanes-1:0]            in_object_phi_q;
+  logic                  in_valid_q;
+  logic                  in_first_q;
+  logic                  in_last_q;
+  index_t                in_index_q;
+  bpf_src_t              in_src_q;
+  logic                  in_track_valid_q;
+  bpf_eta_t              in_track_eta_q;
+  bpf_phi_t              in_track_phi_q;
+  logic      [Lanes-1:0] in_object_valid_q;
+  bpf_eta_t  [Lanes-1:0] in_object_eta_q;
+  bpf_phi_t  [Lanes-1:0] in_object_phi_q;
+  limit_sq_t [Lanes-1:0] lane_limit_sq;
 
-  // Side band beside the distance pipelines
-  logic     [Depth-1:0]            side_valid_q;
-  logic     [Depth-1:0]            side_first_q;
-  logic     [Depth-1:0]            side_last_q;
-  index_t   [Depth-1:0]            side_index_q;
-  bpf_src_t [Depth-1:0]            side_src_q;
-  logic     [Depth-1:0][Lanes-1:0] side_pair_q;
-
-  // Lane distances and closest tracks
-  logic     [Lanes-1:0]            lane_valid;
-  dr2_t     [Lanes-1:0]            lane_dr2;
-  logic     [Lanes-1:0]            best_valid_q;
-  dr2_t     [Lanes-1:0]            best_dr2_q;
-  bpf_src_t [Lanes-1:0]            best_src_q;
-  index_t   [Lanes-1:0]            best_index_q;
-  logic     [Lanes-1:0]            next_valid;
-  dr2_t     [Lanes-1:0]            next_dr2;
-  bpf_src_t [Lanes-1:0]            next_src;
-  index_t   [Lanes-1:0]            next_index;
-  logic     [Lanes-1:0]            result_valid_q;
-  index_t   [Lanes-1:0]            result_index_q;
-  dr2_t     [Lanes-1:0]            result_dr2_q;
-
-  logic                            update;
-  logic                            update_first;
-  logic                            update_last;
+  // Closest tracks
+  logic                  update;
+  logic                  update_last;
+  logic                  match_busy;
+  logic      [Lanes-1:0] match_valid;
+  index_t    [Lanes-1:0] match_index;
+  dr2_t      [Lanes-1:0] match_dr2;
+  logic      [Lanes-1:0] result_valid_q;
+  index_t    [Lanes-1:0] result_index_q;
+  dr2_t      [Lanes-1:0] result_dr2_q;
 
   // Stream control
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,92 +108,48 @@ module bpf_muem_linker
     end
   end
 
-  // Distances
-  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
-    bpf_link_dr2 #(
-        .DR2_W(Dr2W)
-    ) u_dr2 (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .valid_i(in_valid_q),
-        .eta_a_i(in_object_eta_q[lane]),
-        .phi_a_i(in_object_phi_q[lane]),
-        .eta_b_i(in_track_eta_q),
-        .phi_b_i(in_track_phi_q),
-        .valid_o(lane_valid[lane]),
-        .dr2_o  (lane_dr2[lane])
-    );
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_valid_q <= '0;
-      side_first_q <= '0;
-      side_last_q  <= '0;
-    end else begin
-      side_valid_q <= {side_valid_q[Depth-2:0], in_valid_q};
-      side_first_q <= {side_first_q[Depth-2:0], in_first_q};
-      side_last_q  <= {side_last_q[Depth-2:0], in_last_q};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    side_index_q <= {side_index_q[Depth-2:0], in_index_q};
-    side_src_q   <= {side_src_q[Depth-2:0], in_src_q};
-    side_pair_q  <= {side_pair_q[Depth-2:0], in_object_valid_q & {Lanes{in_track_valid_q}}};
-  end
-
-  assign update       = side_valid_q[Depth-1];
-  assign update_first = side_first_q[Depth-1];
-  assign update_last  = side_last_q[Depth-1];
-
-  // Closest track per lane
+  // Closest track per muon and EM cluster
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      logic [LIMIT_SQ_W-1:0] limit_sq;
-      logic in_reach;
-      logic closer;
-      limit_sq = lane < CAP_MUON ? limit_mu_sq_i : limit_em_sq_i;
-      in_reach = side_pair_q[Depth-1][lane] && lane_dr2[lane] <= dr2_t'(limit_sq);
-      closer = !best_valid_q[lane] || lane_dr2[lane] < best_dr2_q[lane] ||
-          (lane_dr2[lane] == best_dr2_q[lane] && side_src_q[Depth-1] < best_src_q[lane]);
-      if (in_reach && (update_first || closer)) begin
-        next_valid[lane] = 1'b1;
-        next_dr2[lane]   = lane_dr2[lane];
-        next_src[lane]   = side_src_q[Depth-1];
-        next_index[lane] = side_index_q[Depth-1];
-      end else begin
-        next_valid[lane] = best_valid_q[lane] && !update_first;
-        next_dr2[lane]   = best_dr2_q[lane];
-        next_src[lane]   = best_src_q[lane];
-        next_index[lane] = best_index_q[lane];
-      end
+      lane_limit_sq[lane] = lane < CAP_MUON ? limit_mu_sq_i : limit_em_sq_i;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      best_valid_q <= '0;
-    end else if (update) begin
-      best_valid_q <= next_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (update) begin
-      best_dr2_q   <= next_dr2;
-      best_src_q   <= next_src;
-      best_index_q <= next_index;
-    end
-  end
+  bpf_closest_match #(
+      .LANES     (Lanes),
+      .INDEX_W   (IndexW),
+      .LIMIT_SQ_W(LIMIT_SQ_W),
+      .DR2_W     (DR2_W)
+  ) u_match (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_i        (in_valid_q),
+      .first_i       (in_first_q),
+      .last_i        (in_last_q),
+      .index_i       (in_index_q),
+      .src_i         (in_src_q),
+      .stream_valid_i(in_track_valid_q),
+      .stream_eta_i  (in_track_eta_q),
+      .stream_phi_i  (in_track_phi_q),
+      .lane_valid_i  (in_object_valid_q),
+      .lane_eta_i    (in_object_eta_q),
+      .lane_phi_i    (in_object_phi_q),
+      .limit_sq_i    (lane_limit_sq),
+      .update_o      (update),
+      .last_o        (update_last),
+      .busy_o        (match_busy),
+      .match_valid_o (match_valid),
+      .match_index_o (match_index),
+      .match_dr2_o   (match_dr2)
+  );
 
   // Results
   always_ff @(posedge clk_i) begin
     if (update && update_last) begin
-      result_valid_q <= next_valid;
+      result_valid_q <= match_valid;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        result_index_q[lane] <= next_valid[lane] ? next_index[lane] : '0;
-        result_dr2_q[lane]   <= next_valid[lane] ? next_dr2[lane] : '0;
+        result_index_q[lane] <= match_valid[lane] ? match_index[lane] : '0;
+        result_dr2_q[lane]   <= match_valid[lane] ? match_dr2[lane] : '0;
       end
     end
   end
@@ -234,12 +174,7 @@ module bpf_muem_linker
     end
   end
 
-  `BPF_ASSERT(StartWhenIdle, start_i |-> !run_q && !in_valid_q && side_valid_q == '0, clk_i, rst_ni)
-  `BPF_ASSERT(LanesInStep, lane_valid == {Lanes{update}}, clk_i, rst_ni)
-  `BPF_ASSERT(
-      LimitsInRange,
-      update |-> limit_em_sq_i <= LIMIT_SQ_W'(LINK_LIMIT_MAX * LINK_LIMIT_MAX) && limit_mu_sq_i <= LIMIT_SQ_W'(LINK_LIMIT_MAX * LINK_LIMIT_MAX),
-      clk_i, rst_ni)
+  `BPF_ASSERT(StartWhenIdle, start_i |-> !run_q && !in_valid_q && !match_busy, clk_i, rst_ni)
   `BPF_ASSERT(DoneAfterStream, done_o |-> !run_q && !in_valid_q, clk_i, rst_ni)
   `BPF_ASSERT_KNOWN(ResultsKnown, done_o ? {result_valid_q, result_index_q, result_dr2_q} : '0,
                     clk_i, rst_ni)
