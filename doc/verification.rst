@@ -54,7 +54,8 @@ folder                what the tests check
 dv/unit/common        SECDED with every single and double error, CRC-32 against a bitwise C
                       reference, the RAM model, the pulse synchronizer
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
-                      ocr, reset in mid-traffic
+                      ocr, reset in mid-traffic, the orbit number after a late bc0 with and
+                      without ocr and at half an orbit
 dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID errors, bad control
                       words, link down, the link state machine, masks, ECC flips and scrubbing
 dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overflow, accounting

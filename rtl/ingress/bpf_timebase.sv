@@ -39,6 +39,7 @@ module bpf_timebase
   localparam int unsigned OrbitCountWidth = 16;
   localparam int unsigned MaxFrameOffset = SLOT_CLOCKS - 1;
   localparam int unsigned GapWidth = 7;
+  localparam int unsigned LateWindow = ORBIT_CLOCKS / 2;
 
   typedef logic [TimeWidth-1:0] time_t;
   typedef logic [OrbitCountWidth-1:0] orbit_count_t;
@@ -64,6 +65,7 @@ module bpf_timebase
   orbit_count_t                  count_q;
   logic         [          23:0] orbit_q;
   logic                          ocr_pending_q;
+  logic                          bc0_missed_q;
   logic                          resync_pending_q;
   logic                          resync_active_q;
   logic         [           6:0] frame_offset_q;
@@ -120,16 +122,25 @@ module bpf_timebase
   orbit_count_t        count_now;
   logic         [23:0] orbit_now;
   logic                ocr_seen;
+  logic                late_bc0;
 
   assign count_now = new_phase ? '0 : count_q;
-  assign ocr_seen  = ocr_pending_q || ocr_i;
+  assign ocr_seen = ocr_pending_q || ocr_i;
+
+  // A bc0 that performs a resynchronization less than half an orbit after an orbit start
+  // without one is the late bc0 of that orbit, whose number was already counted at that start.
+  // count_q is the distance from that start, and 0 means this clock is an orbit start anyway.
+  assign late_bc0 = perform && bc0_missed_q && count_q != '0 &&
+      count_q < OrbitCountWidth'(LateWindow);
 
   always_comb begin
     orbit_now = orbit_q;
     if (start) begin
       orbit_now = '0;
-    end else if (orbit_start) begin
-      orbit_now = ocr_seen ? '0 : orbit_q + 24'd1;
+    end else if (orbit_start && ocr_seen) begin
+      orbit_now = '0;
+    end else if (orbit_start && !late_bc0) begin
+      orbit_now = orbit_q + 24'd1;
     end
   end
 
@@ -176,6 +187,7 @@ module bpf_timebase
       count_q <= '0;
       orbit_q <= '0;
       ocr_pending_q <= 1'b0;
+      bc0_missed_q <= 1'b0;
       resync_pending_q <= 1'b0;
       resync_active_q <= 1'b0;
       frame_offset_q <= '0;
@@ -194,6 +206,9 @@ module bpf_timebase
         count_q <= (count_now == OrbitCountWidth'(ORBIT_CLOCKS - 1)) ? '0 : count_now + 1'b1;
         orbit_q <= orbit_now;
         ocr_pending_q <= orbit_start ? 1'b0 : ocr_seen;
+        if (orbit_start) begin
+          bc0_missed_q <= bc0_missing;
+        end
       end
 
       // A request on the clock that performs one waits for the next bc0

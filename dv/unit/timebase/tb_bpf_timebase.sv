@@ -8,6 +8,7 @@ module tb_bpf_timebase #(
   localparam int unsigned NumLinks = num_links(LARGE);
   localparam int unsigned NumStrobes = 11;
   localparam longint Never = -1;
+  localparam longint HalfOrbit = 19602;
 
   // Offsets of the strobes from N(k), in bpf_sched_t order
   localparam int unsigned StrobeOffset[NumStrobes] = '{
@@ -115,6 +116,8 @@ module tb_bpf_timebase #(
   int m_orbit;
   bit m_ocr;
   bit m_pending;
+  longint m_last_start;
+  bit m_start_bc0;
   int m_frame_offset;
   int m_bx_offset;
   longint m_last_slot;
@@ -132,12 +135,22 @@ module tb_bpf_timebase #(
   longint slot_times[$];
   int unsigned skips_seen;
 
+  // Slot starts as the timebase raised them, for the directed orbit number checks
+  typedef struct {
+    longint n;
+    int     orbit;
+  } slot_seen_t;
+
+  slot_seen_t slots_seen[$];
+
   function automatic void model_reset();
     m_running = 0;
     m_phase = 0;
     m_orbit = 0;
     m_ocr = 0;
     m_pending = 0;
+    m_last_start = Never;
+    m_start_bc0 = 1;
     m_frame_offset = 0;
     m_bx_offset = 0;
     m_last_slot = -100000;
@@ -150,7 +163,7 @@ module tb_bpf_timebase #(
 
   // One clock of the interface rules, then every output of this clock against it
   task automatic model_step();
-    bit start, perform, new_phase, is_orbit_start, missing, misplaced, bc0_err;
+    bit start, perform, new_phase, is_orbit_start, missing, misplaced, bc0_err, late;
     bit busy, resync_now, scheduled, skipped;
     longint c;
     int k;
@@ -177,14 +190,22 @@ module tb_bpf_timebase #(
       m_bx_offset = int'(active.bx_offset) % BX_PER_ORBIT;
     end
     is_orbit_start = new_phase || (m_running && c == 0);
+
+    // Late bc0: a resynchronization less than half an orbit after an orbit start without bc0
+    late = perform && !m_start_bc0 && now - m_last_start < HalfOrbit;
     if (start) begin
       m_orbit = 0;
       m_ocr   = 0;
     end else if (is_orbit_start) begin
-      m_orbit = (m_ocr || ocr) ? 0 : (m_orbit + 1) % (1 << 24);
-      m_ocr   = 0;
+      if (m_ocr || ocr) m_orbit = 0;
+      else if (!late) m_orbit = (m_orbit + 1) % (1 << 24);
+      m_ocr = 0;
     end else if (m_running && ocr) begin
       m_ocr = 1;
+    end
+    if (is_orbit_start) begin
+      m_last_start = now;
+      m_start_bc0  = bc0;
     end
     m_running = m_running || start;
 
@@ -296,6 +317,9 @@ module tb_bpf_timebase #(
     #0.1;
     if (rst_n) begin
       model_step();
+      if (sched.slot_start.pulse) begin
+        slots_seen.push_back('{n: now, orbit: int'(sched.slot_start.tag.orbit)});
+      end
     end
     for (int l = 0; l < NumLinks; l++) begin
       link_state_next[l] = link_state[l];
@@ -328,6 +352,19 @@ module tb_bpf_timebase #(
     return n;
   endfunction
 
+  // Orbit ID of the last slot started before clock t, and of the first one at or after it
+  function automatic int orbit_before(input longint t);
+    for (int i = slots_seen.size() - 1; i >= 0; i--) begin
+      if (slots_seen[i].n < t) return slots_seen[i].orbit;
+    end
+    return -1;
+  endfunction
+
+  function automatic int orbit_after(input longint t);
+    foreach (slots_seen[i]) if (slots_seen[i].n >= t) return slots_seen[i].orbit;
+    return -1;
+  endfunction
+
   function automatic bit all_gaps_at_least(input longint gaps[$], input longint value);
     foreach (gaps[i]) if (gaps[i] < value) return 0;
     return 1;
@@ -335,7 +372,7 @@ module tb_bpf_timebase #(
 
   // Watchdog
   initial begin
-    #(2 * 2_000_000);
+    #(2 * 3_000_000);
     $display("FAIL timebase (watchdog)");
     $fatal(1, "watchdog");
   end
@@ -343,6 +380,9 @@ module tb_bpf_timebase #(
   initial begin
     longint mark;
     longint gaps[$];
+    longint missed_at;
+    longint late_at;
+    int orbit_ahead;
     int unsigned skips_before;
     int unsigned errors_before;
 
@@ -399,25 +439,75 @@ module tb_bpf_timebase #(
     gaps_since(mark, gaps);
     expect_true("misplaced bc0 keeps the gaps", count_gap(gaps, SLOT_CLOCKS) == gaps.size());
 
-    // bc0 early by 10: one slot skipped, then the next event carries the skip flag
+    // bc0 early by 10: one slot skipped, then the next event carries the skip flag. The first
+    // early bc0 is misplaced and the orbit start 10 clocks later has none, so the second early
+    // bc0 resynchronizes almost an orbit after that start and still counts an orbit.
     skips_before = skips_seen;
+    missed_at = next_bc0;
     next_bc0 -= 10;
+    late_at = missed_at + ORBIT_CLOCKS - 10;
     mark = now;
     run(3 * ORBIT_CLOCKS);
+    orbit_ahead = orbit_before(missed_at);
     gaps_since(mark, gaps);
     expect_true("early bc0 skips one slot", skips_seen == skips_before + 1);
     expect_true("early bc0 gaps at least 66", all_gaps_at_least(gaps, SLOT_CLOCKS));
     expect_true("early bc0 long gap", count_gap(gaps, 2 * SLOT_CLOCKS - 10) == 1);
+    expect_true("early bc0 missing start counts", orbit_after(missed_at) == orbit_ahead + 1);
+    expect_true("early bc0 resync counts", orbit_after(late_at) == orbit_ahead + 2);
 
-    // bc0 late by 10: no skip, one gap of 76
+    // bc0 late by 10: no skip, one gap of 76, and the orbit number counts the missing start only
     skips_before = skips_seen;
+    missed_at = next_bc0;
     next_bc0 += 10;
+    late_at = missed_at + 10;
     mark = now;
     run(3 * ORBIT_CLOCKS);
+    orbit_ahead = orbit_before(missed_at);
     gaps_since(mark, gaps);
     expect_true("late bc0 does not skip", skips_seen == skips_before);
     expect_true("late bc0 gap 76", count_gap(gaps, SLOT_CLOCKS + 10) == 1);
     expect_true("late bc0 other gaps 66", count_gap(gaps, SLOT_CLOCKS) == gaps.size() - 1);
+    expect_true("late bc0 keeps the orbit number", orbit_after(late_at) == orbit_ahead + 1);
+    expect_true("orbit after the late bc0 counts", orbit_after(late_at + ORBIT_CLOCKS
+                ) == orbit_ahead + 2);
+
+    // Late bc0 with an ocr between the missing start and the late bc0
+    missed_at = next_bc0;
+    next_bc0 += 10;
+    late_at = missed_at + 10;
+    ocr_at  = missed_at + 4;
+    run(3 * ORBIT_CLOCKS);
+    expect_true("ocr before the late bc0 clears", orbit_after(late_at) == 0);
+    expect_true("orbit after the late bc0 and ocr", orbit_after(late_at + ORBIT_CLOCKS) == 1);
+
+    // Late bc0 with an ocr in the orbit before the missing start
+    run(ORBIT_CLOCKS / 2);
+    missed_at = next_bc0;
+    next_bc0 += 10;
+    late_at = missed_at + 10;
+    ocr_at  = missed_at - 1000;
+    run(3 * ORBIT_CLOCKS);
+    expect_true("late bc0 after ocr stays 0", orbit_after(late_at) == 0);
+    expect_true("orbit after ocr and late bc0", orbit_after(late_at + ORBIT_CLOCKS) == 1);
+
+    // Late bc0 one clock inside half an orbit: the slots on both sides share one orbit ID
+    missed_at = next_bc0;
+    next_bc0 += HalfOrbit - 1;
+    late_at = missed_at + HalfOrbit - 1;
+    run(3 * ORBIT_CLOCKS);
+    orbit_ahead = orbit_before(missed_at);
+    expect_true("just under half, between", orbit_before(late_at) == orbit_ahead + 1);
+    expect_true("just under half, after", orbit_after(late_at) == orbit_ahead + 1);
+
+    // bc0 exactly half an orbit after the missing start is not late and counts an orbit
+    missed_at = next_bc0;
+    next_bc0 += HalfOrbit;
+    late_at = missed_at + HalfOrbit;
+    run(3 * ORBIT_CLOCKS);
+    orbit_ahead = orbit_before(missed_at);
+    expect_true("just over half, between", orbit_before(late_at) == orbit_ahead + 1);
+    expect_true("just over half, after", orbit_after(late_at) == orbit_ahead + 2);
 
     // Software resynchronization, new offsets from the other bank after an epoch flip
     epoch_want = 1'b1;
@@ -454,6 +544,7 @@ module tb_bpf_timebase #(
     repeat (5) @(posedge clk);
     now += 5;
     model_reset();
+    slots_seen.delete();
     #0.1 rst_n = 1'b1;
     next_bc0 = now + 333;
     mark = now;
