@@ -71,7 +71,10 @@ keeps a small ring of ``W(k)`` time stamps from which it raises every schedule s
 fixed offset, so several events are in flight at once without per-stage counters. It also reports
 per slot whether the slot was preceded by a skip, whether a resynchronization is in progress and
 whether a bc0 error was seen (``bpf_tb_flags_t``, with the slot_start strobe), and pulses
-``orbit_start`` for the epoch flip and ``requalify`` for the link lanes.
+``orbit_start`` for the epoch flip and ``requalify`` for the link lanes. A flag records whether
+the last orbit start lacked its bc0, and the orbit counter still holds the distance to that
+start. When a resynchronization follows less than half an orbit later, the timebase leaves the
+orbit number unchanged, and a late bc0 counts its orbit only once.
 
 Link ingress (``bpf_ingress``)
 ------------------------------
@@ -133,9 +136,11 @@ One engine per region, with four stages.
   (``bpf_tkcalo_linker``) holds 16 tracks in 16 pair lanes and streams the 24 hadronic clusters
   past them, then the other 16 tracks, 768 pairs in 48 clocks. The muon and EM linker
   (``bpf_muem_linker``) runs in parallel with its own 16 lanes over the 16 muon and EM objects
-  and the 32 tracks, 512 pairs in 32 clocks. Then identities, per-cluster charged sums, residuals
-  and neutrals are formed, and the result is handed over as ``bpf_linked_t`` at ``W + 150``,
-  stable for 66 clocks.
+  and the 32 tracks, 512 pairs in 32 clocks. Both linkers feed the same closest-match lanes
+  (``bpf_closest_match``), which carry the stream position beside the distance pipelines and
+  keep each lane's closest object within its limit. Then identities, per-cluster charged sums,
+  residuals and neutrals are formed, and the result is handed over as ``bpf_linked_t`` at
+  ``W + 150``, stable for 66 clocks.
 * The pile-up stage (``bpf_pu_weight``) latches the vertex and the linked event at ``W + 150``.
   It runs 32 pair lanes against one neutral per clock, 36 clocks, computes the terms with the
   inverse table, sums them in an adder tree, and takes alpha, the deviation and the weight in a

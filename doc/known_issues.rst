@@ -45,10 +45,6 @@ Known weaknesses
   builds.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
   top-level testbench and the larger unit testbenches.
-* A late ``bc0_i`` counts two orbit starts (the clock with ``c = 0`` and the resynchronization
-  a few clocks later), so the orbit number runs one ahead of the upstream count until the next
-  ``ocr_i``. The specification allows this, but a user would expect the orbit number to follow
-  the bc0 count.
 * Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole
   small-build top level, of ``bpf_region_engine`` and of ``bpf_pu_weight`` was stopped after 25
   minutes without a result. Most of that logic is the inverse table of the pile-up lanes: each of
@@ -56,8 +52,7 @@ Known weaknesses
   table logic per lane (about 5,900 cells). Sharing or narrowing the table is open.
 * The event buffer, the candidate buffer and the output buffer each carry their own SECDED
   write, decode and scrubber logic, with different read latencies and start-up rules. One
-  protected-RAM module behind the RAM wrapper should serve all three. The two linkers likewise
-  repeat their side-band delay lines and closest-match logic around the shared distance module.
+  protected-RAM module behind the RAM wrapper should serve all three.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
