@@ -1,9 +1,9 @@
 // Closest-match lanes shared by the two linkers.
 // Each lane holds one object while the linker streams the other kind past it, one per clock, and
 // keeps the closest streamed object within the lane's limit, ties going to the lower input
-// position. The stream step's index, position and flags ride beside the distance pipelines, and
-// the match including a step is on match_*_o on the clock of update_o, three clocks after it
-// entered.
+// position. The streamed object's index, input position and first and last flags ride beside
+// the distance pipelines, and the match that includes a step is on match_*_o while update_o is
+// high, three clocks after the step entered.
 
 `include "bpf_assert.svh"
 
