@@ -121,8 +121,12 @@ void bpf_model_event_direct(const unsigned long long *payload, unsigned long lon
 
 // Building blocks, for unit tests
 unsigned int bpf_model_crc32(const unsigned long long *words, int count);
-// Table 0 T (0 to 128), 1 G (0 to 256), 2 E (0 to 256)
+// Table 0 T (0 to 63), 1 G (0 to 256), 2 E (0 to 256), 3 K (0 to 63)
 unsigned int bpf_model_table(int table, int index);
+// Pile-up terms (step 2, units of 2^-31) of neighbours with pT (before the 4095 clamp) and dr2
+// (0 to 8403)
+void bpf_model_pu_terms(int count, const unsigned int *pt, const unsigned int *dr2,
+                        unsigned long long *terms);
 // Pile-up weight of one neutral from its neighbours' pT (before the 4095 clamp) and dr2, with
 // the eta bin's median and inverse RMS. *alpha gets A (0 when S is 0). Returns 0 to 256.
 int bpf_model_pu_weight(int count, const unsigned int *pt, const unsigned int *dr2, int median,

@@ -807,9 +807,15 @@ unsigned int bpf_model_crc32(const unsigned long long *words, int count) {
 
 unsigned int bpf_model_table(int table, int index) {
   bpf_tables_build();
-  if (table == 0) return index >= 0 && index <= 128 ? bpf_table_t[index] : 0;
+  if (table == 0) return index >= 0 && index < 64 ? bpf_table_t[index] : 0;
   if (table == 1) return index >= 0 && index <= 256 ? bpf_table_g[index] : 0;
+  if (table == 3) return index >= 0 && index < 64 ? bpf_table_k[index] : 0;
   return index >= 0 && index <= 256 ? bpf_table_e[index] : 0;
+}
+
+void bpf_model_pu_terms(int count, const unsigned int *pt, const unsigned int *dr2,
+                        unsigned long long *terms) {
+  for (int j = 0; j < count; j++) terms[j] = bpf_pu_term(pt[j], dr2[j]);
 }
 
 int bpf_model_pu_weight(int count, const unsigned int *pt, const unsigned int *dr2, int median,

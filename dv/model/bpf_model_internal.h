@@ -105,9 +105,11 @@ unsigned bpf_config_err_limit(const bpf_config_t *config);
 
 // Tables, CRC and the pile-up weight
 void bpf_tables_build(void);
-extern uint32_t bpf_table_t[129];
+extern uint32_t bpf_table_t[64];
+extern uint32_t bpf_table_k[64];
 extern uint32_t bpf_table_g[257];
 extern uint32_t bpf_table_e[257];
+uint64_t bpf_pu_term(unsigned pt, unsigned dr2);
 uint32_t bpf_crc32_words(const uint64_t *words, int count);
 int bpf_weight(int count, const unsigned *pt, const unsigned *dr2, int64_t median, unsigned invrms,
                int64_t *alpha);

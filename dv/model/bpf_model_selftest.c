@@ -86,17 +86,22 @@ static void test_crc(void) {
 }
 
 static void test_tables(void) {
-  check_value("T[0]", bpf_model_table(0, 0), 262144);
-  check_value("T[128]", bpf_model_table(0, 128), 131072);
-  check_value("T[1]", bpf_model_table(0, 1), 260112);
+  // T[0] is floor(16384 - 0.977 / 2), K[63] is 64.504 rounded
+  check_value("T[0]", bpf_model_table(0, 0), 16383);
+  check_value("T[1]", bpf_model_table(0, 1), 16131);
+  check_value("T[63]", bpf_model_table(0, 63), 8256);
+  check_value("K[0]", bpf_model_table(3, 0), 252);
+  check_value("K[1]", bpf_model_table(3, 1), 244);
+  check_value("K[63]", bpf_model_table(3, 63), 65);
   check_value("G[0]", bpf_model_table(1, 0), 0);
   check_value("G[1]", bpf_model_table(1, 1), 256);
   check_value("G[256]", bpf_model_table(1, 256), 45426);
   check_value("E[0]", bpf_model_table(2, 0), 0);
   check_value("E[1]", bpf_model_table(2, 1), 817);
   check_value("E[256]", bpf_model_table(2, 256), 65532);
-  for (int i = 0; i < 128; i++) {
+  for (int i = 0; i < 63; i++) {
     check("T decreasing", bpf_model_table(0, i) > bpf_model_table(0, i + 1));
+    check("K not increasing", bpf_model_table(3, i) >= bpf_model_table(3, i + 1));
   }
   for (int i = 0; i < 256; i++) {
     check("G increasing", bpf_model_table(1, i) < bpf_model_table(1, i + 1));
@@ -104,25 +109,77 @@ static void test_tables(void) {
   }
 }
 
-// Pile-up weight: one neighbour at dr2 16 with pT 64 gives S = 4096 x 2^31 / 16 = 2^39,
-// so e = 39, x = 0 and A = 8 x 45426 = 363408 exactly.
+static unsigned long long pu_term(unsigned pt, unsigned dr2) {
+  unsigned long long term = 0;
+  bpf_model_pu_terms(1, &pt, &dr2, &term);
+  return term;
+}
+
+// Pile-up terms of step 2, worked by hand from the tables above
+static void test_pu_terms(void) {
+  // p 64: P2 = 2^12, c = 13, R = 4096 exact. d 16: b = 5, M = 8192, V = T[0] = 16383.
+  // (4096 x 16383) >> 10 = 65532, shifted by 13 - 5 + 15 = 23
+  check_value("term exact mantissa", pu_term(64, 16), 65532ull << 23);
+  check_value("term dr2 below 16", pu_term(64, 0), 65532ull << 23);
+
+  // p 1: P2 = 1, c = 1, R = (2^14 + 2) >> 2 = 4096, shifted by 1 - 5 + 15 = 11
+  check_value("term p 1", pu_term(1, 16), 65532ull << 11);
+
+  // p 3000: P2 = 9000000, c = 24, R = 4394.53 rounded up to 4395. d 100: b = 7, M = 12800,
+  // i = 36, g = 0, V = T[36] = 10485. (4395 x 10485) >> 10 = 45001, shifted by 32
+  check_value("term mantissa rounded up", pu_term(3000, 100), 45001ull << 32);
+
+  // p 91: P2 = 8281, c = 14, R = 4140.5 rounded half up to 4141. d 8403: b = 14, M = 8403,
+  // i = 1, g = 83, V = 16131 - ((244 x 83) >> 7) = 15973. (4141 x 15973) >> 10 = 64593,
+  // shifted by 15
+  check_value("term largest d", pu_term(91, 8403), 64593ull << 15);
+
+  // p clamped to 4095: P2 = 16769025, c = 24, R = 8188.0005 rounded down to 8188, V = 16383.
+  // (8188 x 16383) >> 10 = 131000, shifted by 34, the largest term
+  check_value("term largest p", pu_term(4095, 16), 131000ull << 34);
+  check_value("term p clamped", pu_term(5000, 16), 131000ull << 34);
+
+  // d 8191: b = 13, M = 16382, i = 63, g = 126, V = 8256 - ((65 x 126) >> 7) = 8193, the
+  // smallest inverse. (4096 x 8193) >> 10 = 32772, shifted by 15
+  check_value("term smallest inverse", pu_term(64, 8191), 32772ull << 15);
+
+  // p 3: R = 9 << 9 = 4608. d 17: M = 8704, i = 4, g = 0, V = T[4] = 15419.
+  // (4608 x 15419) >> 10 = 69385, shifted by 14
+  check_value("term small p", pu_term(3, 17), 69385ull << 14);
+
+  check_value("term p 0", pu_term(0, 16), 0);
+  check_value("term p 0 far", pu_term(0, 8403), 0);
+}
+
+// Pile-up weight: one neighbour at dr2 16 with pT 64 gives S = 65532 << 23, so e = 38,
+// x = 65528, i = 255, g = 248 and A = 7 x 45426 + G[255] + (((G[256] - G[255]) x 248) >> 8)
+// = 317982 + 45298 + 124 = 363404, where ln(256) x 2^16 is 363408.75.
 static void test_weight_case(void) {
   unsigned pt = 64;
   unsigned dr2 = 16;
   long long alpha = 0;
   int weight = bpf_model_pu_weight(1, &pt, &dr2, 0, 0x2000, &alpha);
-  check_value("weight alpha exact", (unsigned long long)alpha, 363408);
-  // D = 363408, t = D x 8192, t >> 16 = 45426, so ti = 177 and tf = 114
-  unsigned e177 = bpf_model_table(2, 177);
-  unsigned e178 = bpf_model_table(2, 178);
-  unsigned q = e177 + (((e178 - e177) * 114) >> 8);
-  check_value("weight interpolated", (unsigned long long)weight, (q + 128) >> 8);
-  check_value("weight zero below median",
-              (unsigned long long)bpf_model_pu_weight(1, &pt, &dr2, 363408, 0x2000, NULL), 0);
+  check_value("G[255]", bpf_model_table(1, 255), 45298);
+  check_value("weight alpha", (unsigned long long)alpha, 363404);
+  // D = 363404, t = D x 8192, so ti = 177 and tf = 113. E[177] = 65164 and E[178] = 65181 give
+  // q = 65171 and the weight (65171 + 128) >> 8 = 255
+  check_value("E[177]", bpf_model_table(2, 177), 65164);
+  check_value("E[178]", bpf_model_table(2, 178), 65181);
+  check_value("weight interpolated", (unsigned long long)weight, 255);
+  check_value("weight zero at median",
+              (unsigned long long)bpf_model_pu_weight(1, &pt, &dr2, 363404, 0x2000, NULL), 0);
   check_value("weight without neighbours",
               (unsigned long long)bpf_model_pu_weight(0, &pt, &dr2, -1000000, 0x2000, NULL), 0);
   check_value("weight saturated",
               (unsigned long long)bpf_model_pu_weight(1, &pt, &dr2, 0, 0xFFFF, NULL), 256);
+
+  // A neighbour with p = 0 adds nothing, so S = 0 and the weight is 0 even far above the median
+  unsigned zero_pt = 0;
+  alpha = 1;
+  check_value("weight p 0",
+              (unsigned long long)bpf_model_pu_weight(1, &zero_pt, &dr2, -1000000, 0x2000, &alpha),
+              0);
+  check_value("weight p 0 alpha", (unsigned long long)alpha, 0);
 }
 
 // Weight against erf within 1/256 over random neutrals
@@ -552,6 +609,7 @@ int bpf_model_selftest(void) {
   checks = 0;
   test_crc();
   test_tables();
+  test_pu_terms();
   test_weight_case();
   test_weight_bound();
   test_region_slots();

@@ -3,16 +3,20 @@
 
 #include "bpf_model_internal.h"
 
-uint32_t bpf_table_t[129];
+uint32_t bpf_table_t[64];
+uint32_t bpf_table_k[64];
 uint32_t bpf_table_g[257];
 uint32_t bpf_table_e[257];
 static int tables_ready;
 
 void bpf_tables_build(void) {
   if (tables_ready) return;
-  for (int i = 0; i <= 128; i++) {
-    uint64_t d = 4096 + 32 * (uint64_t)i;
-    bpf_table_t[i] = (uint32_t)(((1ull << 31) + d) / (2 * d));
+  for (int i = 0; i < 64; i++) {
+    double n = 8192.0 + 128.0 * i;
+    double gap = 1.0 / sqrt(n) - 1.0 / sqrt(n + 128.0);
+    double chord = 134217728.0 * gap * gap;
+    bpf_table_t[i] = (uint32_t)floor(134217728.0 / n - chord / 2.0);
+    bpf_table_k[i] = (uint32_t)floor(134217728.0 / n - 134217728.0 / (n + 128.0) + 0.5);
   }
   for (int i = 0; i <= 256; i++) {
     bpf_table_g[i] = (uint32_t)floor(log(1.0 + i / 256.0) * 65536.0 + 0.5);
@@ -65,23 +69,34 @@ static int bit_length(uint64_t value) {
   return length;
 }
 
+uint64_t bpf_pu_term(unsigned pt, unsigned dr2) {
+  bpf_tables_build();
+  uint64_t p = pt < 4095 ? pt : 4095;
+  if (p == 0) return 0;
+
+  // Rounded mantissa of P2, 4096 to 8191
+  uint64_t p2 = p * p;
+  int c = bit_length(p2);
+  uint64_t rounded = ((p2 << 14) + (1ull << c)) >> (c + 1);
+
+  // Inverse of d from the chord table, 8193 to 16383
+  uint64_t d = dr2 < 16 ? 16 : dr2;
+  int b = bit_length(d);
+  uint64_t mantissa = d << (14 - b);
+  unsigned i = (unsigned)((mantissa >> 7) & 63);
+  unsigned g = (unsigned)(mantissa & 127);
+  uint64_t inverse = bpf_table_t[i] - (((uint64_t)bpf_table_k[i] * g) >> 7);
+
+  return ((rounded * inverse) >> 10) << (c - b + 15);
+}
+
 int bpf_weight(int count, const unsigned *pt, const unsigned *dr2, int64_t median, unsigned invrms,
                int64_t *alpha) {
   bpf_tables_build();
 
   // Sum of P2 / d in units of 2^-31
   uint64_t sum = 0;
-  for (int j = 0; j < count; j++) {
-    uint64_t p = pt[j] < 4095 ? pt[j] : 4095;
-    uint64_t p2 = p * p;
-    uint64_t d = dr2[j] < 16 ? 16 : dr2[j];
-    int b = bit_length(d);
-    uint64_t mantissa = b <= 13 ? d << (13 - b) : d >> 1;
-    unsigned i = (unsigned)((mantissa >> 5) & 127);
-    unsigned g = (unsigned)(mantissa & 31);
-    uint64_t inverse = bpf_table_t[i] - (((uint64_t)(bpf_table_t[i] - bpf_table_t[i + 1]) * g) >> 5);
-    sum += (p2 * inverse) << (14 - b);
-  }
+  for (int j = 0; j < count; j++) sum += bpf_pu_term(pt[j], dr2[j]);
   if (alpha) *alpha = 0;
   if (sum == 0) return 0;
 
