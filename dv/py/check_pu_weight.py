@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Compare the model's fixed-point pile-up weights with erf in double precision."""
+"""Compare the model's fixed-point pile-up terms and weights with double precision."""
 
 import argparse
 import ctypes
@@ -13,6 +13,8 @@ import numpy as np
 ROOT = Path(__file__).resolve().parent.parent.parent
 SOURCES = ["bpf_model_tables.c", "bpf_model_event.c", "bpf_model_front.c", "bpf_model_selftest.c"]
 BOUND = 1 / 256
+TERM_BOUND = 3e-4
+TIE_MARGIN = 1e-6
 
 erf = np.vectorize(math.erf, otypes=[float])
 
@@ -28,7 +30,113 @@ def build_library(build_dir):
     model.bpf_model_pu_weight.argtypes = [
         ctypes.c_int, ctypes.POINTER(ctypes.c_uint), ctypes.POINTER(ctypes.c_uint), ctypes.c_int,
         ctypes.c_uint, ctypes.POINTER(ctypes.c_longlong)]
+    model.bpf_model_table.restype = ctypes.c_uint
+    model.bpf_model_table.argtypes = [ctypes.c_int, ctypes.c_int]
+    model.bpf_model_pu_terms.restype = None
+    model.bpf_model_pu_terms.argtypes = [
+        ctypes.c_int, np.ctypeslib.ndpointer(np.uint32, flags="C_CONTIGUOUS"),
+        np.ctypeslib.ndpointer(np.uint32, flags="C_CONTIGUOUS"),
+        np.ctypeslib.ndpointer(np.uint64, flags="C_CONTIGUOUS")]
     return model
+
+
+def inverse_tables():
+    """T and K from their formulas, with the distance of each value to a rounding step."""
+    n = 8192.0 + 128.0 * np.arange(64)
+    chord = 2.0**27 * (n**-0.5 - (n + 128) ** -0.5) ** 2
+    t_value = 2.0**27 / n - chord / 2
+    k_value = 2.0**27 / n - 2.0**27 / (n + 128)
+    t_margin = np.abs(t_value - np.round(t_value)).min()
+    k_margin = np.abs(k_value - np.floor(k_value) - 0.5).min()
+    table_t = np.floor(t_value).astype(np.int64)
+    table_k = np.floor(k_value + 0.5).astype(np.int64)
+    return table_t, table_k, t_margin, k_margin
+
+
+def bit_length(values):
+    """Bit length of positive integers below 2^53."""
+    return np.frexp(values.astype(float))[1].astype(np.int64)
+
+
+def terms(p, d, table_t, table_k):
+    """Step 2 for p of 1 to 4095 and d of 16 to 8403, with the mantissas for their range checks."""
+    p2 = p * p
+    c = bit_length(p2)
+    rounded = ((p2 << 14) + (1 << c)) >> (c + 1)
+    b = bit_length(d)
+    mantissa = d << (14 - b)
+    index = (mantissa >> 7) & 63
+    fraction = mantissa & 127
+    inverse = table_t[index] - ((table_k[index] * fraction) >> 7)
+    return ((rounded * inverse) >> 10) << (c - b + 15), rounded, inverse
+
+
+def check_terms(model):
+    """Tables against the model's, then every term against the model's and against P2 / d."""
+    failures = []
+    table_t, table_k, t_margin, k_margin = inverse_tables()
+    model_t = np.array([model.bpf_model_table(0, i) for i in range(64)], dtype=np.int64)
+    model_k = np.array([model.bpf_model_table(3, i) for i in range(64)], dtype=np.int64)
+    print(f"tables: T {table_t[0]} to {table_t[63]}, K {table_k[0]} to {table_k[63]}, "
+          f"T at least {t_margin:.4f} from an integer, K at least {k_margin:.5f} from a tie")
+    if t_margin < TIE_MARGIN or k_margin < TIE_MARGIN:
+        failures.append("a T or K entry lies within 10^-6 of its rounding step")
+    if not np.array_equal(model_t, table_t) or not np.array_equal(model_k, table_k):
+        failures.append("the model's T or K differs from the formulas")
+
+    p = np.arange(4096, dtype=np.int64)
+    worst = 0.0
+    worst_case = None
+    mismatches = 0
+    rounded_range = [8192, 0]
+    inverse_range = [16384, 0]
+    for start in range(16, 8404, 512):
+        d = np.arange(start, min(start + 512, 8404), dtype=np.int64)
+        grid_p, grid_d = (array.ravel() for array in np.meshgrid(p, d))
+        model_terms = np.empty(grid_p.size, dtype=np.uint64)
+        model.bpf_model_pu_terms(grid_p.size, grid_p.astype(np.uint32), grid_d.astype(np.uint32),
+                                 model_terms)
+        nonzero = grid_p > 0
+        term, rounded, inverse = terms(grid_p[nonzero], grid_d[nonzero], table_t, table_k)
+        mismatches += int(np.count_nonzero(model_terms[nonzero].astype(np.int64) != term))
+        mismatches += int(np.count_nonzero(model_terms[~nonzero]))
+        rounded_range = [min(rounded_range[0], rounded.min()), max(rounded_range[1], rounded.max())]
+        inverse_range = [min(inverse_range[0], inverse.min()), max(inverse_range[1], inverse.max())]
+
+        # Terms stay below 2^52, so doubles hold them and P2 / d x 2^31 to within 2^-53
+        exact = grid_p[nonzero].astype(float) ** 2 / grid_d[nonzero] * 2.0**31
+        error = np.abs(term - exact) / exact
+        at = int(np.argmax(error))
+        if error[at] > worst:
+            worst = float(error[at])
+            worst_case = (int(grid_p[nonzero][at]), int(grid_d[nonzero][at]), int(term[at]),
+                          exact[at])
+
+    # dr2 below 16 counts as 16
+    low_p = np.repeat(p, 16)
+    low_dr2 = np.tile(np.arange(16, dtype=np.int64), 4096)
+    low_terms = np.empty(low_p.size, dtype=np.uint64)
+    model.bpf_model_pu_terms(low_p.size, low_p.astype(np.uint32), low_dr2.astype(np.uint32),
+                             low_terms)
+    at_16 = np.empty(4096, dtype=np.uint64)
+    model.bpf_model_pu_terms(4096, p.astype(np.uint32), np.full(4096, 16, dtype=np.uint32), at_16)
+    mismatches += int(np.count_nonzero(low_terms != np.repeat(at_16, 16)))
+
+    print(f"terms: {4096 * 8388} of p 0 to 4095 and d 16 to 8403, R {rounded_range[0]} to "
+          f"{rounded_range[1]}, V {inverse_range[0]} to {inverse_range[1]}, "
+          f"{mismatches} differences from the model")
+    p_worst, d_worst, term_worst, exact_worst = worst_case
+    print(f"worst term error {worst:.3e} (bound {TERM_BOUND:.0e}) at p {p_worst}, d {d_worst}: "
+          f"{term_worst} against {exact_worst:.1f}")
+    if mismatches:
+        failures.append(f"{mismatches} model terms differ from step 2")
+    if rounded_range[0] < 4096 or rounded_range[1] > 8191:
+        failures.append("R leaves 4096 to 8191")
+    if inverse_range[0] < 8193 or inverse_range[1] > 16383:
+        failures.append("V leaves 8193 to 16383")
+    if worst > TERM_BOUND:
+        failures.append(f"term error {worst:.3e} above {TERM_BOUND:.0e}")
+    return failures
 
 
 def wrap(phi):
@@ -75,6 +183,8 @@ def main():
     options = parser.parse_args()
 
     model = build_library(options.build.resolve())
+    failures = check_terms(model)
+
     rng = np.random.default_rng(options.seed)
     checked = 0
     nonzero = 0
@@ -132,7 +242,10 @@ def main():
               f" model {weight}/256 against {expected:.6f}, alpha {model_alpha:.6f} against "
               f"{alpha:.6f}")
     if checked == 0 or violations:
-        print(f"FAIL pu_weight_numpy: {violations} violations")
+        failures.append(f"{violations} weights beyond {BOUND:.6f} in {checked} neutrals")
+    for failure in failures:
+        print(f"FAIL pu_weight_numpy: {failure}")
+    if failures:
         return 1
     print("PASS pu_weight_numpy")
     return 0
