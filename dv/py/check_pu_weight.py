@@ -88,6 +88,7 @@ def check_terms(model):
     worst = 0.0
     worst_case = None
     mismatches = 0
+    checked = 0
     rounded_range = [8192, 0]
     inverse_range = [16384, 0]
     for start in range(16, 8404, 512):
@@ -97,6 +98,7 @@ def check_terms(model):
         model.bpf_model_pu_terms(grid_p.size, grid_p.astype(np.uint32), grid_d.astype(np.uint32),
                                  model_terms)
         nonzero = grid_p > 0
+        checked += grid_p.size
         term, rounded, inverse = terms(grid_p[nonzero], grid_d[nonzero], table_t, table_k)
         mismatches += int(np.count_nonzero(model_terms[nonzero].astype(np.int64) != term))
         mismatches += int(np.count_nonzero(model_terms[~nonzero]))
@@ -122,12 +124,14 @@ def check_terms(model):
     model.bpf_model_pu_terms(4096, p.astype(np.uint32), np.full(4096, 16, dtype=np.uint32), at_16)
     mismatches += int(np.count_nonzero(low_terms != np.repeat(at_16, 16)))
 
-    print(f"terms: {4096 * 8388} of p 0 to 4095 and d 16 to 8403, R {rounded_range[0]} to "
+    print(f"terms: {checked} of p 0 to 4095 and d 16 to 8403, R {rounded_range[0]} to "
           f"{rounded_range[1]}, V {inverse_range[0]} to {inverse_range[1]}, "
           f"{mismatches} differences from the model")
     p_worst, d_worst, term_worst, exact_worst = worst_case
     print(f"worst term error {worst:.3e} (bound {TERM_BOUND:.0e}) at p {p_worst}, d {d_worst}: "
           f"{term_worst} against {exact_worst:.1f}")
+    if checked != 4096 * 8388:
+        failures.append(f"{checked} terms checked instead of {4096 * 8388}")
     if mismatches:
         failures.append(f"{mismatches} model terms differ from step 2")
     if rounded_range[0] < 4096 or rounded_range[1] > 8191:
