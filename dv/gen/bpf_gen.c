@@ -76,7 +76,8 @@ static struct {
   object_list_t lists[KINDS];
   int target_index[KINDS];
   uint32_t crc_table[256];
-  uint32_t inverse_table[129];
+  uint32_t inverse_table[64];
+  uint32_t slope_table[64];
   int32_t log_table[257];
 } gen;
 
@@ -499,9 +500,11 @@ static void build_tables(void) {
     for (int k = 0; k < 8; k++) c = (c & 1) ? 0xEDB88320u ^ (c >> 1) : c >> 1;
     gen.crc_table[n] = c;
   }
-  for (int i = 0; i <= 128; i++) {
-    uint64_t d = 4096 + 32 * (uint64_t)i;
-    gen.inverse_table[i] = (uint32_t)(((1ull << 31) + d) / (2 * d));
+  for (int i = 0; i < 64; i++) {
+    double n = 8192.0 + 128.0 * i;
+    double chord = 134217728.0 * pow(1.0 / sqrt(n) - 1.0 / sqrt(n + 128.0), 2);
+    gen.inverse_table[i] = (uint32_t)floor(134217728.0 / n - chord / 2.0);
+    gen.slope_table[i] = (uint32_t)lround(134217728.0 / n - 134217728.0 / (n + 128.0));
   }
   for (int i = 0; i <= 256; i++) gen.log_table[i] = (int32_t)lround(log(1.0 + i / 256.0) * 65536.0);
 }
@@ -517,13 +520,17 @@ static int bit_length(uint64_t value) {
 
 static uint64_t pu_term(int pt, int dr2) {
   uint64_t p = pt > 4095 ? 4095 : (uint64_t)pt;
+  if (p == 0) return 0;
+  uint64_t square = p * p;
+  int c = bit_length(square);
+  uint64_t r = ((square << 14) + (1ull << c)) >> (c + 1);
   uint64_t d = dr2 < 16 ? 16 : (uint64_t)dr2;
   int b = bit_length(d);
-  uint64_t m = b <= 13 ? d << (13 - b) : d >> 1;
-  int i = (int)((m >> 5) & 127);
-  uint64_t g = m & 31;
-  uint64_t v = gen.inverse_table[i] - (((gen.inverse_table[i] - gen.inverse_table[i + 1]) * g) >> 5);
-  return (p * p * v) << (14 - b);
+  uint64_t m = d << (14 - b);
+  int i = (int)((m >> 7) & 63);
+  uint64_t g = m & 127;
+  uint64_t v = gen.inverse_table[i] - ((gen.slope_table[i] * g) >> 7);
+  return ((r * v) >> 10) << (c - b + 15);
 }
 
 static int64_t pu_alpha(uint64_t sum) {
