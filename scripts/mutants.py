@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Draw the mutant table once, and run each mutant on a copy of the tree against its test."""
+"""Draw, run and prune the deliberate test bugs of dv/mutants/mutants.tsv (see the Makefile)."""
 
 import argparse
 import concurrent.futures
@@ -11,12 +11,23 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
+RETIRED = ROOT / "dv/mutants/retired.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.txt"
 TEST_MAP = ROOT / "dv/mutants/tests.map"
+KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
+TABLE_SIZE = 30
+MAX_WAIVERS = 2
+UNITS = ["backend", "control", "engine", "ingress", "regionizer", "vertex"]
+HEADER = ("# Deliberate test bugs. Each row is one fault applied to a copy of the tree by\n"
+          "# scripts/mutants.py run, never to the product. Drawn by scripts/mutants.py draw.\n")
+RETIRED_HEADER = ("# Rows that left dv/mutants/mutants.tsv because their line is gone or the fault\n"
+                  "# does not build. Kept so that their ids are never used again.\n")
 
 # Fixed operator list, tried in this order of preference for a drawn line
 OPERATORS = [
@@ -47,6 +58,13 @@ SKIP_LINE = re.compile(
     r"function|endfunction|for\s*\(|assign\s+\w+\s*=\s*'0)|rst_ni|presetn|"
     r"<=\s*(1'b[01]|'0|'1);|\|->|\|=>|\$past|BPF_(ASSERT|COVER)|\$(error|fatal|display)")
 
+# Outcomes. Only killed rows and waived survivors pass the run.
+KILLED = "killed"
+SURVIVED = "survived"
+NO_BUILD = "no-build"
+LINE_GONE = "line-gone"
+ERROR = "error"
+
 
 def candidate_lines(units):
     """Lines of the unit RTL where at least one operator applies."""
@@ -63,12 +81,14 @@ def candidate_lines(units):
                 if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                     continue
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
-                pools[kind].append(f"{rel}:{number}")
+                pools[kind].append((rel, number, text.strip()))
     return pools
 
 
 def shuf(lines, count, seed):
     """Draw with shuf from a random source made from the seed, so the draw can be repeated."""
+    if count <= 0 or not lines:
+        return []
     with tempfile.NamedTemporaryFile() as source, tempfile.NamedTemporaryFile("w") as listing:
         block = hashlib.sha256(seed.encode()).digest()
         for _ in range(4096):
@@ -82,20 +102,38 @@ def shuf(lines, count, seed):
     return out.stdout.split()
 
 
-def read_table():
-    if not TABLE.exists():
+def read_rows(path):
+    if not path.exists():
         return []
-    with open(TABLE, newline="") as handle:
-        return [row for row in csv.DictReader(
-            (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    with open(path, newline="") as handle:
+        return list(csv.DictReader(
+            (line for line in handle if not line.startswith("#")), delimiter="\t"))
 
 
-def write_table(rows, header):
-    with open(TABLE, "w", newline="") as handle:
+def write_rows(path, header, fields, rows):
+    with open(path, "w", newline="") as handle:
         handle.write(header)
-        writer = csv.DictWriter(handle, FIELDS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fields, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
+
+
+def read_waivers():
+    """Waived survivors, one id then "# reason" a line."""
+    waivers = {}
+    if WAIVERS.exists():
+        for line in WAIVERS.read_text().splitlines():
+            ident, _, reason = line.partition("#")
+            if ident.strip():
+                waivers[ident.strip()] = reason.strip()
+    return waivers
+
+
+def read_known_failures():
+    if not KNOWN_FAILURES.exists():
+        return set()
+    return {line.split("#", 1)[0].split()[0] for line in KNOWN_FAILURES.read_text().splitlines()
+            if line.split("#", 1)[0].split()}
 
 
 def test_for(rel):
@@ -103,18 +141,51 @@ def test_for(rel):
         words = line.split("#", 1)[0].split()
         if len(words) == 2 and rel.startswith(words[0]):
             return words[1]
-    raise SystemExit(f"no test mapped for {rel} in {TEST_MAP}")
+    raise SystemExit(f"no test mapped for {rel} in {TEST_MAP.relative_to(ROOT)}")
+
+
+def next_number(rows):
+    numbers = [int(row["id"][1:]) for row in rows if re.fullmatch(r"M\d+", row["id"])]
+    return max(numbers, default=0) + 1
+
+
+def mutate(row, tree):
+    """Apply one row to the file under tree. Returns an empty string or why the line is gone."""
+    target = tree / row["file"]
+    if not target.exists():
+        return f"{row['file']} does not exist"
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        # Edits above the line move it, so it is gone only when no single line holds its text
+        places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(places) != 1:
+            return f"{len(places)} lines of {row['file']} hold the old text"
+        index = places[0]
+    if row["new"] == row["old"]:
+        return "the new text is the old text"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    target.write_text("".join(lines))
+    return ""
 
 
 def draw(options):
-    rows = read_table()
-    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    """Append rows until the table holds TABLE_SIZE, half of them on control lines."""
+    rows = read_rows(TABLE)
+    retired = read_rows(RETIRED)
+    taken = {(row["file"], row["old"]) for row in rows + retired}
     pools = candidate_lines(options.units)
-    picker = random.Random(options.seed)
+    first = next_number(rows + retired)
+    # The first draw keeps its original seed, later top-ups take the next id into theirs
+    seed = options.seed if first == 1 else f"{options.seed}-M{first:02d}"
+    picker = random.Random(seed)
     new_rows = []
     for kind in ("control", "data"):
-        pool = [line for line in pools[kind] if line not in taken]
-        for place in shuf(pool, options.count // 2, f"{options.seed}-{kind}"):
+        wanted = TABLE_SIZE // 2 - sum(1 for row in rows if row["class"] == kind)
+        pool = [f"{rel}:{number}" for rel, number, text in pools[kind]
+                if (rel, text) not in taken]
+        for place in shuf(pool, wanted, f"{seed}-{kind}"):
             rel, number = place.rsplit(":", 1)
             text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
             code = text.split("//", 1)[0]
@@ -125,94 +196,203 @@ def draw(options):
             new_rows.append({"id": "", "file": rel, "line": number, "class": kind,
                              "operator": name, "old": text.strip(), "new": new_text.strip(),
                              "test": test_for(rel)})
-    first = len(rows) + 1
     for offset, row in enumerate(new_rows):
         row["id"] = f"M{first + offset:02d}"
-    header = ("# Deliberate test bugs. Each row is one fault applied to a copy of the tree by\n"
-              "# scripts/mutants.py run, never to the product. Drawn by scripts/mutants.py draw.\n")
-    write_table(rows + new_rows, header)
+    write_rows(TABLE, HEADER, FIELDS, rows + new_rows)
     print(f"drew {len(new_rows)} mutants into {TABLE.relative_to(ROOT)}")
+    return 0
 
 
-def run_one(row, work, jobs):
-    copy = work / row["id"]
+def make_test(tree, test, build_dir, timeout):
+    """Run one test through make on a tree. Returns (outcome line of the test, whole output)."""
+    try:
+        result = subprocess.run(
+            ["make", "-C", str(tree), "--no-print-directory", "test", f"TEST_FILTER={test}",
+             f"BUILD_DIR={build_dir}", "JOBS=1"],
+            capture_output=True, text=True, timeout=timeout, stdin=subprocess.DEVNULL)
+    except subprocess.TimeoutExpired as expired:
+        out = (expired.stdout or b"").decode(errors="replace") if isinstance(
+            expired.stdout, bytes) else (expired.stdout or "")
+        return None, out + f"\nmutants: make test stopped after {timeout} s\n"
+    out = result.stdout + result.stderr + f"\nmake exit code {result.returncode}\n"
+    lines = re.findall(rf"^(PASS|FAIL|XFAIL|XPASS) {re.escape(test)}\b(.*)$", out, re.M)
+    if len(lines) != 1 or not re.search(r"^test: \d+ passed, \d+ failed$", out, re.M):
+        return None, out
+    status, detail = lines[0]
+    if (status == "PASS") != (result.returncode == 0):
+        return None, out
+    return (status, detail.strip()), out
+
+
+def classify(verdict, tree):
+    """Outcome of a mutated test from its runner line and its simulation log."""
+    if verdict is None:
+        return ERROR, "no single result line for the test"
+    status, detail = verdict
+    if status == "PASS":
+        return SURVIVED, ""
+    if status != "FAIL":
+        return ERROR, f"{status} {detail}"
+    if "build failed" in detail:
+        return NO_BUILD, detail
+    if "timeout after" in detail:
+        return ERROR, f"wall-clock time-out {detail}"
+    # The testbench must have said so itself: a FAIL line, a failed assertion or $fatal (the
+    # cycle watchdogs among them), or an end without its PASS line. A simulator that dies on
+    # a signal without any of these is no kill.
+    log = re.search(r", (\S+\.log)\)$", detail)
+    text = (tree / log.group(1)).read_text(errors="replace") if log and (
+        tree / log.group(1)).exists() else ""
+    if re.search(r"^(FAIL\b|.*%(Error|Fatal))", text, re.M):
+        return KILLED, detail
+    if "no PASS line" in detail:
+        return KILLED, detail
+    return ERROR, detail
+
+
+def run_one(row, work, timeout):
+    copy = work / "trees" / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-    target = copy / row["file"]
-    lines = target.read_text().splitlines(keepends=True)
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        # Edits above the line move it; it is gone only when no single line holds its text
-        places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(places) != 1:
-            return row["id"], "line gone", ""
-        index = places[0]
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"] + "\n"
-    target.write_text("".join(lines))
-    result = subprocess.run(
-        ["make", "-C", str(copy), "test", f"TEST_FILTER={row['test']}",
-         f"BUILD_DIR={copy / 'build'}", f"JOBS={jobs}"],
-        capture_output=True, text=True)
-    out = result.stdout + result.stderr
-    log = work / f"{row['id']}.log"
-    log.write_text(out)
-    if "build failed" in out:
-        return row["id"], "build error", log
-    if re.search(r"timeout after", out):
-        return row["id"], "wall-clock time-out", log
-    if result.returncode != 0 and re.search(rf"^FAIL {re.escape(row['test'])}\b", out, re.M):
-        return row["id"], "killed", log
-    if result.returncode == 0:
-        return row["id"], "survived", log
-    return row["id"], "run error", log
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git", "__pycache__"))
+    gone = mutate(row, copy)
+    if gone:
+        shutil.rmtree(copy)
+        return LINE_GONE, gone
+    verdict, out = make_test(copy, row["test"], copy / "build", timeout)
+    (work / f"{row['id']}.log").write_text(out)
+    outcome, detail = classify(verdict, copy)
+    if outcome != ERROR:
+        shutil.rmtree(copy)
+    return outcome, detail
+
+
+def baseline(test, work, timeout):
+    """The row's test must pass on the tree as it is, or no outcome of its rows means anything."""
+    verdict, out = make_test(ROOT, test, work / "baseline", timeout)
+    (work / f"baseline-{test}.log").write_text(out)
+    if verdict is None or verdict[0] != "PASS":
+        return f"test {test} does not pass without a fault (see baseline-{test}.log)"
+    return ""
 
 
 def run(options):
-    rows = [row for row in read_table()
-            if not options.only or row["id"] in options.only or
-            any(row["file"].startswith(f"rtl/{unit}/") for unit in options.only)]
+    rows = read_rows(TABLE)
+    problems = []
+    idents = [row["id"] for row in rows]
+    problems += [f"id {ident} used twice" for ident in sorted(set(idents))
+                 if idents.count(ident) > 1]
+    problems += [f"{row['id']}: line {row['line']} is not a number" for row in rows
+                 if not row["line"].isdigit()]
+    waivers = read_waivers()
+    if len(waivers) > MAX_WAIVERS:
+        problems.append(f"{len(waivers)} waivers in {WAIVERS.relative_to(ROOT)}, "
+                        f"at most {MAX_WAIVERS} are allowed")
+    problems += [f"waiver {ident} has no reason" for ident, reason in waivers.items()
+                 if not reason]
+    problems += [f"waiver {ident} names no row of the table" for ident in waivers
+                 if ident not in idents]
+    if options.only:
+        rows = [row for row in rows if row["id"] in options.only or
+                any(row["file"].startswith(f"rtl/{unit}/") for unit in options.only)]
     if not rows:
-        print("mutants: no rows selected")
+        problems.append("no rows selected")
+    for problem in problems:
+        print(f"mutants: {problem}")
+    if problems:
         return 1
-    waived = {}
-    waiver_file = ROOT / "dv/mutants/waivers.txt"
-    if waiver_file.exists():
-        for line in waiver_file.read_text().splitlines():
-            words = line.split("#", 1)
-            if words[0].strip():
-                waived[words[0].strip()] = words[1].strip() if len(words) > 1 else ""
+
     work = (ROOT / options.out).resolve()
-    work.mkdir(parents=True, exist_ok=True)
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    start = time.time()
+    known = read_known_failures()
+    results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        results = list(pool.map(lambda row: run_one(row, work, 1), rows))
+        tests = sorted({row["test"] for row in rows})
+        broken = dict(zip(tests, pool.map(lambda test: baseline(test, work, options.timeout),
+                                          tests)))
+        runnable = []
+        for row in rows:
+            if row["test"] in known:
+                results[row["id"]] = (ERROR, f"test {row['test']} is a known failure")
+            elif broken[row["test"]]:
+                results[row["id"]] = (ERROR, broken[row["test"]])
+            else:
+                runnable.append(row)
+        for row, result in zip(runnable, pool.map(
+                lambda row: run_one(row, work, options.timeout), runnable)):
+            results[row["id"]] = result
+
+    # Report, and keep the outcomes for prune
     killed = failed = 0
-    for ident, outcome, _ in results:
-        if outcome == "killed":
+    report = []
+    for row in rows:
+        outcome, detail = results[row["id"]]
+        shown = outcome
+        if outcome == KILLED:
             killed += 1
-        elif outcome == "survived" and ident in waived:
-            outcome = f"survived, waived: {waived[ident]}"
+        elif outcome == SURVIVED and row["id"] in waivers:
+            shown = f"{outcome}, waived"
+            detail = waivers[row["id"]]
         else:
             failed += 1
-        print(f"{ident} {outcome}")
-    print(f"mutants: {killed} passed, {failed} failed")
+        if outcome in (NO_BUILD, LINE_GONE):
+            detail += ", the row leaves the table with scripts/mutants.py prune"
+        report.append({"id": row["id"], "outcome": shown, "test": row["test"],
+                       "detail": detail})
+        print(f"{row['id']} {shown} {row['test']} {detail}".rstrip())
+    write_rows(work / "results.tsv", "", ["id", "outcome", "test", "detail"], report)
+    print(f"elapsed {time.time() - start:.0f} s, logs in {work.relative_to(ROOT)}")
+    print(f"mutants: {killed} killed, {len(rows) - killed - failed} waived, {failed} failed "
+          f"of {len(rows)}")
     return 1 if failed else 0
+
+
+def prune(options):
+    """Move rows whose line is gone, or whose fault did not build in the last run, out of the table."""
+    rows = read_rows(TABLE)
+    outcomes = {row["id"]: row for row in read_rows((ROOT / options.out) / "results.tsv")}
+    keep, leave = [], []
+    for row in rows:
+        with tempfile.TemporaryDirectory() as scratch:
+            target = Path(scratch) / row["file"]
+            target.parent.mkdir(parents=True)
+            if (ROOT / row["file"]).exists():
+                shutil.copy(ROOT / row["file"], target)
+            gone = mutate(row, Path(scratch))
+        if gone:
+            leave.append(dict(row, reason=f"{LINE_GONE}: {gone}"))
+        elif outcomes.get(row["id"], {}).get("outcome") == NO_BUILD:
+            leave.append(dict(row, reason=f"{NO_BUILD}: {outcomes[row['id']]['detail']}"))
+        else:
+            keep.append(row)
+    if leave:
+        write_rows(TABLE, HEADER, FIELDS, keep)
+        write_rows(RETIRED, RETIRED_HEADER, FIELDS + ["reason"], read_rows(RETIRED) + leave)
+    for row in leave:
+        print(f"{row['id']} leaves the table, {row['reason']}")
+    print(f"prune: {len(leave)} rows left the table, {len(keep)} remain, "
+          f"draw adds {max(0, TABLE_SIZE - len(keep))}")
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     drawer = sub.add_parser("draw")
-    drawer.add_argument("--count", type=int, default=30)
     drawer.add_argument("--seed", default="butuan-pf")
-    drawer.add_argument("units", nargs="+")
+    drawer.add_argument("units", nargs="*", default=UNITS)
     runner = sub.add_parser("run")
     runner.add_argument("--out", default="build/mutants")
-    runner.add_argument("--jobs", type=int, default=4)
+    runner.add_argument("--jobs", type=int, default=3)
+    runner.add_argument("--timeout", type=int, default=3600)
     runner.add_argument("only", nargs="*")
+    pruner = sub.add_parser("prune")
+    pruner.add_argument("--out", default="build/mutants")
     options = parser.parse_args()
-    return draw(options) if options.command == "draw" else run(options)
+    return {"draw": draw, "run": run, "prune": prune}[options.command](options)
 
 
 if __name__ == "__main__":
