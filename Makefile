@@ -45,7 +45,7 @@ yosys_read = read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_to
 	$(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) \
 	$(addprefix elab-,$(CONFIGS))
 
-all: lint elab test weights
+all: lint elab test weights mutants
 
 lint: $(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) format-check
 
@@ -88,7 +88,10 @@ clean:
 weights:
 	$(PYTHON) dv/py/check_pu_weight.py --build $(BUILD_DIR)/weights
 
-# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree
+# Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree against its test.
+# Only killed rows and the survivors in dv/mutants/waivers.txt pass. MUTANTS=M03 or MUTANTS=engine
+# runs some rows only. Rows whose line is gone or that do not build leave the table with
+# scripts/mutants.py prune, and scripts/mutants.py draw appends new rows up to 30.
 MUTANTS ?=
 mutants:
 	$(PYTHON) scripts/mutants.py run --out $(BUILD_DIR)/mutants --jobs $(JOBS) $(MUTANTS)
