@@ -18,6 +18,7 @@ ROOT = Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 RETIRED = ROOT / "dv/mutants/retired.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.txt"
+PROOFS = ROOT / "dv/mutants/proofs"
 TEST_MAP = ROOT / "dv/mutants/tests.map"
 KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
@@ -58,8 +59,9 @@ SKIP_LINE = re.compile(
     r"function|endfunction|for\s*\(|assign\s+\w+\s*=\s*'0)|rst_ni|presetn|"
     r"<=\s*(1'b[01]|'0|'1);|\|->|\|=>|\$past|BPF_(ASSERT|COVER)|\$(error|fatal|display)")
 
-# Outcomes. Only killed rows and waived survivors pass the run.
+# Outcomes. Only killed rows, survivors proved equivalent and waived survivors pass the run.
 KILLED = "killed"
+EQUIVALENT = "equivalent"
 SURVIVED = "survived"
 NO_BUILD = "no-build"
 LINE_GONE = "line-gone"
@@ -250,6 +252,32 @@ def classify(verdict, tree):
     return ERROR, detail
 
 
+def prove(row, copy, work, timeout):
+    """Run the row's eqy proofs between the tree and its mutated copy. Empty when all pass."""
+    proofs = sorted((PROOFS / row["id"]).glob("*.eqy"))
+    if not proofs:
+        return "no proof"
+    place = work / "proofs" / row["id"]
+    if place.exists():
+        shutil.rmtree(place)
+    place.mkdir(parents=True)
+    (place / "gold").symlink_to(ROOT / "rtl")
+    (place / "gate").symlink_to(copy / "rtl")
+    for proof in proofs:
+        try:
+            result = subprocess.run(["eqy", "-f", "-j", "2", "-d", proof.stem, str(proof)],
+                                    cwd=place, capture_output=True, text=True, timeout=timeout,
+                                    stdin=subprocess.DEVNULL)
+        except subprocess.TimeoutExpired:
+            return f"eqy {proof.name} stopped after {timeout} s"
+        except OSError as error:
+            return f"eqy {proof.name} cannot start: {error}"
+        (work / f"{row['id']}-{proof.stem}.eqy.log").write_text(result.stdout + result.stderr)
+        if result.returncode != 0 or not re.search(r"DONE \(PASS", result.stdout):
+            return f"eqy {proof.name} did not pass (exit code {result.returncode})"
+    return ""
+
+
 def run_one(row, work, timeout):
     copy = work / "trees" / row["id"]
     if copy.exists():
@@ -262,6 +290,9 @@ def run_one(row, work, timeout):
     verdict, out = make_test(copy, row["test"], copy / "build", timeout)
     (work / f"{row['id']}.log").write_text(out)
     outcome, detail = classify(verdict, copy)
+    if outcome == SURVIVED and (PROOFS / row["id"]).is_dir():
+        failed = prove(row, copy, work, timeout)
+        outcome, detail = (EQUIVALENT, "proved with eqy") if not failed else (SURVIVED, failed)
     if outcome != ERROR:
         shutil.rmtree(copy)
     return outcome, detail
@@ -326,28 +357,25 @@ def run(options):
             results[row["id"]] = result
 
     # Report, and keep the outcomes for prune
-    killed = failed = 0
+    counts = {}
     report = []
     for row in rows:
         outcome, detail = results[row["id"]]
-        shown = outcome
-        if outcome == KILLED:
-            killed += 1
-        elif outcome == SURVIVED and row["id"] in waivers:
-            shown = f"{outcome}, waived"
-            detail = waivers[row["id"]]
-        else:
-            failed += 1
+        if outcome == SURVIVED and row["id"] in waivers:
+            outcome, detail = "waived", waivers[row["id"]]
         if outcome in (NO_BUILD, LINE_GONE):
             detail += ", the row leaves the table with scripts/mutants.py prune"
-        report.append({"id": row["id"], "outcome": shown, "test": row["test"],
+        counts[outcome] = counts.get(outcome, 0) + 1
+        report.append({"id": row["id"], "outcome": outcome, "test": row["test"],
                        "detail": detail})
-        print(f"{row['id']} {shown} {row['test']} {detail}".rstrip())
+        print(f"{row['id']} {outcome} {row['test']} {detail}".rstrip())
     write_rows(work / "results.tsv", "", ["id", "outcome", "test", "detail"], report)
     print(f"elapsed {time.time() - start:.0f} s, logs in {work.relative_to(ROOT)}")
-    print(f"mutants: {killed} killed, {len(rows) - killed - failed} waived, {failed} failed "
-          f"of {len(rows)}")
-    return 1 if failed else 0
+    passed = sum(counts.get(outcome, 0) for outcome in (KILLED, EQUIVALENT, "waived"))
+    print("mutants: " + ", ".join(f"{counts.get(outcome, 0)} {outcome}" for outcome in (
+        KILLED, EQUIVALENT, "waived", SURVIVED, NO_BUILD, LINE_GONE, ERROR)))
+    print(f"mutants: {passed} passed, {len(rows) - passed} failed")
+    return 0 if passed == len(rows) else 1
 
 
 def prune(options):
