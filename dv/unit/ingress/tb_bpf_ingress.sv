@@ -893,6 +893,8 @@ module tb_bpf_ingress #(
     end
   endtask
 
+  `include "tb_bpf_ingress_cut.svh"
+
   // Watchdog
   initial begin
     #(2 * 400_000);
@@ -955,6 +957,7 @@ module tb_bpf_ingress #(
     repeat (3) @(posedge clk);
     next_bc0 = now + 100;
     started  = 1;
+    if ($test$plusargs("cut_frame")) cut_frame_scrub();
 
     // Hunting, qualifying, active: skew 0 to 8 on every link
     run_slots(1);
