@@ -22,10 +22,6 @@ Features and sign-off steps not built yet
   in Icarus have not been set up.
 * The RAM wrapper is a behavioural model that synthesizes to flops. It is not yet mapped to the
   ASAP7 register-file macros.
-* The mutant table is drawn, but ``make mutants`` is not part of CI yet.  The units' own
-  tests were run against their rows during development (for example every control-plane row is
-  killed), but no complete ``make mutants`` run over all 30 rows has finished yet, so no kill
-  count is claimed.
 
 Known weaknesses
 ================
@@ -60,6 +56,13 @@ Known weaknesses
   repeat their side-band delay lines and closest-match logic around the shared distance module.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
+* Two mutant rows survive their tests and are waived (see the Mutants section of the
+  verification plan). M01 is equivalent by elaboration, but the eqy proof of the window maximum
+  was stopped unfinished, so it is not proved with eqy. M28 swaps the lanes of a merge node on
+  equal keys, which no test reaches, and its eqy proof over the small build's global sorter was
+  also stopped unfinished.
+* ``make mutants`` compiles one unit testbench per row and one per named test, so it adds to the
+  CI time. It took 36 minutes with ``JOBS=3`` on a machine shared with other jobs.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
   the output register. The specification only requires it to be zero once the core is out of
   reset.

@@ -56,7 +56,8 @@ dv/unit/common        SECDED with every single and double error, CRC-32 against 
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
                       ocr, reset in mid-traffic
 dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID errors, bad control
-                      words, link down, the link state machine, masks, ECC flips and scrubbing
+                      words, link down, the link state machine, masks, ECC flips and scrubbing,
+                      a cut frame alone in its buffer slot
 dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overflow, accounting
 dv/unit/vertex        histogram, window ties, floor and fraction, cuts, saturation, no tracks
 dv/unit/link_stage    linking, identities, residuals, ties by input position, the clamp and the
@@ -75,8 +76,54 @@ dv/tb                 top-level tests on the small build and a smoke test on the
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn once with ``shuf`` by
+``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn with ``shuf`` by
 ``scripts/mutants.py draw`` over the RTL of the units, half on lines that the script classes as
-control logic, each with a fault from a fixed list of operators. Each row names the test that
-should catch it. ``make mutants`` applies every row to a copy of the tree and runs its test. A
-build error or a wall-clock time-out is not a kill, and the testbench's own cycle watchdog is.
+control logic, each with a fault from a fixed list of operators. Each row gives the file, the
+line, the old and the new text and the test that catches it. ``make mutants`` first runs every
+named test on the tree as it is, because a test that already fails would kill every row. It then
+applies each row to its own copy of the tree, never to the product, and runs the row's test
+there. Every row ends in one of the classes below, and the target passes only when every row is
+killed, equivalent or waived.
+
+============ ============================================================================
+class        meaning
+============ ============================================================================
+killed       the test failed by its own check: a ``FAIL`` line, a failed assertion or a
+             ``$fatal`` (the cycle watchdogs included), or an end without its ``PASS`` line
+equivalent   the test passed, and the eqy proofs in ``dv/mutants/proofs/<id>/`` show the
+             mutant equal to the design
+waived       the test passed, and the row is one of at most two in ``dv/mutants/waivers.txt``
+survived     the test passed
+no-build     the mutant does not compile
+line-gone    no single line of the file holds the old text any more
+error        anything else, for example a test that fails without the fault, a wall-clock
+             time-out, a simulator that dies without a message or an unparsed result
+============ ============================================================================
+
+A build error or a wall-clock time-out is never a kill. A row that does not build or whose line
+is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
+which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
+the table holds 30, drawing as many control rows and data rows as the table lacks. Rows are
+never replaced or redrawn. Every unit's own tests pass, so all 30 rows run in CI.
+
+Two rows name a test other than the unit test they were drawn with. M19 only changes the link
+index of the second EM link, which exists in the large build alone, so it runs against
+``regionizer_large``. M08 runs against ``ingress_small_cut_frame``, which sends a frame one word
+short as the only frame of its buffer slot and expects the scrubber to correct a flip in its last
+row within 128 slots.
+
+The last complete run of ``make mutants`` killed 28 of the 30 rows, and the two survivors below
+are waived. With ``JOBS=3`` on a machine shared with other jobs it took 36 minutes.
+
+=== =========================================================================================
+row reason for the waiver
+=== =========================================================================================
+M01 The fault changes the condition of the ``g_leaves_check`` generate block from
+    ``LEAVES < 3`` to ``LEAVES <= 3``. ``LEAVES`` is 126 in both builds (slang's elaborated
+    syntax tree), so both conditions are false and the elaborated design is the same. An eqy
+    proof of the window maximum was stopped unfinished, because at the rate measured its 8,448
+    partitions would take several hours.
+M28 The fault swaps the two lanes of a merge node on equal keys. The global order (pT, then
+    region, then rank) leaves no two candidates equal, and all 19 global sorter tests of both
+    builds, the tie modes among them, pass with the fault.
+=== =========================================================================================
