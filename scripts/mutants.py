@@ -213,8 +213,9 @@ def make_test(tree, test, build_dir, timeout):
              f"BUILD_DIR={build_dir}", "JOBS=1"],
             capture_output=True, text=True, timeout=timeout, stdin=subprocess.DEVNULL)
     except subprocess.TimeoutExpired as expired:
-        out = (expired.stdout or b"").decode(errors="replace") if isinstance(
-            expired.stdout, bytes) else (expired.stdout or "")
+        out = expired.stdout or ""
+        if isinstance(out, bytes):
+            out = out.decode(errors="replace")
         return None, out + f"\nmutants: make test stopped after {timeout} s\n"
     out = result.stdout + result.stderr + f"\nmake exit code {result.returncode}\n"
     lines = re.findall(rf"^(PASS|FAIL|XFAIL|XPASS) {re.escape(test)}\b(.*)$", out, re.M)
