@@ -9,6 +9,7 @@ import re
 import signal
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -16,8 +17,10 @@ ROOT = Path(__file__).resolve().parent.parent
 
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "--timescale", "1ns/1ps",
-    "--x-assign", "unique", "--x-initial", "unique", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique",
 ]
+# Compile jobs of a build that does not give its own -j on its build line
+BUILD_JOBS = 2
 INCDIRS = ["rtl/common", "rtl"]
 C_SUFFIXES = (".c", ".cc", ".cpp")
 
@@ -61,8 +64,40 @@ def read_known_failures(path):
     return names
 
 
-def run(command, log, cwd, timeout, env=None):
-    """Run a command into a log file. Returns (ok, reason)."""
+class Cores:
+    """Counts the cores in use, so that a build with several compile jobs takes several."""
+
+    def __init__(self, count):
+        self.free = count
+        self.count = count
+        self.lock = threading.Condition()
+
+    def take(self, want):
+        want = min(want, self.count)
+        with self.lock:
+            self.lock.wait_for(lambda: self.free >= want)
+            self.free -= want
+        return want
+
+    def give(self, taken):
+        with self.lock:
+            self.free += taken
+            self.lock.notify_all()
+
+
+def build_jobs(build):
+    """Compile jobs of a build, from a -j on its build line."""
+    args = build["args"]
+    jobs = BUILD_JOBS
+    for i, arg in enumerate(args[:-1]):
+        if arg == "-j" and args[i + 1].isdigit():
+            jobs = int(args[i + 1])
+    return max(jobs, 1)
+
+
+def run(command, log, cwd, timeout, env=None, usage=None):
+    """Run a command into a log file. Returns (ok, reason). CPU seconds of the command and its
+    children go into usage when given."""
     with open(log, "w") as out:
         out.write(" ".join(str(word) for word in command) + "\n\n")
         out.flush()
@@ -73,21 +108,29 @@ def run(command, log, cwd, timeout, env=None):
         except OSError as error:
             out.write(f"\n{error}\n")
             return False, f"cannot start: {error}"
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            out.write(f"\nkilled after {timeout} s\n")
-            return False, f"timeout after {timeout} s"
+        deadline = time.time() + timeout
+        while True:
+            pid, status, rusage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            if time.time() > deadline:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                out.write(f"\nkilled after {timeout} s\n")
+                return False, f"timeout after {timeout} s"
+            time.sleep(0.2)
+        process.returncode = code = os.waitstatus_to_exitcode(status)
+        if usage is not None:
+            usage.append(rusage.ru_utime + rusage.ru_stime)
     return code == 0, f"exit code {code}"
 
 
-def build_one(key, build, out_dir, timeout):
+def build_one(key, build, out_dir, timeout, cores):
     folder, name = key
     build_dir = out_dir / folder.relative_to(ROOT) / name
     build_dir.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(build_dir / "obj"),
+    jobs = build_jobs(build)
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--Mdir", str(build_dir / "obj"),
                "--top-module", build["top"], "-o", "sim"]
     command += [f"+incdir+{ROOT / path}" for path in INCDIRS + [folder.relative_to(ROOT)]]
     command += sorted(str(path) for path in (ROOT / "lint").glob("*.vlt"))
@@ -98,7 +141,17 @@ def build_one(key, build, out_dir, timeout):
             command.append(str(ROOT / arg))
         else:
             command.append(arg)
-    ok, reason = run(command, build_dir / "build.log", ROOT, timeout)
+    taken = cores.take(jobs)
+    start = time.time()
+    usage = []
+    try:
+        ok, reason = run(command, build_dir / "build.log", ROOT, timeout, usage=usage)
+    finally:
+        cores.give(taken)
+    wall = time.time() - start
+    cpu = usage[0] if usage else 0.0
+    print(f"build {name}: {wall:.0f} s, CPU {cpu:.0f} s (user+sys), {jobs} compile jobs",
+          flush=True)
     binary = build_dir / "obj" / "sim"
     if ok and not binary.exists():
         ok, reason = False, "no simulation binary"
@@ -115,7 +168,7 @@ def check_output(log):
     return True, ""
 
 
-def run_one(test, binary, out_dir, seed, timeout):
+def run_one(test, binary, out_dir, seed, timeout, cores):
     run_dir = out_dir / "run" / test["name"]
     run_dir.mkdir(parents=True, exist_ok=True)
     plusargs = list(test["plusargs"])
@@ -124,7 +177,11 @@ def run_one(test, binary, out_dir, seed, timeout):
     command = [str(binary), "+verilator+rand+reset+2", *plusargs, f"+run_dir={run_dir}"]
     env = dict(os.environ, BPF_RUN_DIR=str(run_dir))
     log = run_dir / "sim.log"
-    ok, reason = run(command, log, ROOT, timeout, env)
+    taken = cores.take(1)
+    try:
+        ok, reason = run(command, log, ROOT, timeout, env)
+    finally:
+        cores.give(taken)
     if ok:
         ok, reason = check_output(log)
     return ok, reason, log
@@ -161,22 +218,30 @@ def main():
         problems.append("no tests selected")
     known = read_known_failures(ROOT / options.known_failures)
 
-    # Builds, then runs, each in parallel
+    # Builds and runs share the cores. The builds with the most compile jobs start first, and
+    # the tests of a build start as soon as it is done.
     start = time.time()
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        needed = {test["build"] for test in tests}
-        built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout)
+    cores = Cores(max(options.jobs, 1))
+    needed = sorted({test["build"] for test in tests},
+                    key=lambda key: (-build_jobs(builds[key]), str(key)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(needed) + len(tests)) as pool:
+        built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout,
+                                  cores)
                  for key in needed}
-        built = {key: future.result() for key, future in built.items()}
         runs = {}
-        for test in tests:
-            ok, reason, binary, log = built[test["build"]]
-            if ok:
-                runs[test["name"]] = pool.submit(run_one, test, binary, out_dir, options.seed,
-                                                 options.timeout)
-            else:
-                results[test["name"]] = (False, f"build failed, {reason}", log)
+        keys = {future: key for key, future in built.items()}
+        for future in concurrent.futures.as_completed(keys):
+            key = keys[future]
+            ok, reason, binary, log = future.result()
+            for test in tests:
+                if test["build"] != key:
+                    continue
+                if ok:
+                    runs[test["name"]] = pool.submit(run_one, test, binary, out_dir,
+                                                     options.seed, options.timeout, cores)
+                else:
+                    results[test["name"]] = (False, f"build failed, {reason}", log)
         for name, future in runs.items():
             results[name] = future.result()
 
