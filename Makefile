@@ -5,6 +5,10 @@
 #   test <test> <build> [plusargs...]
 # Build arguments are paths from the repository root: *.f file lists, *.sv sources and
 # *.c/*.cc/*.cpp DPI sources. Anything else goes to Verilator as it is (-GWIDTH=8, +define+NAME).
+# A build compiles its C++ on two jobs unless its line gives -j N. The runner keeps the compile
+# jobs of running builds plus the running tests within JOBS, starts the builds with the most
+# jobs first, starts the tests of a build as soon as it is done, and prints the wall and CPU time
+# of every build.
 # Include paths are rtl/common, rtl and the test folder, and simulations run from the repository
 # root. Test names must be unique over the repository. A test passes when the simulation exits
 # with 0, prints a line starting with "PASS " and prints no "FAIL " line and no %Error or %Fatal.
