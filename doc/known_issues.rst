@@ -10,7 +10,13 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all 90 tests.
+* ``tb_large_occupancy_seed32``: with the random initial state of Verilator seed 32,
+  ``out_valid_o`` is high on both output links at clock 0, inside the power-on core reset and
+  before the first clock edge. The specification requires valid low while the core is in reset.
+  Every event of the test matches the model.
+
+Apart from it, the last complete run of ``make test``, made before the large-build tests were
+added, passed all 90 tests.
 
 Features and sign-off steps not built yet
 =========================================
@@ -38,11 +44,13 @@ Known weaknesses
   event with more than 255 corrections.
 * The candidate buffer raises one scrub-correction pulse when both of its banks write back in the
   same clock, so ``CB_CORRECTED`` counts one correction where there were two.
-* The three-link chain case of the link clamp is tested across a phi edge only, not across an
-  eta edge.
 * No test loads 72 hadronic clusters into one small-build event.
-* The large build runs only a smoke test at the top level. Its units run their own tests on both
-  builds.
+* The large-build tests at the top level run at one seed each, two for the generated occupancy and
+  edge events.
+* After a core reset the first access is to an APB-domain register. A core-side read that starts
+  within the two clocks in which the core still holds its reset is not tested at the top level.
+* In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
+  so linking near the corners is partly checked on truncated stores.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
   top-level testbench and the larger unit testbenches.
 * A late ``bc0_i`` counts two orbit starts (the clock with ``c = 0`` and the resynchronization

@@ -69,8 +69,68 @@ dv/unit/framer        output timing, words and trailer CRC, output buffer ECC an
 dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment
 dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access
 dv/unit/model         the reference model's self-test on hand-worked cases
-dv/tb                 top-level tests on the small build and a smoke test on the large build
+dv/tb                 top-level tests on both builds, listed below for the large build
 ===================== =====================================================================
+
+Large build at the top level
+============================
+
+The large build (16 links, 3 x 3 regions) is the main build, so its top level has tests of its
+own, in ``dv/tb/bpf_tb_large.svh``. Every test compares every output word of every event and the
+clock of word 0 with the model, and reads the counters and link states against the model at the
+end. Several tests also place objects themselves and check a result that they compute from the
+specification, without the model. In those directed events the testbench applies the region
+store rules (capacity per kind, core copies before halo copies, eviction of the newest halo copy)
+to every one of the nine regions and checks the overflow bits of the error word against them.
+
+========================= ===========================================================================
+test                      what it checks
+========================= ===========================================================================
+tb_large_smoke            generated events at 30 pile-up vertices per event
+tb_large_occupancy        empty events and 0 to 140 pile-up vertices with 2 to 16 jets, at least one
+                          event with a region over capacity and one with 64 candidates or more, at
+                          two seeds
+tb_large_edges            the generator's edge mode: objects on both sides of every eta and phi edge
+                          of the grid and of every halo, the phi seam, raw phi values outside -720 to
+                          719, and links across the seam, at two seeds
+tb_large_corners          36 directed events: tracks at every eta value next to a row or halo edge
+                          (18 values) times every phi value next to a core or halo edge of the three
+                          sectors and at the seam (44 values), so every corner of the grid is hit,
+                          with hadronic and EM clusters over the same grid and muons over part of it
+tb_large_full_region      the generator's full-region mode in regions of any row, back to back
+tb_large_full_halo        eleven events, eight of them back to back, that fill a middle-row region
+                          (4, then 3 and 5 across the seam) with eta, phi and corner halo copies
+                          first, then more core copies than it holds, then late halo copies; the
+                          overflow bit of the target region must be set in each
+tb_large_clamp_chain      the three-link chain (cluster, track, EM cluster, competing track) across
+                          both row edges in both directions, 83 units long, with link limits
+                          programmed above 30; decoys 35 units from the cluster and 33 units from
+                          the decoy track would link without the clamp. In the events without a
+                          vertex the test checks each chain's neutral pT (cluster ET minus the near
+                          track pT) and that only the decoy EM cluster is a photon
+tb_large_link_faults      on links 0 (track), 9 (hadronic), 13 (EM) and 15 (muon): a CRC error in the
+                          payload or trailer, a crossing, orbit or link ID mismatch, a dropped or
+                          late frame and two slots of link down. Each fault slot carries exactly its
+                          one error bit, a down link reads ``DOWN`` in ``LINK_STATE``, and the link
+                          is delivered again ``QUAL_COUNT`` slots after it comes back up
+tb_large_skew_sweep       every one of the 16 links steps through start skews 0 to 8 with up to two
+                          bubbles, some frames ending exactly at the deadline
+tb_large_commit_traffic   a commit during traffic: one epoch change at the orbit start, the new
+                          neutral minimum and the unmasked muon link only from then on, a commit
+                          refused within 640 clocks of a flip, an APB reset that aborts a copy
+tb_large_core_reset       a core reset alone in traffic, core reads with ``PSLVERR`` during it, an
+                          APB access in the first pclk cycle after it, recovery after a new commit
+tb_large_apb_reset        an APB reset alone in traffic, a transfer held over it, an access in the
+                          first cycle after a second reset, traffic undisturbed
+========================= ===========================================================================
+
+The large testbench is one flat model of about 115 MB of C++, most of it the nine region engines
+and the regionizer. Its build line has Verilator split the C++ into files of about 1 MB, put them
+in 24 groups and compile the groups on four jobs, with the usual optimisation (``-Os``) on the
+fast path. Two such builds took 912 s and 913 s of CPU time (user and system) and 1,106 s and
+1,236 s of wall time, on the 8-core machine while other builds kept it loaded two to four times
+over (``make test``). Each large-build test then runs in under a minute, the commit test in
+about 50 s and the others in under 10 s.
 
 Mutants
 =======

@@ -32,6 +32,7 @@ function automatic void event_generated(source_slot s);
   target_row[s.index] = bpf_gen_info("target_row");
   target_link[s.index] = bpf_gen_info("target_link");
   alpha_hits += bpf_gen_info("alpha_hits");
+  directed_payload(s);
 endfunction
 
 // The object placed last on purpose must sit in the last slot of its kind in its region
@@ -314,11 +315,12 @@ endtask
 
 // Skew of a link for a source slot, -1 to keep the current one
 bit skew_sweep = 0;
+int skew_lag = 2;
 
 function automatic int planned_skew(int index, int link);
   int skew;
   if (!skew_sweep) return -1;
-  skew = (index - 2 * link) / 4;
+  skew = (index - skew_lag * link) / 4;
   return skew < 0 ? 0 : skew > 8 ? 8 : skew;
 endfunction
 
@@ -884,7 +886,8 @@ task automatic run_test();
     "tb_noise": test_noise();
     "tb_large_smoke": test_large_smoke();
     default: begin
-      fail($sformatf("unknown test %s", test_name));
+      if (large_test_known(test_name)) run_large_test(test_name);
+      else fail($sformatf("unknown test %s", test_name));
     end
   endcase
   finish_test(cycle);
