@@ -47,8 +47,9 @@ Known weaknesses
 * No test loads 72 hadronic clusters into one small-build event.
 * The large-build tests at the top level run at one seed each, two for the generated occupancy and
   edge events.
-* After a core reset the first access is to an APB-domain register. A core-side read that starts
-  within the two clocks in which the core still holds its reset is not tested at the top level.
+* A core-side read that starts in the first pclk cycle after a core reset may fall within the two
+  clocks in which the core still holds its reset. ``tb_large_reset_reads`` then accepts either a
+  normal read or ``PSLVERR`` with data zero, because the model does not follow the reset release.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the

@@ -122,6 +122,9 @@ tb_large_core_reset       a core reset alone in traffic, core reads with ``PSLVE
                           APB access in the first pclk cycle after it, recovery after a new commit
 tb_large_apb_reset        an APB reset alone in traffic, a transfer held over it, an access in the
                           first cycle after a second reset, traffic undisturbed
+tb_large_reset_reads      an APB reset and then a core reset in traffic at 60 pile-up vertices, each
+                          followed by a core-side read (``EVENTS``, ``CORE_STATUS``) that starts in
+                          the first pclk cycle after it, against the model
 ========================= ===========================================================================
 
 The large testbench is one flat model of about 115 MB of C++, most of it the nine region engines

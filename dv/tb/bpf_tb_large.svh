@@ -549,12 +549,101 @@ task automatic test_large_link_faults();
   expect_no_link_errors(60, 62, "after the faults");
 endtask
 
+// Core-side reads in the first cycle after each reset
+//
+// Both resets come in heavy traffic. After the APB reset a read of EVENTS starts in the first
+// pclk cycle, is held while the APB domain leaves its reset and then crosses to the core. After
+// the core reset a read of CORE_STATUS starts in the first pclk cycle. When that cycle falls
+// within the two clocks in which the core still holds its reset, PSLVERR with data zero is also
+// accepted.
+
+// Core register read against the model, started on the current pclk edge
+task automatic first_core_read(input int unsigned addr, input bit allow_reset_error,
+                               input string what);
+  int unsigned data;
+  int unsigned first_value;
+  int unsigned last_value;
+  int first_error;
+  int last_error;
+  bit error;
+  int waits;
+  first_value = bpf_model_apb_read(addr, first_error);
+  apb_cycle(0, addr, 0, data, error, waits);
+  last_value = bpf_model_apb_read(addr, last_error);
+  $display("%s: %03h read, PSLVERR %0d, data %08h, %0d wait states", what, addr, error, data,
+           waits);
+  if (error && allow_reset_error && data == 0) begin
+    return;
+  end else if (int'(error) != first_error && int'(error) != last_error) begin
+    fail($sformatf("%s: %03h read PSLVERR %0d, the model gives %0d", what, addr, error, last_error
+         ));
+  end else if (!error && !(data inside {[first_value : last_value]}) && data != first_value &&
+               data != last_value) begin
+    fail($sformatf(
+         "%s: %03h reads %08h, expected %08h to %08h", what, addr, data, first_value, last_value));
+  end
+endtask
+
+task automatic test_large_reset_reads();
+  tb_config cfg;
+  longint reset_start;
+  longint reset_end;
+  longint restart;
+  int events_before;
+  cfg = new();
+  bpf_gen_set("pileup_x10", 600);
+  standard_start(cfg, 1);
+  min_events = 40;
+
+  // APB reset, then EVENTS in the first cycle after it
+  wait_clock(first_bc0 + 1500);
+  @(posedge pclk);
+  presetn <= 1'b0;
+  @(posedge pclk);
+  bpf_model_apb_reset();
+  repeat (3) @(posedge pclk);
+  presetn <= 1'b1;
+  first_core_read(REG_EVENTS, 0, "after the APB reset");
+  shadow_now = new();
+
+  // Core resets, the first in traffic, each followed by CORE_STATUS in the first cycle after it.
+  // Their lengths differ by one clock, so that the read starts at different phases.
+  events_before = 0;
+  for (int k = 0; k < 6; k++) begin
+    longint offset;
+    reset_start = cycle + (k == 0 ? 700 : 200);
+    reset_end   = reset_start + 300 + k;
+    reset_from.push_back(reset_start);
+    reset_to.push_back(reset_end);
+    wait_clock(reset_start);
+    if (k == 0) events_before = sb.compared;
+    wait_clock(reset_end);
+    @(posedge pclk);
+    offset = cycle - reset_end;
+    first_core_read(REG_CORE_STATUS, offset <= 2, $sformatf(
+                    "core reset %0d, read starting %0d clocks after it", k, offset));
+    apb_check(REG_STATUS);
+  end
+  apb_check(REG_EVENTS);
+
+  // Software commits again and the next bc0 starts the timebase
+  commit_config();
+  restart = cycle + 300;
+  restart_orbits(restart, 1);
+  first_bc0 = restart;
+  finish_checks_at(slot_end(30));
+  if (events_before < 15) fail($sformatf("only %0d events before the core reset", events_before));
+  if (sb.compared - events_before < 20) begin
+    fail($sformatf("only %0d events after the core reset", sb.compared - events_before));
+  end
+endtask
+
 // Large-build tests, and the small-build tests that run on it as they are
 function automatic bit large_test_known(string name);
   return name inside {"tb_large_occupancy", "tb_large_edges", "tb_large_full_region",
                       "tb_large_corners", "tb_large_full_halo", "tb_large_clamp_chain",
                       "tb_large_link_faults", "tb_large_skew_sweep", "tb_large_commit_traffic",
-                      "tb_large_core_reset", "tb_large_apb_reset"};
+                      "tb_large_core_reset", "tb_large_apb_reset", "tb_large_reset_reads"};
 endfunction
 
 task automatic run_large_test(input string name);
@@ -577,6 +666,7 @@ task automatic run_large_test(input string name);
     "tb_large_commit_traffic": test_commit_traffic();
     "tb_large_core_reset": test_core_reset();
     "tb_large_apb_reset": test_apb_reset();
+    "tb_large_reset_reads": test_large_reset_reads();
     default: fail($sformatf("unknown test %s", name));
   endcase
 endtask
