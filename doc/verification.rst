@@ -122,15 +122,17 @@ tb_large_core_reset       a core reset alone in traffic, core reads with ``PSLVE
                           APB access in the first pclk cycle after it, recovery after a new commit
 tb_large_apb_reset        an APB reset alone in traffic, a transfer held over it, an access in the
                           first cycle after a second reset, traffic undisturbed
-tb_large_reset_reads      an APB reset and then a core reset in traffic at 60 pile-up vertices, each
-                          followed by a core-side read (``EVENTS``, ``CORE_STATUS``) that starts in
-                          the first pclk cycle after it, against the model
+tb_large_reset_reads      an APB reset in traffic at 60 pile-up vertices, then six core resets, the
+                          first in traffic, each one clock longer than the last. After each reset a
+                          core-side read (``EVENTS``, ``CORE_STATUS``) starts in the first pclk
+                          cycle and is checked against the model. ``PSLVERR`` is accepted only when
+                          the read starts within the two clocks in which the core holds its reset
 ========================= ===========================================================================
 
 The large testbench is one flat model of about 115 MB of C++, most of it the nine region engines
 and the regionizer. Its build line has Verilator split the C++ into files of about 1 MB, put them
 in 24 groups and compile the groups on four jobs, with the usual optimisation (``-Os``) on the
-fast path. Two such builds took 912 s and 913 s of CPU time (user and system) and 1,106 s and
+fast path. Three such builds took 912 s to 984 s of CPU time (user and system) and 1,106 s to
 1,236 s of wall time, on the 8-core machine while other builds kept it loaded two to four times
 over (``make test``). Each large-build test then runs in under a minute, the commit test in
 about 50 s and the others in under 10 s.
