@@ -100,11 +100,11 @@ tb_large_corners          36 directed events: tracks at every eta value next to 
 tb_large_full_region      the generator's full-region mode in regions of any row, back to back
 tb_large_full_halo        eleven events, eight of them back to back, that fill a middle-row region
                           (4, then 3 and 5 across the seam) with eta, phi and corner halo copies
-                          first, then more core copies than it holds, then late halo copies; the
+                          first, then more core copies than it holds, then late halo copies. The
                           overflow bit of the target region must be set in each
 tb_large_clamp_chain      the three-link chain (cluster, track, EM cluster, competing track) across
                           both row edges in both directions, 83 units long, with link limits
-                          programmed above 30; decoys 35 units from the cluster and 33 units from
+                          programmed above 30. Decoys 35 units from the cluster and 33 units from
                           the decoy track would link without the clamp. In the events without a
                           vertex the test checks each chain's neutral pT (cluster ET minus the near
                           track pT) and that only the decoy EM cluster is a photon
