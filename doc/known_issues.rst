@@ -10,7 +10,18 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all 90 tests.
+* ``tb_large_occupancy_seed32``: with the random initial state of Verilator seed 32,
+  ``out_valid_o`` is high on both output links at clock 0, inside the power-on core reset and
+  before the first clock edge. The specification requires valid low while the core is in reset.
+  Every event of the test matches the model.
+* ``tb_large_reset_reads``: a read of ``CORE_STATUS`` whose setup phase starts 3 or 4 core clocks
+  after ``rst_ni`` deasserts completes without wait states, with ``PSLVERR`` and data zero. The
+  core has left its reset two clocks after the input deasserts, and the specification gives
+  ``PSLVERR`` only to a read that starts while the core is in reset or waits for it. Every event
+  of the test matches the model, and the read after the APB reset is correct.
+
+Apart from these, the last complete run of ``make test``, made before the large-build tests were
+added, passed all 90 tests.
 
 Features and sign-off steps not built yet
 =========================================
@@ -40,11 +51,14 @@ Known weaknesses
   event with more than 255 corrections.
 * The candidate buffer raises one scrub-correction pulse when both of its banks write back in the
   same clock, so ``CB_CORRECTED`` counts one correction where there were two.
-* The three-link chain case of the link clamp is tested across a phi edge only, not across an
-  eta edge.
 * No test loads 72 hadronic clusters into one small-build event.
-* The large build runs only a smoke test at the top level. Its units run their own tests on both
-  builds.
+* The large-build tests at the top level run at one seed each, two for the generated occupancy and
+  edge events.
+* A core-side read that starts in the first pclk cycle after a core reset may fall within the two
+  clocks in which the core still holds its reset. ``tb_large_reset_reads`` then accepts either a
+  normal read or ``PSLVERR`` with data zero, because the model does not follow the reset release.
+* In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
+  so linking near the corners is partly checked on truncated stores.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
   top-level testbench and the larger unit testbenches.
 * Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole
