@@ -82,6 +82,7 @@ static struct {
   int resync_active;
   int orbit_started;
   uint64_t last_orbit_start;
+  int last_start_missed_bc0;
 
   // Counters
   uint32_t link_count[BPF_MODEL_MAX_LINKS][4];
@@ -184,6 +185,7 @@ void bpf_model_core_reset(void) {
   model.bc0_error_seen = 0;
   model.resync_active = 0;
   model.orbit_started = 0;
+  model.last_start_missed_bc0 = 0;
   memset(model.link_count, 0, sizeof model.link_count);
   memset(model.region_count, 0, sizeof model.region_count);
   model.skipped = model.resyncs = model.bc0_errors = model.events = 0;
@@ -218,11 +220,13 @@ void bpf_model_init(int large) {
 }
 
 // Timebase
-static void orbit_start(void) {
-  model.orbit = model.ocr_seen ? 0 : (model.orbit + 1) & 0xFFFFFF;
+static void orbit_start(int late_bc0, int missed_bc0) {
+  if (model.ocr_seen) model.orbit = 0;
+  else if (!late_bc0) model.orbit = (model.orbit + 1) & 0xFFFFFF;
   model.ocr_seen = 0;
   model.orbit_started = 1;
   model.last_orbit_start = model.clock;
+  model.last_start_missed_bc0 = missed_bc0;
   if (model.flip_pending) {
     model.epoch ^= 1;
     model.flip_pending = 0;
@@ -250,7 +254,7 @@ static int timebase_step(int bc0, int ocr) {
     model.c = 0;
     model.orbit = 0;
     model.ocr_seen = 1;
-    orbit_start();
+    orbit_start(0, 0);
     load_offsets();
     model.resync_request = 0;
     count(&model.resyncs, 1);
@@ -260,15 +264,18 @@ static int timebase_step(int bc0, int ocr) {
   if (ocr) model.ocr_seen = 1;
   model.c = model.c + 1 == ORBIT_CLOCKS ? 0 : model.c + 1;
   if (bc0 && model.resync_request) {
+    // A late bc0 belongs to the orbit whose start went by without it, so O stays
+    int late_bc0 = model.c != 0 && model.last_start_missed_bc0 &&
+                   model.clock - model.last_orbit_start < ORBIT_CLOCKS / 2;
     model.c = 0;
-    orbit_start();
+    orbit_start(late_bc0, 0);
     load_offsets();
     model.resync_request = 0;
     count(&model.resyncs, 1);
     return 1;
   }
   if (model.c == 0) {
-    orbit_start();
+    orbit_start(0, !bc0);
     if (!bc0) bc0_error();
   } else if (bc0) {
     bc0_error();

@@ -547,6 +547,47 @@ static void test_registers(void) {
   check("resync in reset", bpf_model_apb_write(0x008, 2) == 1);
 }
 
+// Late bc0: the orbit start 10 clocks before it increments O and the resync on it does not.
+// With an ocr between the two, O is 0 from the late bc0 on.
+static void late_bc0_run(int with_ocr, unsigned expect_before, unsigned expect_after) {
+  bpf_model_init(0);
+  memset(link_data, 0, sizeof link_data);
+  idle_clocks(10, -1);
+  idle_clocks(1, 0);
+  unsigned long long missed = 10 + 39204;
+  while (bpf_model_clock_count() < missed) idle_clocks(1, -1);
+  for (int i = 0; i < 10; i++) bpf_model_clock(0, with_ocr && i == 5, 0, 0, 0x3F, link_data);
+  unsigned long long late = bpf_model_clock_count();
+  idle_clocks(1, 0);
+  idle_clocks(600, -1);
+  int pslverr;
+  check_value("late bc0 resync counter", bpf_model_apb_read(0x744, &pslverr), 2);
+  check_value("late bc0 bc0 errors", bpf_model_apb_read(0x748, &pslverr), 1);
+  int before = 0;
+  int after = 0;
+  unsigned long long word0;
+  while (bpf_model_event_ready()) {
+    bpf_model_pop_event(&word0, words, tag);
+    unsigned long long start, deadline;
+    bpf_model_event_times(&start, &deadline);
+    if (start < missed) continue;
+    if (start < late) {
+      check_value("orbit between the missed start and the late bc0", tag[2], expect_before);
+      before++;
+    } else {
+      check_value("orbit after the late bc0", tag[2], expect_after);
+      after++;
+    }
+  }
+  check("slot at the missed orbit start", before == 1);
+  check("events after the late bc0", after > 2);
+}
+
+static void test_late_bc0(void) {
+  late_bc0_run(0, 1, 1);
+  late_bc0_run(1, 1, 0);
+}
+
 int bpf_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -561,6 +602,7 @@ int bpf_model_selftest(void) {
   test_linking_tie();
   test_clock_level();
   test_output_and_skip();
+  test_late_bc0();
   test_commit_epoch();
   test_registers();
   printf("model_selftest: %d checks, %d failures\n", checks, failures);

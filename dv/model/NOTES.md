@@ -8,7 +8,8 @@ reading below, one per line. A test that depends on one of these points should s
 - Clock t is the t-th rising edge of clk_i after rst_ni is sampled high, and inputs and outputs on clock t are the port values seen at that edge, so word 0 of slot k is on clock N(k) + 471.
 - Clocks 0 and 1 after the core reset are the synchronous reset release and their inputs are ignored, so a testbench keeps bc0_i low and sends no frames for the first four clocks.
 - An ocr_i pulse on an orbit start clock applies to that orbit start, so O becomes 0 there.
-- A resynchronization is an orbit start like any other, so O increments (or goes to 0 after ocr_i), and only the first start after reset sets O to 0 unconditionally.
+- A resynchronization is an orbit start like any other, so O increments (or goes to 0 after ocr_i), and only the first start after reset sets O to 0 unconditionally. The exception is the late bc0 of the interface rules, which leaves O unchanged.
+- The late bc0 rule looks only at the most recent orbit start, and the 19,602 clocks are counted from that start to the clock of the late bc0.
 - A misplaced bc0 requests a resynchronization that is performed at the next bc0 after it, never at the misplaced bc0 itself.
 - The bc0 that performs a resynchronization is not checked for its phase and is never a bc0 error.
 - Every orbit start without bc0 counts as a bc0 error, also while a resynchronization is already requested.
