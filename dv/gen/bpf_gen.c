@@ -61,6 +61,7 @@ static setting_t settings[] = {
     {"median6", 0x40000},
     {"median7", 0x40000},
     {"target_sector", -1},   // phi sector of the directed modes, -1 rotates
+    {"load_had_per_region", 24}, // core hadronic clusters per region in the full load mode
     {NULL, 0}};
 
 static struct {
@@ -491,6 +492,31 @@ static void generate_last_neutral(void) {
   for (int n = 0; n < 3; n++) add_cluster(KIND_EM, random_range(4, 800), random_eta(), far_phi(sector));
 }
 
+// Full load: each region gets its hadronic clusters in its core, each cluster has a track
+// close by, and the remaining track words carry tracks spread over the whole acceptance. Both
+// lists are shuffled afterwards, so the regions' clusters are interleaved on the links.
+static void generate_full_load(void) {
+  int regions = gen.large ? 9 : 3;
+  int per_region = setting("load_had_per_region");
+  int track_words = kind_links(KIND_TRACK) * BPF_GEN_ROWS;
+
+  for (int region = 0; region < regions; region++) {
+    for (int n = 0; n < per_region; n++) {
+      int eta = eta_in_row(region / 3);
+      int phi = core_phi(region % 3);
+      add_cluster(KIND_HAD, random_range(8, 800), eta, phi);
+      if (gen.lists[KIND_TRACK].count < track_words) {
+        add_track(random_range(4, 500), eta + random_range(-20, 20), phi + random_range(-20, 20),
+                  gen.pv_z + random_range(-6, 6));
+      }
+    }
+  }
+  while (gen.lists[KIND_TRACK].count < track_words) {
+    int z0 = chance(50) ? gen.pv_z + random_range(-6, 6) : (int)lround(setting("pu_sigma") * gaussian());
+    add_track(random_range(4, 300), random_eta(), random_phi(), z0);
+  }
+}
+
 // Alpha of one neutral from its neighbours, following the weighting steps, to steer the inputs
 
 static void build_tables(void) {
@@ -791,6 +817,11 @@ int bpf_gen_event(int mode, unsigned long long *payload) {
     case BPF_GEN_LAST_NEUTRAL: generate_last_neutral(); break;
     case BPF_GEN_ALPHA: generate_alpha(); break;
     case BPF_GEN_TIES: generate_ties(); break;
+    case BPF_GEN_FULL_LOAD:
+      generate_full_load();
+      shuffle(&gen.lists[KIND_TRACK]);
+      shuffle(&gen.lists[KIND_HAD]);
+      break;
     default:
       fprintf(stderr, "bpf_gen: unknown mode %d\n", mode);
       abort();

@@ -20,7 +20,8 @@ enum {
   BPF_GEN_LAST_NEUTRAL = 6, // no tracks, the largest photon and neutral hadron in the last slots
   BPF_GEN_ALPHA = 7,        // isolated neutrals whose alpha lands on or near the median
   BPF_GEN_TIES = 8,         // equal pT, equal distances and equal vertex windows
-  BPF_GEN_MODES = 9
+  BPF_GEN_FULL_LOAD = 9,    // every track word used and a full hadronic store in every region
+  BPF_GEN_MODES = 10
 };
 
 void bpf_gen_init(int large, int seed);
