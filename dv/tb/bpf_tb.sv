@@ -1032,6 +1032,7 @@ module bpf_tb;
   endtask
 
   `include "bpf_tb_tests.svh"
+  `include "bpf_tb_recovery.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_occupancy";

@@ -40,7 +40,8 @@ package bpf_tb_pkg;
     GEN_LAST_TRACK   = 5,
     GEN_LAST_NEUTRAL = 6,
     GEN_ALPHA        = 7,
-    GEN_TIES         = 8
+    GEN_TIES         = 8,
+    GEN_FULL_LOAD    = 9
   } gen_mode_e;
 
   // Frame faults injected by the PHY
@@ -56,7 +57,8 @@ package bpf_tb_pkg;
     INJ_LATE8_BUBBLE,
     INJ_SHORT,
     INJ_BAD_CTRL,
-    INJ_EXTRA_HEADER
+    INJ_EXTRA_HEADER,
+    INJ_TIMEOUT
   } injection_e;
 
   // Constants of the interface
@@ -304,7 +306,10 @@ package bpf_tb_pkg;
       budget = int'(nominal + HEADER_WINDOW - start);
       if (budget < 0) budget = 0;
       if (budget > bubble_max) budget = bubble_max;
-      bubbles = injection == INJ_LATE8_BUBBLE ? 1 : $urandom_range(budget, 0);
+      // A timeout frame has one bubble more than the header window allows, so that its trailer
+      // lands exactly on the deadline W(k)
+      if (injection == INJ_TIMEOUT) bubbles = int'(nominal + HEADER_WINDOW - start) + 1;
+      else bubbles = injection == INJ_LATE8_BUBBLE ? 1 : $urandom_range(budget, 0);
       if (bubbles == budget && budget == int'(nominal + HEADER_WINDOW - start)) begin
         full_budget_frames++;
       end
@@ -381,6 +386,7 @@ package bpf_tb_pkg;
     int epoch;
     int latency;
     bit matched;
+    int bad_words;
     word_t words[2][66];
 
     function word_t error_word();
@@ -548,6 +554,7 @@ package bpf_tb_pkg;
           end
         end
       end
+      got.bad_words = bad_words;
       if (bad_words > 0) begin
         mismatched_events++;
         if (mismatched_events <= 12) begin

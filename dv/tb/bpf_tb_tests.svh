@@ -42,6 +42,7 @@ function automatic void event_popped(expected_event e, source_slot s);
   int region;
   int slot;
   int want_slot;
+  recovery_popped(e, s);
   if (s == null || !(s.mode inside {GEN_LAST_TRACK, GEN_LAST_NEUTRAL})) return;
   if (target_row[s.index] < 0) return;
   want_slot = s.mode == GEN_LAST_TRACK ? 31 : 11;
@@ -484,9 +485,7 @@ task automatic test_bc0_shift(input int delta);
   bpf_gen_set("pileup_x10", 20);
   standard_start(cfg, 3);
   shift_orbits(1, delta);
-  if (delta > 0) begin
-    // The missed orbit start and the late bc0 are two orbit starts, so O would run one ahead
-    // of the upstream count. An ocr between the two keeps both at 0.
+  if (delta > 0 && $test$plusargs("late_ocr")) begin
     ocr_at[orbit_plan[1].start-1] = 1;
     renumber_orbits();
   end
@@ -516,6 +515,7 @@ task automatic test_bc0_shift(input int delta);
   end
   $display("bc0 shift %0d: %0d skipped, %0d bc0 flags, realigned at clock %0d", delta, skipped,
            bc0_flag, resync_at);
+  if (delta > 0) check_source_orbits();
 endtask
 
 task automatic test_commit_traffic();
@@ -884,7 +884,9 @@ task automatic run_test();
     "tb_noise": test_noise();
     "tb_large_smoke": test_large_smoke();
     default: begin
-      fail($sformatf("unknown test %s", test_name));
+      bit found;
+      run_recovery(found);
+      if (!found) fail($sformatf("unknown test %s", test_name));
     end
   endcase
   finish_test(cycle);

@@ -1,0 +1,536 @@
+// Recovery and load tests of the top-level testbench, included in bpf_tb
+
+// Target of the recovery tests: realigned within one orbit
+localparam int RECOVERY_SLOTS = SLOTS_PER_ORBIT;
+
+// Model delivery of each link, by source slot index * 16 + link
+bit model_delivered[longint];
+
+function automatic void recovery_popped(expected_event e, source_slot s);
+  if (s == null) return;
+  for (int link = 0; link < NL; link++) begin
+    int verdict;
+    int state;
+    int delivered;
+    bpf_model_event_link(link, verdict, state, delivered);
+    model_delivered[longint'(s.index)*16+link] = delivered != 0;
+  end
+endfunction
+
+// Link verdicts and states, worked out here from what the source sent
+
+typedef enum int {
+  VERDICT_MISSING,
+  VERDICT_CRC,
+  VERDICT_ID,
+  VERDICT_GOOD
+} verdict_e;
+
+typedef enum int {
+  STATE_DOWN,
+  STATE_HUNTING,
+  STATE_QUALIFYING,
+  STATE_ACTIVE
+} state_e;
+
+function automatic bit up_over(int link, longint from, longint to);
+  for (longint t = from; t <= to; t++) if (!link_is_up(link, t)) return 0;
+  return 1;
+endfunction
+
+function automatic verdict_e source_verdict(source_slot s, int link);
+  if (!s.sent[link] || !up_over(link, s.start, s.start + DESKEW)) return VERDICT_MISSING;
+  case (s.injection[link])
+    INJ_NONE: return s.clean[link] ? VERDICT_GOOD : VERDICT_MISSING;
+    INJ_CRC_PAYLOAD, INJ_CRC_TRAILER: return VERDICT_CRC;
+    INJ_CROSSING, INJ_ORBIT, INJ_LINK_ID: return VERDICT_ID;
+    default: return VERDICT_MISSING;
+  endcase
+endfunction
+
+// Error bits 47:0 expected for every source slot from 0 to `count` - 1, and the lock losses per
+// link, for a run with one resynchronization (the first bc0) and no masked link
+function automatic void expected_link_bits(int count, int qual_count, int err_limit,
+                                           output longint unsigned bits[$], output int lost[16]);
+  state_e state[16];
+  int run[16];
+  int qual = qual_count == 0 ? 1 : qual_count;
+  int limit = err_limit == 0 ? 1 : err_limit;
+  bits.delete();
+  foreach (lost[l]) lost[l] = 0;
+  foreach (state[l]) begin
+    state[l] = STATE_HUNTING;
+    run[l]   = 0;
+  end
+  for (int index = 0; index < count; index++) begin
+    source_slot s;
+    longint unsigned word;
+    word = 0;
+    s = src_by_index.exists(index) ? src_by_index[index] : null;
+    for (int link = 0; link < NL; link++) begin
+      verdict_e verdict;
+      verdict = s == null ? VERDICT_MISSING : source_verdict(s, link);
+      if (s == null || !link_is_up(link, s.start + DESKEW)) begin
+        word[ERR_MISSING+link] = 1;
+        state[link] = STATE_DOWN;
+        continue;
+      end
+      if (state[link] != STATE_ACTIVE) word[ERR_MISSING+link] = 1;
+      else if (verdict == VERDICT_MISSING) word[ERR_MISSING+link] = 1;
+      else if (verdict == VERDICT_CRC) word[ERR_CRC+link] = 1;
+      else if (verdict == VERDICT_ID) word[ERR_ID+link] = 1;
+
+      case (state[link])
+        STATE_DOWN: state[link] = STATE_HUNTING;
+        STATE_HUNTING, STATE_QUALIFYING: begin
+          if (verdict != VERDICT_GOOD) begin
+            state[link] = STATE_HUNTING;
+          end else begin
+            run[link]   = state[link] == STATE_HUNTING ? 1 : run[link] + 1;
+            state[link] = run[link] >= qual ? STATE_ACTIVE : STATE_QUALIFYING;
+            if (state[link] == STATE_ACTIVE) run[link] = 0;
+          end
+        end
+        default: begin
+          if (verdict == VERDICT_GOOD) begin
+            run[link] = 0;
+          end else begin
+            run[link]++;
+            if (run[link] >= limit) begin
+              state[link] = STATE_HUNTING;
+              lost[link]++;
+            end
+          end
+        end
+      endcase
+    end
+    bits.push_back(word);
+  end
+endfunction
+
+// Every event of source slots `from` to `to` - 1 against the expected link bits, with the
+// overflow bits free and every other bit zero
+function automatic void check_link_bits(int from, int to, int qual_count, int err_limit,
+                                        output int lost[16]);
+  longint unsigned bits[$];
+  int checked;
+  expected_link_bits(to, qual_count, err_limit, bits, lost);
+  checked = 0;
+  for (int index = from; index < to; index++) begin
+    seen_event e;
+    word_t want;
+    word_t got;
+    e = seen_of(index);
+    if (e == null) begin
+      fail($sformatf("no output event of source slot %0d", index));
+      continue;
+    end
+    want = bits[index];
+    got = e.error_word();
+    got[56:48] = 0;
+    if (got != want) begin
+      fail($sformatf(
+           "source slot %0d: error word %016h, the link rules give %016h", index, got, want));
+    end
+    checked++;
+  end
+  $display("link bits: %0d events of source slots %0d to %0d checked", checked, from, to - 1);
+endfunction
+
+// Events whose error word is zero apart from overflow bits must also match the model word for
+// word, which the scoreboard has counted
+function automatic bit exact(seen_event e);
+  word_t error_word;
+  error_word = e.error_word();
+  error_word[56:48] = 0;
+  return e.matched && e.bad_words == 0 && error_word == 0;
+endfunction
+
+function automatic bit has_objects(source_slot s, int link);
+  for (int row = 0; row < ROWS; row++) if (s.payload[row*16+link][63]) return 1;
+  return 0;
+endfunction
+
+// Slot starts from link_up_i high at `up` up to and including the first event that delivers the
+// link's words bit-exact, or -1 when no event does
+function automatic int recovery_slots(int link, longint up, output int index_out);
+  index_out = -1;
+  foreach (sb.seen[i]) begin
+    seen_event  e;
+    source_slot s;
+    e = sb.seen[i];
+    s = source_of(e);
+    if (s == null || e.start < up || !e.matched || e.bad_words != 0) continue;
+    if (e.error_word() [ERR_CRC+link] || e.error_word() [ERR_ID+link]) continue;
+    if (e.error_word() [ERR_MISSING+link] || !has_objects(s, link)) continue;
+    if (!model_delivered.exists(longint'(s.index) * 16 + link)) continue;
+    if (!model_delivered[longint'(s.index)*16+link]) continue;
+    index_out = s.index;
+    return int'((e.start - up) / SLOT_CLOCKS) + 1;
+  end
+  return -1;
+endfunction
+
+function automatic void report_recovery(string what, int link, longint up);
+  int slots;
+  int index;
+  slots = recovery_slots(link, up, index);
+  if (slots < 0) begin
+    fail($sformatf("%s: link %0d never delivered bit-exact after clock %0d", what, link, up));
+    return;
+  end
+  $display(
+      "recovery: %s, link %0d delivered bit-exact from source slot %0d, %0d slots after link_up_i rose (target %0d)",
+      what, link, index, slots, RECOVERY_SLOTS);
+  if (slots > RECOVERY_SLOTS) begin
+    fail($sformatf("%s: link %0d took %0d slots, target %0d", what, link, slots, RECOVERY_SLOTS));
+  end
+endfunction
+
+task automatic check_lock_lost(input int lost[16]);
+  for (int link = 0; link < NL; link++) begin
+    int unsigned value;
+    bit error;
+    apb_read(REG_LINK_COUNT + 16 * link + 12, value, error);
+    if (error || value != lost[link]) begin
+      fail($sformatf(
+           "link %0d lock lost reads %0d, the link rules give %0d", link, value, lost[link]));
+    end
+  end
+endtask
+
+task automatic expect_state(input longint at, input int link, input state_e want);
+  int unsigned value;
+  bit error;
+  wait_clock(at);
+  apb_read(REG_LINK_STATE, value, error);
+  if (error || value[2*link+:2] != 2'(want)) begin
+    fail($sformatf(
+         "clock %0d: link %0d state %0d, expected %s", at, link, value[2*link+:2], want.name()));
+  end
+endtask
+
+task automatic expect_counter(input int unsigned addr, input int unsigned want);
+  int unsigned value;
+  bit error;
+  apb_read(addr, value, error);
+  if (error || value != want)
+    fail($sformatf("register %03h reads %0d, expected %0d", addr, value, want));
+endtask
+
+// Link drop in mid-orbit: link 1 (track) and link 3 (hadronic) down for several slots each
+
+task automatic test_recover_link_down();
+  tb_config cfg;
+  window_t  track_window;
+  window_t  had_window;
+  int       lost         [16];
+  int       qual;
+  if (!$value$plusargs("qual=%d", qual)) qual = 4;
+  cfg = new();
+  cfg.qual_count = qual;
+  bpf_gen_set("pileup_x10", 150);
+
+  // A second orbit keeps traffic running while the counters are read at the end
+  standard_start(cfg, 2);
+
+  // Each window ends mid-slot, away from a header window and a deadline
+  track_window.link = 1;
+  track_window.from = planned_start(qual + 20) + 30;
+  track_window.to   = planned_start(qual + 27) + 30;
+  had_window.link   = 3;
+  had_window.from   = planned_start(qual + 40) + 25;
+  had_window.to     = planned_start(qual + 43) + 40;
+  down_windows.push_back(track_window);
+  down_windows.push_back(had_window);
+
+  expect_state(planned_start(qual + 24), 1, STATE_DOWN);
+  if (qual >= 3) expect_state(planned_start(qual + 30) + 20, 1, STATE_QUALIFYING);
+  min_events = 2 * qual + 40;
+  finish_checks_at(slot_end(2 * qual + 60));
+  check_link_bits(qual + 2, 2 * qual + 60, qual, cfg.err_limit, lost);
+  check_lock_lost(lost);
+  report_recovery($sformatf("link down, QUAL_COUNT %0d", qual), 1, track_window.to);
+  report_recovery($sformatf("link down, QUAL_COUNT %0d", qual), 3, had_window.to);
+endtask
+
+// Crossing or orbit ID slip on one link for `length` events, longer than ERR_LIMIT
+
+task automatic test_recover_slip(input injection_e injection, input int link);
+  tb_config cfg;
+  int lost[16];
+  int first;
+  int length;
+  longint good_again;
+  cfg = new();
+  first = 20;
+  length = cfg.err_limit + 4;
+  for (int i = first; i < first + length; i++) injection_plan[i*16+link] = injection;
+  standard_start(cfg, 1);
+
+  // HUNTING from the verdict of the ERR_LIMIT-th slipped event on
+  expect_state(planned_start(first + cfg.err_limit) + 20, link, STATE_HUNTING);
+  min_events = 50;
+  finish_checks_at(slot_end(first + length + 30));
+  check_link_bits(6, first + length + 30, cfg.qual_count, cfg.err_limit, lost);
+  check_lock_lost(lost);
+  if (lost[link] != 1)
+    fail($sformatf("slip of %0d events gives %0d lock losses", length, lost[link]));
+  for (int i = first; i < first + cfg.err_limit; i++) begin
+    seen_event e;
+    e = seen_of(i);
+    if (e != null && !e.error_word() [ERR_ID+link]) begin
+      fail($sformatf("source slot %0d: slipped ID on active link %0d not flagged id", i, link));
+    end
+  end
+
+  // The first good frame after the slip counts as link_up_i for the recovery figure
+  good_again = planned_start(first + length);
+  report_recovery($sformatf("%s slip", injection == INJ_CROSSING ? "crossing" : "orbit"), link,
+                  good_again);
+endtask
+
+// CRC error in the middle of an event on a track, a hadronic and the muon link
+
+task automatic test_crc_midframe();
+  tb_config cfg;
+  int lost[16];
+  int faults[3][2] = '{'{20, 0}, '{26, 3}, '{32, NL - 1}};
+  cfg = new();
+  bpf_gen_set("muon_pct", 100);
+  foreach (faults[i]) injection_plan[faults[i][0]*16+faults[i][1]] = INJ_CRC_PAYLOAD;
+  standard_start(cfg, 1);
+  min_events = 40;
+  finish_checks_at(slot_end(45));
+  check_link_bits(6, 45, cfg.qual_count, cfg.err_limit, lost);
+  foreach (faults[i]) begin
+    seen_event e;
+    word_t want;
+    word_t got;
+    e = seen_of(faults[i][0]);
+    if (e == null) continue;
+    want = 64'd1 << (ERR_CRC + faults[i][1]);
+    got = e.error_word();
+    got[56:48] = 0;
+    if (got != want) begin
+      fail($sformatf(
+           "source slot %0d: CRC error on link %0d gives error word %016h",
+           faults[i][0],
+           faults[i][1],
+           e.error_word()
+           ));
+    end
+  end
+  for (int index = 6; index < 45; index++) begin
+    seen_event e;
+    e = seen_of(index);
+    if (e != null && !(index inside {20, 26, 32}) && !exact(e)) begin
+      fail($sformatf("source slot %0d without a fault is not bit-exact", index));
+    end
+  end
+endtask
+
+// Event timeout: a frame whose trailer lands on W(k), on a track, a hadronic and the muon link
+
+task automatic test_event_timeout();
+  tb_config cfg;
+  int lost[16];
+  int faults[3][2] = '{'{20, 1}, '{26, 2}, '{32, NL - 1}};
+  cfg = new();
+  bpf_gen_set("muon_pct", 100);
+  foreach (faults[i]) injection_plan[faults[i][0]*16+faults[i][1]] = INJ_TIMEOUT;
+  foreach (phy[l]) phy[l].skew = l % 3;
+  standard_start(cfg, 1);
+  min_events = 40;
+  finish_checks_at(slot_end(45));
+  check_link_bits(6, 45, cfg.qual_count, cfg.err_limit, lost);
+  foreach (faults[i]) begin
+    seen_event e;
+    source_slot s;
+    word_t got;
+    e = seen_of(faults[i][0]);
+    s = src_by_index.exists(faults[i][0]) ? src_by_index[faults[i][0]] : null;
+    if (e == null || s == null) continue;
+    got = e.error_word();
+    got[56:48] = 0;
+    if (got != 64'd1 << (ERR_MISSING + faults[i][1])) begin
+      fail($sformatf(
+           "source slot %0d: timeout on link %0d gives error word %016h",
+           faults[i][0],
+           faults[i][1],
+           e.error_word()
+           ));
+    end
+  end
+endtask
+
+// Resynchronization during traffic, forced through CTRL.RESYNC or after a misplaced bc0. It is
+// performed at the bc0 of orbit 1, which keeps the phase, so no slot is skipped.
+
+task automatic test_resync(input bit after_bc0_error);
+  tb_config cfg;
+  longint resync;
+  longint trigger;
+  int first_new;
+  int realigned;
+  int flagged;
+  cfg = new();
+  bpf_gen_set("pileup_x10", 60);
+  standard_start(cfg, 2);
+  resync = orbit_plan[1].start;
+  first_new = SLOTS_PER_ORBIT;
+  trigger = planned_start(300) + 33;
+  max_cycles = resync + 12000;
+  if (after_bc0_error) bc0_extra[trigger] = 1;
+  wait_clock(trigger);
+  if (!after_bc0_error) apb_write(REG_CTRL, CTRL_RESYNC);
+  min_events = 60;
+  finish_checks_at(resync + (cfg.qual_count + 20) * SLOT_CLOCKS + DESKEW + LATENCY + OUT_WORDS);
+
+  // The last old-phase slot has its verdict just after the resync, so every link is missing
+  // there, but its good frames already count towards the new qualification. The resync bit
+  // covers the new-phase slots that start before the last qualifying verdict.
+  realigned = -1;
+  flagged   = 0;
+  foreach (sb.seen[i]) begin
+    seen_event e;
+    source_slot s;
+    word_t want;
+    word_t got;
+    e = sb.seen[i];
+    s = source_of(e);
+    if (s == null || s.index < 6) continue;
+    want = 0;
+    if (s.index >= first_new - 1 && s.index < first_new + cfg.qual_count - 1) begin
+      for (int link = 0; link < NL; link++) want[ERR_MISSING+link] = 1;
+    end
+    if (s.index >= first_new && s.index < first_new + cfg.qual_count) want[ERR_RESYNC] = 1;
+    if (after_bc0_error && e.start >= trigger && e.start - SLOT_CLOCKS < trigger) begin
+      want[ERR_BC0] = 1;
+    end
+    got = e.error_word();
+    got[56:48] = 0;
+    if (got != want) begin
+      fail(
+          $sformatf(
+          "source slot %0d (slot %0d): error word %016h, expected %016h", s.index, e.slot, got, want
+          ));
+    end
+    flagged += got[ERR_RESYNC];
+    if (realigned < 0 && s.index >= first_new && exact(e)) realigned = s.index - first_new + 1;
+  end
+  expect_counter(REG_RESYNCS, 2);
+  expect_counter(REG_BC0_ERRORS, after_bc0_error ? 1 : 0);
+  expect_counter(REG_SKIPPED, 0);
+  if (realigned < 0 || realigned > RECOVERY_SLOTS) begin
+    fail($sformatf("output not realigned within %0d slots of the resync", RECOVERY_SLOTS));
+  end
+  $display(
+      "recovery: %s, %0d events flagged resync, bit-exact again %0d slots after the resync (target %0d)",
+      after_bc0_error ? "resync after a misplaced bc0" : "resync through CTRL.RESYNC", flagged,
+      realigned, RECOVERY_SLOTS);
+endtask
+
+// Load: 24 hadronic clusters in the core of every region, 72 over links 2 and 3, and a track
+// on every word of links 0 and 1
+
+task automatic test_load_hadronic();
+  tb_config cfg;
+  int heavy;
+  cfg = new();
+  for (int i = 0; i < 40; i++) mode_plan[i] = i % 4 == 3 ? GEN_PHYSICS : GEN_FULL_LOAD;
+  standard_start(cfg, 1);
+  min_events = 30;
+  finish_checks_at(slot_end(40));
+  heavy = 0;
+  for (int index = 6; index < 40; index++) begin
+    seen_event e;
+    source_slot s;
+    int tracks;
+    int clusters;
+    e = seen_of(index);
+    s = src_by_index.exists(index) ? src_by_index[index] : null;
+    if (e == null || s == null || s.mode != GEN_FULL_LOAD) continue;
+    tracks   = 0;
+    clusters = 0;
+    for (int row = 0; row < ROWS; row++) begin
+      tracks += int'(s.payload[row*16+0][63]) + int'(s.payload[row*16+1][63]);
+      clusters += int'(s.payload[row*16+2][63]) + int'(s.payload[row*16+3][63]);
+    end
+    if (tracks != 2 * ROWS || clusters != 72) begin
+      fail($sformatf("source slot %0d carries %0d tracks and %0d clusters", index, tracks, clusters
+           ));
+    end
+    if (!exact(e)) fail($sformatf("source slot %0d at full load is not bit-exact", index));
+    heavy++;
+  end
+  if (heavy < 20) fail($sformatf("only %0d full load events", heavy));
+  $display("load: %0d events with 72 hadronic clusters and 124 tracks, all bit-exact", heavy);
+  expect_no_link_errors(6, 40, "load");
+endtask
+
+// Orbit IDs of every event against the source's own count of bc0 pulses. Slots between an
+// orbit start that missed its bc0 and the late bc0 belong to the late orbit, whose number the
+// missed start already gave unless an ocr came after it.
+function automatic int source_orbit(longint start);
+  int number;
+  number = -1;
+  foreach (orbit_plan[e]) begin
+    longint nominal;
+    if (orbit_plan[e].start <= start) begin
+      number = orbit_plan[e].number;
+      continue;
+    end
+    if (e == 0) break;
+    nominal = orbit_plan[e-1].start + ORBIT_CLOCKS;
+    if (start >= nominal && orbit_plan[e].start - nominal < ORBIT_CLOCKS / 2) begin
+      bit ocr_before;
+      ocr_before = 0;
+      foreach (ocr_at[t]) if (t > orbit_plan[e-1].start && t <= nominal) ocr_before = 1;
+      number = ocr_before ? 0 : (orbit_plan[e-1].number + 1) & 24'hFFFFFF;
+    end
+    break;
+  end
+  return number;
+endfunction
+
+function automatic void check_source_orbits();
+  int checked;
+  checked = 0;
+  foreach (sb.seen[i]) begin
+    seen_event e;
+    int want;
+    e = sb.seen[i];
+    if (!e.matched) continue;
+    want = source_orbit(e.start);
+    for (int l = 0; l < 2; l++) begin
+      if (int'(e.words[l][65][7:0]) != (want & 255)) begin
+        fail($sformatf(
+             "slot %0d starting at %0d: link %0d trailer orbit %0d, source count %0d",
+             e.slot,
+             e.start,
+             l,
+             e.words[l][65][7:0],
+             want
+             ));
+      end
+    end
+    checked++;
+  end
+  $display("orbit IDs: %0d events checked against the source's bc0 count", checked);
+endfunction
+
+task automatic run_recovery(output bit found);
+  found = 1;
+  case (test_name)
+    "tb_recover_link_down": test_recover_link_down();
+    "tb_recover_bx_slip": test_recover_slip(INJ_CROSSING, 0);
+    "tb_recover_orbit_slip": test_recover_slip(INJ_ORBIT, 3);
+    "tb_crc_midframe": test_crc_midframe();
+    "tb_event_timeout": test_event_timeout();
+    "tb_resync_ctrl": test_resync(0);
+    "tb_resync_bc0_error": test_resync(1);
+    "tb_load_hadronic": test_load_hadronic();
+    default: found = 0;
+  endcase
+endtask
