@@ -67,7 +67,7 @@ S3  A core reset alone was undefined: a commit   medium   The core reset state i
     shadow set could stay locked.                         ends with PSLVERR, a commit is
                                                           aborted and unlocked, and
                                                           CONFIG_LOST asks for a new commit.
-S4  The small build's one hadronic link carries  high     The small build uses links 0 and 1    the link map only; no test loads 72 clusters
+S4  The small build's one hadronic link carries  high     The small build uses links 0 and 1    tb_load_hadronic
     62 clusters, fewer than the 72 the regions            for tracks and 2 and 3 for hadronic
     accept, and the loss is invisible.                    clusters.
 S5  Rounding the vertex to 0.05 cm flips the     high     The divider gives the floor of z and  pu_weight, vertex_small

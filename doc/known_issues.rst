@@ -10,7 +10,12 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all 90 tests.
+* ``tb_bc0_late`` fails. When ``bc0_i`` arrives a few clocks late, the timebase increments the
+  orbit number both at the orbit start that missed its bc0 and at the resynchronization on the
+  late bc0. The rule for a late bc0 in the interface specification (Orbit and timebase) keeps the
+  number at the second of the two, so every trailer after the late bc0 carries an orbit ID one
+  above the model and the source's count of bc0 pulses. The last complete run of ``make test``
+  before that rule was added passed all 90 tests.
 
 Features and sign-off steps not built yet
 =========================================
@@ -40,15 +45,10 @@ Known weaknesses
   same clock, so ``CB_CORRECTED`` counts one correction where there were two.
 * The three-link chain case of the link clamp is tested across a phi edge only, not across an
   eta edge.
-* No test loads 72 hadronic clusters into one small-build event.
 * The large build runs only a smoke test at the top level. Its units run their own tests on both
   builds.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
   top-level testbench and the larger unit testbenches.
-* A late ``bc0_i`` counts two orbit starts (the clock with ``c = 0`` and the resynchronization
-  a few clocks later), so the orbit number runs one ahead of the upstream count until the next
-  ``ocr_i``. The specification allows this, but a user would expect the orbit number to follow
-  the bc0 count.
 * Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole
   small-build top level, of ``bpf_region_engine`` and of ``bpf_pu_weight`` was stopped after 25
   minutes without a result. Most of that logic is the inverse table of the pile-up lanes: each of

@@ -72,6 +72,66 @@ dv/unit/model         the reference model's self-test on hand-worked cases
 dv/tb                 top-level tests on the small build and a smoke test on the large build
 ===================== =====================================================================
 
+Recovery and load tests
+-----------------------
+
+The recovery tests check, on the small build, that output is realigned within one orbit (594
+slots) after a link or the timebase recovers. Each one also works out the link error bits of every
+event from what the source sent, with its own copy of the link state rules, and compares the
+error word with them. An event whose error word is zero apart from the overflow bits must then
+match the model in every word. The recovery figure of a link is the number of slot starts from the
+clock on which ``link_up_i`` rises (or the first good frame after a slip) up to and including the
+first event that delivers the link's words bit-exact.
+
+===================== ===================================================================
+test                  case and checks
+===================== ===================================================================
+tb_recover_link_down  Link 1 (track) is down for seven slots and link 3 (hadronic) for three,
+                      in mid-orbit, with ``QUAL_COUNT`` 4. Checks ``LINK_STATE`` while down
+                      and while qualifying, the lock-lost counters and the recovery figures.
+tb_recover_qual_max   The same with ``QUAL_COUNT`` 255, the largest value.
+tb_recover_bx_slip    The crossing ID of link 0 is one ahead for ``ERR_LIMIT`` + 4 events. The
+                      first ``ERR_LIMIT`` of them are flagged id and the rest missing, the link
+                      is ``HUNTING`` with one lock loss, and it is delivered again after
+                      ``QUAL_COUNT`` good frames.
+tb_recover_orbit_slip The same with the orbit ID of link 3.
+tb_crc_midframe       One payload bit of word 31 is flipped in one frame each of link 0, link 3
+                      and the muon link. Only those events are flagged, with crc on that link.
+tb_event_timeout      One frame each of links 1, 2 and the muon link has its trailer on the
+                      deadline ``W(k)``. Only those events are flagged, with missing on that
+                      link.
+tb_resync_ctrl        ``CTRL.RESYNC`` is written in mid-orbit and performed at the next bc0.
+                      The last old-phase slot loses every link, the new phase requalifies, and
+                      the resync bit, the counters and the first bit-exact event are checked.
+tb_resync_bc0_error   The same after a misplaced bc0, which also sets the bc0 bit of the next
+                      event.
+tb_bc0_late           The bc0 of the second orbit is three clocks late. The orbit ID in the
+                      trailers of every event is checked against the model and against the
+                      source's own count of bc0 pulses.
+tb_bc0_late_ocr       The same with an ``ocr_i`` pulse between the missed orbit start and the
+                      late bc0.
+tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
+                      region, 72 over links 2 and 3, and a track on every word of links 0
+                      and 1. Every event must be bit-exact.
+===================== ===================================================================
+
+The recovery figures below were measured with ``make test TEST_FILTER='tb_re*'``. Each one is the
+number of slots against the target of 594. With ``QUAL_COUNT`` at 4 a link is delivered again in
+the fifth slot, and at 255 in the 256th, so even the largest qualification count stays well within
+one orbit.
+
+===================== ========================================== =======
+test                  recovery                                   slots
+===================== ========================================== =======
+tb_recover_link_down  link 1 (track), ``QUAL_COUNT`` 4           5
+tb_recover_link_down  link 3 (hadronic), ``QUAL_COUNT`` 4        5
+tb_recover_qual_max   links 1 and 3, ``QUAL_COUNT`` 255          256
+tb_recover_bx_slip    link 0 after the crossing ID slip          5
+tb_recover_orbit_slip link 3 after the orbit ID slip             5
+tb_resync_ctrl        all links after ``CTRL.RESYNC``            5
+tb_resync_bc0_error   all links after the misplaced bc0          5
+===================== ========================================== =======
+
 Mutants
 =======
 
