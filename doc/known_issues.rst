@@ -10,12 +10,9 @@ without failing it.
 Failing tests
 =============
 
-* ``tb_bc0_late`` fails. When ``bc0_i`` arrives a few clocks late, the timebase increments the
-  orbit number both at the orbit start that missed its bc0 and at the resynchronization on the
-  late bc0. The rule for a late bc0 in the interface specification (Orbit and timebase) keeps the
-  number at the second of the two, so every trailer after the late bc0 carries an orbit ID one
-  above the model and the source's count of bc0 pulses. The last complete run of ``make test``
-  before that rule was added passed all 90 tests.
+None. The last complete run of ``make test`` passed all 90 tests. The ten recovery and load
+tests added since then pass in their own runs, as do the other top-level tests on the small
+build, but no complete run of ``make test`` has been made with them.
 
 Features and sign-off steps not built yet
 =========================================
