@@ -504,8 +504,12 @@ task automatic test_bc0_shift(input int delta);
     fail($sformatf(
          "%0d events carry the skipped bit, expected %0d", skipped, expected_skips(resync_at)));
   end
+  // Region overflow depends on the event's data, so only the other bits must be clear
   foreach (sb.seen[i]) begin
-    if (sb.seen[i].start > resync_at + 20 * SLOT_CLOCKS && sb.seen[i].error_word() != 0) begin
+    word_t flags;
+    flags = sb.seen[i].error_word();
+    flags[56:48] = 0;
+    if (sb.seen[i].start > resync_at + 20 * SLOT_CLOCKS && flags != 0) begin
       fail($sformatf(
            "slot %0d after realignment has error word %016h",
            sb.seen[i].slot,
