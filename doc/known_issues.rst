@@ -10,7 +10,7 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all 90 tests. The ten recovery and load
+None. The last complete run of ``make test`` passed all 90 tests. The eleven recovery and load
 tests added since then pass in their own runs, as do the other top-level tests on the small
 build, but no complete run of ``make test`` has been made with them.
 
@@ -42,6 +42,11 @@ Known weaknesses
   same clock, so ``CB_CORRECTED`` counts one correction where there were two.
 * The three-link chain case of the link clamp is tested across a phi edge only, not across an
   eta edge.
+* A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
+  so the orbit number is incremented at both orbit starts and runs one above the upstream count.
+  Every frame then has an ID error and no link qualifies until the next ``ocr_i``. This follows
+  the specification, and no top-level test covers it. The late bc0 itself is tested at 3 and at
+  19,601 clocks.
 * The large build runs only a smoke test at the top level. Its units run their own tests on both
   builds.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the

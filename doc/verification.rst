@@ -111,6 +111,9 @@ tb_bc0_late           The bc0 of the second orbit is three clocks late. The orbi
                       source's own count of bc0 pulses.
 tb_bc0_late_ocr       The same with an ``ocr_i`` pulse between the missed orbit start and the
                       late bc0.
+tb_bc0_late_far       The same with the bc0 19,601 clocks late, the latest that still counts
+                      as the late bc0 of its orbit, so about 300 old-phase slots carry the
+                      orbit ID of the missed orbit start.
 tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
                       region, 72 over links 2 and 3, and a track on every word of links 0
                       and 1. Every event must be bit-exact.

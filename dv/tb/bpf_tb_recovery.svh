@@ -531,6 +531,7 @@ task automatic run_recovery(output bit found);
     "tb_resync_ctrl": test_resync(0);
     "tb_resync_bc0_error": test_resync(1);
     "tb_load_hadronic": test_load_hadronic();
+    "tb_bc0_late_far": test_bc0_shift(ORBIT_CLOCKS / 2 - 1);
     default: found = 0;
   endcase
 endtask
