@@ -51,14 +51,15 @@ Known weaknesses
   event with more than 255 corrections.
 * The candidate buffer raises one scrub-correction pulse when both of its banks write back in the
   same clock, so ``CB_CORRECTED`` counts one correction where there were two.
-* No test loads 72 hadronic clusters into one small-build event.
 * The large-build tests at the top level run at one seed each, two for the generated occupancy and
   edge events.
-* A core-side read that starts in the first pclk cycle after a core reset may fall within the two
-  clocks in which the core still holds its reset. ``tb_large_reset_reads`` then accepts either a
-  normal read or ``PSLVERR`` with data zero, because the model does not follow the reset release.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
+* A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
+  so the orbit number is incremented at both orbit starts and runs one above the upstream count.
+  Every frame then has an ID error and no link qualifies until the next ``ocr_i``. This follows
+  the specification, and no top-level test covers it. The late bc0 itself is tested at 3 and at
+  19,601 clocks.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
   top-level testbench and the larger unit testbenches.
 * Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole

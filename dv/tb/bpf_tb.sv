@@ -1033,6 +1033,7 @@ module bpf_tb;
 
   `include "bpf_tb_tests.svh"
   `include "bpf_tb_large.svh"
+  `include "bpf_tb_recovery.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_occupancy";
