@@ -3,6 +3,7 @@ rtl/common/bpf_secded_pkg.sv
 rtl/common/bpf_ram_1r1w.sv
 rtl/common/bpf_secded_enc.sv
 rtl/common/bpf_secded_dec.sv
+rtl/common/bpf_ecc_ram.sv
 rtl/common/bpf_crc32_64.sv
 rtl/common/bpf_sync_2ff.sv
 rtl/common/bpf_reset_sync.sv

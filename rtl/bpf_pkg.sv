@@ -381,14 +381,18 @@ package bpf_pkg;
   localparam int unsigned OUT_LINKS = 2;
   localparam int unsigned OUT_WORDS = 66;
 
+  // Per-event correction counts, wide enough for every word of an event
+  localparam int unsigned EB_CORRECTED_W = $clog2(MAX_LINKS * PAYLOAD_WORDS + 1);
+  localparam int unsigned CB_CORRECTED_W = $clog2(MAX_REGIONS * REGION_TOP + 1);
+
   // Per-event ingress report
   typedef struct packed {
-    logic [MAX_LINKS-1:0] crc;
-    logic [MAX_LINKS-1:0] id_mismatch;
-    logic [MAX_LINKS-1:0] missing;
-    logic [MAX_LINKS-1:0] lock_lost;
-    logic                 ecc_uncorrectable;
-    logic [7:0]           ecc_corrected;
+    logic [MAX_LINKS-1:0]      crc;
+    logic [MAX_LINKS-1:0]      id_mismatch;
+    logic [MAX_LINKS-1:0]      missing;
+    logic [MAX_LINKS-1:0]      lock_lost;
+    logic                      ecc_uncorrectable;
+    logic [EB_CORRECTED_W-1:0] ecc_corrected;
   } bpf_ingress_report_t;
 
   // Configuration, one bank per epoch

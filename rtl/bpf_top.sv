@@ -207,7 +207,7 @@ module bpf_top
   bpf_cand_t [NumRegions-1:0][1:0] cand_rd_data;
   logic [NumRegions-1:0][1:0] cand_rd_corrected;
   logic [NumRegions-1:0][1:0] cand_rd_uncorrectable;
-  logic [NumRegions-1:0] cb_scrub_corrected;
+  logic [NumRegions-1:0][1:0] cb_scrub_corrected;
 
   for (genvar r = 0; r < NumRegions; r++) begin : gen_engine
     bpf_region_engine #(
@@ -240,7 +240,7 @@ module bpf_top
   logic sorter_valid;
   bpf_tag_t sorter_tag;
   logic sorter_uncorrectable;
-  logic [7:0] sorter_corrected;
+  logic [CB_CORRECTED_W-1:0] sorter_corrected;
 
   bpf_global_sorter #(
       .LARGE(LARGE)
@@ -267,8 +267,8 @@ module bpf_top
   bpf_error_word_t err_word;
   logic err_word_valid;
   bpf_tag_t err_word_tag;
-  logic ob_corrected;
-  logic ob_uncorrectable;
+  logic [1:0] ob_corrected;
+  logic [1:0] ob_uncorrectable;
   logic event_sent;
 
   bpf_output_framer u_output_framer (

@@ -25,7 +25,7 @@ module bpf_global_sorter #(
     output logic                                                       report_valid_o,
     output bpf_pkg::bpf_tag_t                                          report_tag_o,
     output logic                                                       report_uncorrectable_o,
-    output logic                [                            7:0]      report_corrected_o
+    output logic                [    bpf_pkg::CB_CORRECTED_W-1:0]      report_corrected_o
 );
 
   import bpf_pkg::*;
@@ -430,18 +430,18 @@ module bpf_global_sorter #(
               clk_i, rst_ni)
 
   // ECC report, one per event once the reads are in
-  logic                    flags_valid_q;
-  logic                    flags_first_q;
-  logic                    flags_last_q;
-  logic [2*NumRegions-1:0] flags_corrected_q;
-  logic                    flags_uncorrectable_q;
-  logic [             8:0] corrected_count_q;
-  logic                    uncorrectable_q;
-  logic [             8:0] corrected_sum;
-  logic                    uncorrectable_sum;
-  logic                    report_valid_q;
-  logic                    report_uncorrectable_q;
-  logic [             7:0] report_corrected_q;
+  logic                      flags_valid_q;
+  logic                      flags_first_q;
+  logic                      flags_last_q;
+  logic [  2*NumRegions-1:0] flags_corrected_q;
+  logic                      flags_uncorrectable_q;
+  logic [CB_CORRECTED_W-1:0] corrected_count_q;
+  logic                      uncorrectable_q;
+  logic [CB_CORRECTED_W-1:0] corrected_sum;
+  logic                      uncorrectable_sum;
+  logic                      report_valid_q;
+  logic                      report_uncorrectable_q;
+  logic [CB_CORRECTED_W-1:0] report_corrected_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -459,7 +459,7 @@ module bpf_global_sorter #(
     end
   end
 
-  assign corrected_sum = (flags_first_q ? 9'd0 : corrected_count_q) + 9'($countones(
+  assign corrected_sum = (flags_first_q ? '0 : corrected_count_q) + CB_CORRECTED_W'($countones(
       flags_corrected_q
   ));
   assign uncorrectable_sum = (!flags_first_q && uncorrectable_q) || flags_uncorrectable_q;
@@ -479,7 +479,7 @@ module bpf_global_sorter #(
       report_valid_q <= flags_last_q;
       if (flags_last_q) begin
         report_uncorrectable_q <= uncorrectable_sum;
-        report_corrected_q     <= corrected_sum[8] ? 8'hFF : corrected_sum[7:0];
+        report_corrected_q     <= corrected_sum;
       end
     end
   end

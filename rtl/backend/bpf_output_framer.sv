@@ -23,8 +23,8 @@ module bpf_output_framer (
     output bpf_pkg::bpf_word_t       [1:0] out_data_o,
     output logic                     [1:0] out_valid_o,
     output logic                     [1:0] out_ctrl_o,
-    output logic                           ob_corrected_o,
-    output logic                           ob_uncorrectable_o,
+    output logic                     [1:0] ob_corrected_o,
+    output logic                     [1:0] ob_uncorrectable_o,
     output logic                           event_sent_o
 );
 
@@ -258,29 +258,16 @@ module bpf_output_framer (
   assign out_ctrl_o   = out_ctrl_q;
   assign event_sent_o = event_sent_q;
 
-  // ECC counts, one pulse per error even when both links report on one clock
-  logic [7:0] corrected_due_q;
-  logic [7:0] uncorrectable_due_q;
-
-  function automatic logic [7:0] drain(input logic [7:0] due, input logic [1:0] found);
-    logic [8:0] total;
-
-    total = 9'(due) + 9'(found[0]) + 9'(found[1]) - 9'(due != '0);
-    return total[8] ? 8'hFF : total[7:0];
-  endfunction
-
+  // ECC counts of both links
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      corrected_due_q     <= '0;
-      uncorrectable_due_q <= '0;
+      ob_corrected_o     <= '0;
+      ob_uncorrectable_o <= '0;
     end else begin
-      corrected_due_q     <= drain(corrected_due_q, buffer_corrected);
-      uncorrectable_due_q <= drain(uncorrectable_due_q, buffer_uncorrectable);
+      ob_corrected_o     <= 2'(buffer_corrected[0]) + 2'(buffer_corrected[1]);
+      ob_uncorrectable_o <= 2'(buffer_uncorrectable[0]) + 2'(buffer_uncorrectable[1]);
     end
   end
-
-  assign ob_corrected_o     = (corrected_due_q != '0);
-  assign ob_uncorrectable_o = (uncorrectable_due_q != '0);
 
   // Tags at every handoff
   bpf_tag_t [1:0] bank_tag_q;

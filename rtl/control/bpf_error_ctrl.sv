@@ -14,44 +14,44 @@ module bpf_error_ctrl
 #(
     parameter bit LARGE = 1'b0
 ) (
-    input  logic                                         clk_i,
-    input  logic                                         rst_ni,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
     // Only the slot start and frame strobes are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpf_sched_t                                   sched_i,
+    input  bpf_sched_t                                        sched_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bpf_tb_flags_t                                tb_flags_i,
-    input  logic                                         skip_pulse_i,
-    input  logic                                         resync_pulse_i,
-    input  logic                                         bc0_error_pulse_i,
-    input  logic                                         running_i,
-    input  logic                                         resync_active_i,
-    input  logic                                         ingress_valid_i,
-    input  bpf_ingress_report_t                          ingress_report_i,
-    input  bpf_tag_t                                     ingress_tag_i,
-    input  logic                [  num_links(LARGE)-1:0] eb_scrub_corrected_i,
-    input  bpf_link_state_e     [  num_links(LARGE)-1:0] link_state_i,
-    input  logic                                         region_valid_i,
-    input  bpf_tag_t                                     region_tag_i,
-    input  bpf_region_report_t  [num_regions(LARGE)-1:0] region_report_i,
-    input  logic                [num_regions(LARGE)-1:0] cb_scrub_corrected_i,
-    input  logic                                         sorter_valid_i,
-    input  bpf_tag_t                                     sorter_tag_i,
-    input  logic                                         sorter_uncorrectable_i,
-    input  logic                [                   7:0] sorter_corrected_i,
-    input  logic                                         ob_corrected_i,
-    input  logic                                         ob_uncorrectable_i,
-    input  logic                                         event_sent_i,
-    input  logic                                         clear_i,
-    input  logic                                         epoch_i,
-    input  logic                                         abort_apb_i,
-    input  logic                                         rd_req_i,
-    input  bpf_addr_t                                    rd_addr_i,
-    output bpf_data_t                                    rd_data_o,
-    output logic                                         rd_ack_o,
-    output bpf_error_word_t                              err_word_o,
-    output logic                                         err_word_valid_o,
-    output bpf_tag_t                                     err_word_tag_o
+    input  bpf_tb_flags_t                                     tb_flags_i,
+    input  logic                                              skip_pulse_i,
+    input  logic                                              resync_pulse_i,
+    input  logic                                              bc0_error_pulse_i,
+    input  logic                                              running_i,
+    input  logic                                              resync_active_i,
+    input  logic                                              ingress_valid_i,
+    input  bpf_ingress_report_t                               ingress_report_i,
+    input  bpf_tag_t                                          ingress_tag_i,
+    input  logic                [  num_links(LARGE)-1:0]      eb_scrub_corrected_i,
+    input  bpf_link_state_e     [  num_links(LARGE)-1:0]      link_state_i,
+    input  logic                                              region_valid_i,
+    input  bpf_tag_t                                          region_tag_i,
+    input  bpf_region_report_t  [num_regions(LARGE)-1:0]      region_report_i,
+    input  logic                [num_regions(LARGE)-1:0][1:0] cb_scrub_corrected_i,
+    input  logic                                              sorter_valid_i,
+    input  bpf_tag_t                                          sorter_tag_i,
+    input  logic                                              sorter_uncorrectable_i,
+    input  logic                [    CB_CORRECTED_W-1:0]      sorter_corrected_i,
+    input  logic                [                   1:0]      ob_corrected_i,
+    input  logic                [                   1:0]      ob_uncorrectable_i,
+    input  logic                                              event_sent_i,
+    input  logic                                              clear_i,
+    input  logic                                              epoch_i,
+    input  logic                                              abort_apb_i,
+    input  logic                                              rd_req_i,
+    input  bpf_addr_t                                         rd_addr_i,
+    output bpf_data_t                                         rd_data_o,
+    output logic                                              rd_ack_o,
+    output bpf_error_word_t                                   err_word_o,
+    output logic                                              err_word_valid_o,
+    output bpf_tag_t                                          err_word_tag_o
 );
 
   localparam int unsigned NumLinks = num_links(LARGE);
@@ -59,6 +59,7 @@ module bpf_error_ctrl
   localparam int unsigned RingSize = 8;
   localparam int unsigned CountW = 32;
   localparam int unsigned IncW = 12;
+  localparam int unsigned FlagBits = (2 * MAX_REGIONS > MAX_LINKS) ? 2 * MAX_REGIONS : MAX_LINKS;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [IncW-1:0] inc_t;
@@ -69,10 +70,10 @@ module bpf_error_ctrl
     return sum[CountW] ? '1 : sum[CountW-1:0];
   endfunction
 
-  function automatic inc_t ones(logic [MAX_LINKS-1:0] bits);
+  function automatic inc_t ones(logic [FlagBits-1:0] bits);
     inc_t total;
     total = '0;
-    for (int unsigned i = 0; i < MAX_LINKS; i++) begin
+    for (int unsigned i = 0; i < FlagBits; i++) begin
       total = total + inc_t'(bits[i]);
     end
     return total;
@@ -165,14 +166,14 @@ module bpf_error_ctrl
   inc_t [ECC_COUNTERS-1:0] ecc_inc_q;
   logic [TB_COUNTERS-1:0] tb_inc_q;
 
-  logic [MAX_LINKS-1:0] eb_scrub;
-  logic [MAX_LINKS-1:0] cb_scrub;
+  logic [FlagBits-1:0] eb_scrub;
+  logic [FlagBits-1:0] cb_scrub;
 
   always_comb begin
     eb_scrub = '0;
     eb_scrub[NumLinks-1:0] = eb_scrub_corrected_i;
     cb_scrub = '0;
-    cb_scrub[NumRegions-1:0] = cb_scrub_corrected_i;
+    cb_scrub[2*NumRegions-1:0] = cb_scrub_corrected_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

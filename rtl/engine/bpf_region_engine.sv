@@ -25,7 +25,7 @@ module bpf_region_engine
     output bpf_cand_t         [1:0] cand_rd_data_o,
     output logic              [1:0] cand_rd_corrected_o,
     output logic              [1:0] cand_rd_uncorrectable_o,
-    output logic                    scrub_corrected_o
+    output logic              [1:0] scrub_corrected_o
 );
 
   bpf_linked_t                        linked;

@@ -142,8 +142,8 @@ module bpf_ingress
   logic      [NumLinks-1:0] missing;
   logic      [NumLinks-1:0] lock_lost;
   bpf_word_t [NumLinks-1:0] decoded;
-  logic      [NumLinks-1:0] single_err;
-  logic      [NumLinks-1:0] double_err;
+  logic      [NumLinks-1:0] read_corrected;
+  logic      [NumLinks-1:0] read_uncorrectable;
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     logic            write;
@@ -187,17 +187,17 @@ module bpf_ingress
     );
 
     bpf_event_buffer u_buffer (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .write_i          (write),
-        .write_addr_i     (write_addr),
-        .write_data_i     (write_data),
-        .read_i           (read),
-        .read_addr_i      (read_addr),
-        .read_data_o      (decoded[l]),
-        .read_single_o    (single_err[l]),
-        .read_double_o    (double_err[l]),
-        .scrub_corrected_o(scrub_corrected_o[l])
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .write_i             (write),
+        .write_addr_i        (write_addr),
+        .write_data_i        (write_data),
+        .read_i              (read),
+        .read_addr_i         (read_addr),
+        .read_data_o         (decoded[l]),
+        .read_corrected_o    (read_corrected[l]),
+        .read_uncorrectable_o(read_uncorrectable[l]),
+        .scrub_corrected_o   (scrub_corrected_o[l])
     );
 
     `BPF_ASSERT(VerdictTag, sched_i.row_release.pulse |-> verdict_tag[l] == sched_i.row_release.tag,
@@ -248,23 +248,23 @@ module bpf_ingress
 
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      fixed[l] = event_deliver_q[l] && single_err[l];
-      dropped[l] = event_deliver_q[l] && double_err[l];
-      row_data_d[l] = (event_deliver_q[l] && !double_err[l] && decoded[l][WORD_W-1]) ?
+      // Every link counts, because the RAM counts a stored error at its first read only
+      fixed[l] = read_corrected[l];
+      dropped[l] = event_deliver_q[l] && read_uncorrectable[l];
+      row_data_d[l] = (event_deliver_q[l] && !read_uncorrectable[l] && decoded[l][WORD_W-1]) ?
           decoded[l] : '0;
     end
   end
 
-  logic                       out_valid_q;
-  logic      [           5:0] out_row_q;
-  bpf_word_t [  NumLinks-1:0] out_data_q;
-  logic      [CountWidth-1:0] fixed_count_q;
-  logic                       dropped_q;
-  logic      [           7:0] fixed_total_q;
-  logic                       dropped_total_q;
-  logic      [           8:0] fixed_sum;
-  logic      [           7:0] fixed_total;
-  logic                       dropped_total;
+  logic                           out_valid_q;
+  logic      [               5:0] out_row_q;
+  bpf_word_t [      NumLinks-1:0] out_data_q;
+  logic      [    CountWidth-1:0] fixed_count_q;
+  logic                           dropped_q;
+  logic      [EB_CORRECTED_W-1:0] fixed_total_q;
+  logic                           dropped_total_q;
+  logic      [EB_CORRECTED_W-1:0] fixed_total;
+  logic                           dropped_total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -284,9 +284,8 @@ module bpf_ingress
     out_data_q <= row_data_d;
   end
 
-  // Saturating count of corrections over the rows so far
-  assign fixed_sum = (out_row_q == '0 ? 9'd0 : {1'b0, fixed_total_q}) + 9'(fixed_count_q);
-  assign fixed_total = fixed_sum[8] ? 8'hFF : fixed_sum[7:0];
+  // Corrections over the rows so far
+  assign fixed_total   = (out_row_q == '0 ? '0 : fixed_total_q) + EB_CORRECTED_W'(fixed_count_q);
   assign dropped_total = dropped_q || (out_row_q != '0 && dropped_total_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -173,9 +173,9 @@ module tb_bpf_output_framer;
   function automatic void flip(input int link, input int unsigned addr,
                                input int unsigned bit_index);
     if (link == 0) begin
-      u_dut.g_link[0].u_buffer.u_ram.flip_bit(addr, bit_index);
+      u_dut.g_link[0].u_buffer.u_ecc_ram.flip_bit(addr, bit_index);
     end else begin
-      u_dut.g_link[1].u_buffer.u_ram.flip_bit(addr, bit_index);
+      u_dut.g_link[1].u_buffer.u_ecc_ram.flip_bit(addr, bit_index);
     end
   endfunction
 

@@ -571,7 +571,7 @@ module tb_bpf_ingress #(
       while (flips[g].size() > 0) begin
         flip_t f;
         f = flips[g].pop_front();
-        u_dut.g_link[g].u_buffer.u_ram.flip_bit(f.addr, f.bit_index);
+        u_dut.g_link[g].u_buffer.u_ecc_ram.flip_bit(f.addr, f.bit_index);
       end
     end
   end

@@ -61,8 +61,8 @@ module tb_bpf_cand_buffer;
   endfunction
 
   function automatic void flip(int unsigned bank, int unsigned addr, int unsigned bit_index);
-    if (bank == 0) u_dut.g_bank[0].u_ram.flip_bit(addr, bit_index);
-    else u_dut.g_bank[1].u_ram.flip_bit(addr, bit_index);
+    if (bank == 0) u_dut.g_bank[0].u_ecc_ram.flip_bit(addr, bit_index);
+    else u_dut.g_bank[1].u_ecc_ram.flip_bit(addr, bit_index);
   endfunction
 
   // One clock: check the outputs of this clock, then drive the inputs of this clock
