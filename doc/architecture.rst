@@ -99,8 +99,9 @@ row_tag          bpf_tag_t             event tag
 ================ ===================== ==================================================
 
 The ingress report (``bpf_ingress_report_t``) with its tag pulses once per event after the last
-row. Each event buffer has a scrubber that uses the four read cycles per slot that the release
-leaves idle.
+row. Only the buffers of delivered links are read, so the scrubber of an undelivered link has
+the whole slot, and a delivered link's scrubber uses the four read cycles per slot that the
+release leaves idle.
 
 Regionizer (``bpf_regionizer``)
 -------------------------------
@@ -143,9 +144,9 @@ One engine per region, with four stages.
   the sorter at ``W + 215``.
 * The region sorter (``bpf_region_sorter``) orders the 68 slots by pT and index and writes ranks
   0 to 31 into the candidate buffer by ``W + 285``.
-* The candidate buffer (``bpf_cand_buffer``) has two banks, even ranks and odd ranks, each a 1R1W
-  RAM of 32 words of 72 bits (two events of 16 words), with its own scrubber. The global sorter
-  reads both banks at one address per clock, so a region can supply two ranks per clock.
+* The candidate buffer (``bpf_cand_buffer``) has two banks, even ranks and odd ranks, each a
+  ``bpf_ecc_ram`` of 32 words (two events of 16 words). The global sorter reads both banks at one
+  address per clock, so a region can supply two ranks per clock.
 
 Global sorter (``bpf_global_sorter``)
 -------------------------------------
@@ -160,8 +161,8 @@ as 64 pairs on consecutive clocks.
 Output framer (``bpf_output_framer``)
 -------------------------------------
 
-The framer writes the merged pairs into the output buffer, one 1R1W RAM per output link with
-SECDED, two events deep, latches the vertex word and error word of the event at ``W + 360``, and
+The framer writes the merged pairs into the output buffer, one ``bpf_ecc_ram`` per output link,
+two events deep, latches the vertex word and error word of the event at ``W + 360``, and
 from ``W + 397`` reads the event out so that word 0 leaves at ``W + 399``. The CRC is computed
 on the outgoing words, one word per clock, and placed in the trailer.
 
@@ -200,6 +201,61 @@ event buffer              link           128 x 72     two slots, SECDED, scrubbe
 candidate buffer          region, parity 2 x 32 x 72  even and odd ranks, SECDED, scrubbed
 output buffer             output link    128 x 72     two events, SECDED, scrubbed
 ========================= ============== ============ ========================================
+
+Protected RAM
+-------------
+
+``bpf_ecc_ram`` encodes every write on the way into its ``bpf_ram_1r1w`` and decodes every read
+on the way out. A live read returns the corrected word ``READ_LATENCY`` clocks after the address.
+At a latency of three a register sits between the RAM and the decoder, which the event buffer uses
+to keep the decoder off the RAM's output path.
+
+On every clock without a live read for which the user raises ``scrub_grant_i``, the scrubber reads
+its next location, in address order. A single-bit error it finds goes into a one-word write-back
+register, which is written on the next clock without a live write. A write to the location between
+the scrub read and the write-back cancels it, so a live write always wins. A correction found while
+another one waits is dropped, and the next sweep finds it again. The scrubber never writes back a
+double-bit error.
+
+We count with one quiet bit per word. Reset sets every quiet bit, the read that counts a correction
+sets the bit of its word, and every write to the word clears it, live or write-back. A read counts
+a correction only when the quiet bit is clear, so a stored error adds exactly one however often the
+word is read, and the random contents after power-up never count. A read still in the pipeline
+also takes over a correction that an earlier read of the same word finds before it decides. For
+example, a scrub read and a live read of one flipped word on consecutive clocks count once,
+because the live read sees the scrub read's mark before it decides. A single read port gives at
+most one correction per RAM and clock, so a live correction and a scrub correction are separate
+outputs that are never both set. The quiet bits cost one flop per word, 1,216 in the small build
+and 2,880 in the large build.
+
+==================== ====== ===================================================================
+port                 dir    function
+==================== ====== ===================================================================
+write_i              in     live write of ``write_data_i`` (64 bits) at ``write_addr_i``
+read_i               in     live read at ``read_addr_i``
+scrub_grant_i        in     the scrubber may use the read port on clocks without a live read
+read_valid_o         out    ``read_data_o`` holds the corrected word of a live read
+read_corrected_o     out    the live read counted a single-bit correction
+read_uncorrectable_o out    the live read found a double-bit error
+scrub_corrected_o    out    a scrub read counted a single-bit correction
+==================== ====== ===================================================================
+
+Every buffer grants the scrubber all its idle read clocks. The sweep periods below follow from the
+schedule, with an event in every slot. They are well inside the 128 slots of the interface
+specification.
+
+================ ======== ============ ================================= ====================
+buffer           latency  locations    idle read clocks per slot         full sweep
+================ ======== ============ ================================= ====================
+event buffer     3        128          4 (66 for an undelivered link)    32 slots
+candidate bank   2        32           50                                1 slot
+output buffer    2        128          2                                 64 slots
+================ ======== ============ ================================= ====================
+
+The candidate buffer reports one scrub correction per bank, and the output framer adds the flags of
+both links, so two corrections on one clock count two. The per-event counts in the ingress report
+(``EB_CORRECTED_W`` bits) and the global sorter's report (``CB_CORRECTED_W`` bits) hold a
+correction in every word an event reads, 992 and 288 in the large build, so they never saturate.
 
 Fault injection in simulation
 -----------------------------

@@ -577,7 +577,8 @@ The scrubber reads every location of its buffer at least once every 128 slots. I
 back or counts a word with a double-bit error. A word that holds a single-bit error adds exactly
 one to its buffer's ``CORRECTED`` counter, at the first read that corrects it, live or scrub,
 however often it is read before it is written again. Two corrections found on the same clock
-count two.
+count two. A word counts only once it has been written after the last core reset, so the random
+contents at power-up are never counted.
 
 Registers
 =========

@@ -31,13 +31,9 @@ Known weaknesses
 ================
 
 * The reference model does not model memory errors. The ``ecc`` and late-error bits and the six
-  memory counters are checked only in the unit tests of the event buffer, the candidate buffer,
-  the output buffer and the global sorter, never at the top level.
-* The per-event count of single-bit corrections in the ingress report is 8 bits and saturates at
-  255, and so does the global sorter's, so ``EB_CORRECTED`` and ``CB_CORRECTED`` undercount an
-  event with more than 255 corrections.
-* The candidate buffer raises one scrub-correction pulse when both of its banks write back in the
-  same clock, so ``CB_CORRECTED`` counts one correction where there were two.
+  memory counters are checked only in the unit tests of the protected RAM, the event buffer, the
+  candidate buffer, the output buffer, the global sorter and the error controller, never at the
+  top level.
 * The three-link chain case of the link clamp is tested across a phi edge only, not across an
   eta edge.
 * No test loads 72 hadronic clusters into one small-build event.
@@ -54,10 +50,8 @@ Known weaknesses
   minutes without a result. Most of that logic is the inverse table of the pile-up lanes: each of
   the 32 lanes of an engine reads the table at two indices, which synthesizes to about 7 kbit of
   table logic per lane (about 5,900 cells). Sharing or narrowing the table is open.
-* The event buffer, the candidate buffer and the output buffer each carry their own SECDED
-  write, decode and scrubber logic, with different read latencies and start-up rules. One
-  protected-RAM module behind the RAM wrapper should serve all three. The two linkers likewise
-  repeat their side-band delay lines and closest-match logic around the shared distance module.
+* The two linkers repeat their side-band delay lines and closest-match logic around the shared
+  distance module.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached

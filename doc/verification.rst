@@ -24,8 +24,8 @@ to choose where the text was open are listed in ``dv/model/NOTES.md`` and have s
 into the specification.
 
 The model does not inject memory errors. Memory protection is covered by the unit tests of the
-event buffer, the candidate buffer and the output buffer, which flip stored bits through the RAM
-model.
+protected RAM, the event buffer, the candidate buffer and the output buffer, which flip stored bits
+through the RAM model.
 
 ``make weights`` runs the model's fixed-point weight path on 144,000 neutrals in 4,000 generated
 regions, with medians placed close to the neutrals' alpha for most of them and inverse RMS over
@@ -52,7 +52,10 @@ Tests
 folder                what the tests check
 ===================== =====================================================================
 dv/unit/common        SECDED with every single and double error, CRC-32 against a bitwise C
-                      reference, the RAM model, the pulse synchronizer
+                      reference, the RAM model, the pulse synchronizer, the protected RAM
+                      against a model of the counting rule (two RAMs on shared controls,
+                      random flips, scrub races with live writes, write-backs held off by
+                      write bursts, a reset in mid-traffic)
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
                       ocr, reset in mid-traffic
 dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID errors, bad control
@@ -65,6 +68,7 @@ dv/unit/pu_weight     the fixed-point weighting against a C implementation and d
 dv/unit/region_sorter sort order and ties, the candidate buffer with ECC flips and scrubbing
 dv/unit/engine        a whole region engine against the model
 dv/unit/global_sorter merge order and ties, all ranks in one region, fixed merge time, ECC
+                      with a correction in every word of an event
 dv/unit/framer        output timing, words and trailer CRC, output buffer ECC and scrubbing
 dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment
 dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access

@@ -2,7 +2,7 @@
 // buffers. Live reads return the corrected word READ_LATENCY clocks later, and on every clock
 // without a live read that the user grants, the scrubber reads its next location and writes a
 // corrected word back on a free write clock. We keep one quiet bit per word, set at reset and by
-// the read that counts a correction and cleared by a live write, so each stored error is counted
+// the read that counts a correction and cleared by every write, so each stored error is counted
 // once and the random start contents are never counted.
 
 `include "bpf_assert.svh"
@@ -93,7 +93,7 @@ module bpf_ecc_ram
       .rdata_o(ram_rdata)
   );
 
-  // Quiet bits, a live write wins over a mark on the same clock
+  // Quiet bits, a write wins over a mark on the same clock
   logic  [DEPTH-1:0] quiet_q;
   logic              found;
   logic              mark;
@@ -106,15 +106,15 @@ module bpf_ecc_ram
       if (mark) begin
         quiet_q[mark_addr] <= 1'b1;
       end
-      if (write_i) begin
-        quiet_q[write_addr_i] <= 1'b0;
+      if (ram_we) begin
+        quiet_q[ram_waddr] <= 1'b0;
       end
     end
   end
 
   // Reads in flight. A read takes the quiet bit of its word and then any correction that an
-  // earlier read of the same word finds before it decides, so the word is counted once. A live
-  // write to the location after the read marks it dirty, because the word it read is gone.
+  // earlier read of the same word finds before it decides, so the word is counted once. A write
+  // to the location after the read marks it dirty, because the word it read is gone.
   typedef struct packed {
     logic  live;
     logic  scrub;
@@ -132,7 +132,7 @@ module bpf_ecc_ram
     first_d.scrub = scrub_read;
     first_d.addr  = ram_raddr;
     first_d.quiet = quiet_q[ram_raddr] || (mark && mark_addr == ram_raddr);
-    first_d.dirty = write_i && write_addr_i == ram_raddr;
+    first_d.dirty = ram_we && ram_waddr == ram_raddr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -147,7 +147,7 @@ module bpf_ecc_ram
     read_t second_q;
     logic  split_q;
 
-    // The read ahead saw the same word only when no live write came between the two reads
+    // The read ahead saw the same word only when no write came between the two reads
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         split_q  <= 1'b0;
@@ -156,7 +156,7 @@ module bpf_ecc_ram
         split_q        <= first_q.dirty;
         second_q       <= first_q;
         second_q.quiet <= first_q.quiet || (found && !split_q && last.addr == first_q.addr);
-        second_q.dirty <= first_q.dirty || (write_i && write_addr_i == first_q.addr);
+        second_q.dirty <= first_q.dirty || (ram_we && ram_waddr == first_q.addr);
       end
     end
 
@@ -221,7 +221,7 @@ module bpf_ecc_ram
   // Scrub write-back. A correction found while an earlier one still waits is dropped, and the
   // next sweep finds it again without counting it.
   assign writeback_arm = last.scrub && single_err && !last.dirty &&
-      !(write_i && write_addr_i == last.addr);
+      !(ram_we && ram_waddr == last.addr);
   assign writeback_take = writeback_arm && (!writeback_q || writeback_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -1,8 +1,8 @@
 // Link ingress: one lane and one event buffer per link, and the release of each event's rows.
 // Link inputs and the strobes the lanes use are registered once here, so every lane sees the
-// same one-clock delay. From row_release the buffers of all links are read in lockstep, one
-// row per clock, and the decoded words of undelivered links, null words and words with a
-// double-bit error are zeroed. The event report follows the last row.
+// same one-clock delay. From row_release the buffers of the delivered links are read in lockstep,
+// one row per clock, and the rows of undelivered links, null words and words with a double-bit
+// error are zeroed. The event report follows the last row.
 
 `include "bpf_assert.svh"
 
@@ -145,10 +145,37 @@ module bpf_ingress
   logic      [NumLinks-1:0] read_corrected;
   logic      [NumLinks-1:0] read_uncorrectable;
 
+  // Verdicts of the event, latched at the release start
+  logic      [NumLinks-1:0] event_deliver_q;
+  logic      [NumLinks-1:0] event_crc_q;
+  logic      [NumLinks-1:0] event_id_q;
+  logic      [NumLinks-1:0] event_missing_q;
+  logic      [NumLinks-1:0] event_lock_lost_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_deliver_q <= '0;
+      event_crc_q <= '0;
+      event_id_q <= '0;
+      event_missing_q <= '0;
+      event_lock_lost_q <= '0;
+    end else if (sched_i.row_release.pulse) begin
+      event_deliver_q <= deliver;
+      event_crc_q <= crc_error;
+      event_id_q <= id_error;
+      event_missing_q <= missing;
+      event_lock_lost_q <= lock_lost;
+    end
+  end
+
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     logic            write;
     logic      [6:0] write_addr;
     bpf_word_t       write_data;
+    logic            link_read;
+
+    // Undelivered links are not read, so their clocks go to the scrubber
+    assign link_read = sched_i.row_release.pulse ? deliver[l] : release_q && event_deliver_q[l];
 
     bpf_link_lane #(
         .LINK(l)
@@ -192,7 +219,7 @@ module bpf_ingress
         .write_i             (write),
         .write_addr_i        (write_addr),
         .write_data_i        (write_data),
-        .read_i              (read),
+        .read_i              (link_read),
         .read_addr_i         (read_addr),
         .read_data_o         (decoded[l]),
         .read_corrected_o    (read_corrected[l]),
@@ -202,29 +229,6 @@ module bpf_ingress
 
     `BPF_ASSERT(VerdictTag, sched_i.row_release.pulse |-> verdict_tag[l] == sched_i.row_release.tag,
                 clk_i, rst_ni)
-  end
-
-  // Verdicts of the event, latched at the release start
-  logic [NumLinks-1:0] event_deliver_q;
-  logic [NumLinks-1:0] event_crc_q;
-  logic [NumLinks-1:0] event_id_q;
-  logic [NumLinks-1:0] event_missing_q;
-  logic [NumLinks-1:0] event_lock_lost_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      event_deliver_q <= '0;
-      event_crc_q <= '0;
-      event_id_q <= '0;
-      event_missing_q <= '0;
-      event_lock_lost_q <= '0;
-    end else if (sched_i.row_release.pulse) begin
-      event_deliver_q <= deliver;
-      event_crc_q <= crc_error;
-      event_id_q <= id_error;
-      event_missing_q <= missing;
-      event_lock_lost_q <= lock_lost;
-    end
   end
 
   // Row pipeline: read, RAM output, decode, zeroing
@@ -248,7 +252,6 @@ module bpf_ingress
 
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      // Every link counts, because the RAM counts a stored error at its first read only
       fixed[l] = read_corrected[l];
       dropped[l] = event_deliver_q[l] && read_uncorrectable[l];
       row_data_d[l] = (event_deliver_q[l] && !read_uncorrectable[l] && decoded[l][WORD_W-1]) ?

@@ -106,6 +106,7 @@ module tb_bpf_ecc_ram #(
   int unsigned double_scrubs = 0;
   int unsigned both_on_one_clock = 0;
   int unsigned write_races = 0;
+  int unsigned repairs = 0;
   int unsigned last_scrub_hit        [Rams] [DEPTH];
 
   function automatic void fail(string text);
@@ -191,6 +192,21 @@ module tb_bpf_ecc_ram #(
     @(negedge clk);
     now++;
     check_outputs();
+
+    // A word the scrubber has repaired is a new word, and its next error counts again
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      for (int unsigned addr = 0; addr < DEPTH; addr++) begin
+        if (model[ram][addr].written && model[ram][addr].flips == 1 && stored_word(
+                ram, addr
+            ) === encode(
+                model[ram][addr].data
+            )) begin
+          model[ram][addr].flips   = 0;
+          model[ram][addr].counted = 1'b0;
+          repairs++;
+        end
+      end
+    end
 
     // Bit flips only on written words that hold no error yet
     if (flip_both_at >= 0) begin
@@ -379,9 +395,10 @@ module tb_bpf_ecc_ram #(
              checks, errors, live_counts, scrub_counts, both_on_one_clock);
     $display("%0d repeated reads of a counted word, %0d double-bit reads, %0d double-bit scrubs",
              repeat_reads, double_reads, double_scrubs);
-    $display("%0d live writes soon after a scrub read found an error", write_races);
+    $display("%0d live writes soon after a scrub read found an error, %0d repairs", write_races,
+             repairs);
     if (live_counts == 0 || scrub_counts == 0 || both_on_one_clock == 0 || repeat_reads == 0 ||
-        double_reads == 0 || double_scrubs == 0 || write_races == 0) begin
+        double_reads == 0 || double_scrubs == 0 || write_races == 0 || repairs == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0 && checks > 0) begin

@@ -35,13 +35,13 @@ module tb_bpf_error_ctrl;
   logic region_valid;
   bpf_tag_t region_tag;
   bpf_region_report_t [NumRegions-1:0] region_report;
-  logic [NumRegions-1:0] cb_scrub;
+  logic [NumRegions-1:0][1:0] cb_scrub;
   logic sorter_valid;
   bpf_tag_t sorter_tag;
   logic sorter_uncorrectable;
-  logic [7:0] sorter_corrected;
-  logic ob_corrected;
-  logic ob_uncorrectable;
+  logic [CB_CORRECTED_W-1:0] sorter_corrected;
+  logic [1:0] ob_corrected;
+  logic [1:0] ob_uncorrectable;
   logic event_sent;
   logic clear;
   logic epoch;
@@ -125,9 +125,9 @@ module tb_bpf_error_ctrl;
     return (value + increment > CountMax) ? CountMax : value + increment;
   endfunction
 
-  function automatic int popcount(logic [15:0] bits);
+  function automatic int popcount(logic [31:0] bits);
     int total = 0;
-    for (int i = 0; i < 16; i++) total += int'(bits[i]);
+    for (int i = 0; i < 32; i++) total += int'(bits[i]);
     return total;
   endfunction
 
@@ -175,7 +175,7 @@ module tb_bpf_error_ctrl;
     bpf_ingress_report_t ingress;
     bpf_region_report_t [MAX_REGIONS-1:0] region;
     logic sorter_unc;
-    logic [7:0] sorter_corr;
+    logic [CB_CORRECTED_W-1:0] sorter_corr;
   } event_t;
 
   event_t events[$];
@@ -213,7 +213,7 @@ module tb_bpf_error_ctrl;
         e.ingress.missing = 16'($urandom);
         e.ingress.lock_lost = 16'($urandom) & 16'($urandom);
         e.ingress.ecc_uncorrectable = ($urandom_range(3) == 0);
-        e.ingress.ecc_corrected = 8'($urandom_range(255));
+        e.ingress.ecc_corrected = EB_CORRECTED_W'($urandom_range(MAX_LINKS * PAYLOAD_WORDS));
       end
       e.region = '0;
       for (int r = 0; r < MAX_REGIONS; r++) begin
@@ -223,8 +223,9 @@ module tb_bpf_error_ctrl;
         end
         e.region[r].overflow = (e.region[r].core_trunc != '0) || (e.region[r].halo_drop != '0);
       end
-      e.sorter_unc  = ($urandom_range(99) < error_chance / 2);
-      e.sorter_corr = ($urandom_range(99) < error_chance) ? 8'($urandom_range(255)) : '0;
+      e.sorter_unc = ($urandom_range(99) < error_chance / 2);
+      e.sorter_corr = ($urandom_range(99) < error_chance) ?
+          CB_CORRECTED_W'($urandom_range(MAX_REGIONS * REGION_TOP)) : '0;
       events.push_back(e);
     end
   endtask
@@ -300,9 +301,12 @@ module tb_bpf_error_ctrl;
     bc0_error_pulse = chance(pulse_chance);
     event_sent = chance(pulse_chance);
     for (int l = 0; l < NumLinks; l++) eb_scrub[l] = chance(pulse_chance / 2);
-    for (int r = 0; r < NumRegions; r++) cb_scrub[r] = chance(pulse_chance / 2);
-    ob_corrected = chance(pulse_chance / 2);
-    ob_uncorrectable = chance(pulse_chance / 4);
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int bank = 0; bank < 2; bank++) cb_scrub[r][bank] = chance(pulse_chance / 2);
+    end
+    // Both output links can report on one clock
+    ob_corrected = 2'(chance(pulse_chance / 2)) + 2'(chance(pulse_chance / 2));
+    ob_uncorrectable = 2'(chance(pulse_chance / 4)) + 2'(chance(pulse_chance / 4));
     clear = clear_request || chance(clear_chance);
     rd_req = read_request;
     rd_addr = read_request_addr;
@@ -319,7 +323,7 @@ module tb_bpf_error_ctrl;
 
   task automatic model_clock();
     logic [15:0] link_bits;
-    logic [15:0] scrub_bits;
+    logic [31:0] scrub_bits;
     link_bits = 16'((32'd1 << NumLinks) - 1);
     expect_word_valid = sched.frame.pulse;
 
@@ -374,9 +378,9 @@ module tb_bpf_error_ctrl;
       m_ecc[2] = add_sat(m_ecc[2], 64'(sorter_corrected));
       m_ecc[3] = add_sat(m_ecc[3], 64'(sorter_uncorrectable));
     end
-    scrub_bits = 16'(eb_scrub);
+    scrub_bits = 32'(eb_scrub);
     m_ecc[0] = add_sat(m_ecc[0], 64'(popcount(scrub_bits)));
-    scrub_bits = 16'(cb_scrub);
+    scrub_bits = 32'(cb_scrub);
     m_ecc[2] = add_sat(m_ecc[2], 64'(popcount(scrub_bits)));
     m_ecc[4] = add_sat(m_ecc[4], 64'(ob_corrected));
     m_ecc[5] = add_sat(m_ecc[5], 64'(ob_uncorrectable));

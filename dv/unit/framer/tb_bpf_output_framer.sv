@@ -46,8 +46,8 @@ module tb_bpf_output_framer;
   bpf_word_t       [          1:0] out_data;
   logic            [          1:0] out_valid;
   logic            [          1:0] out_ctrl;
-  logic                            ob_corrected;
-  logic                            ob_uncorrectable;
+  logic            [          1:0] ob_corrected;
+  logic            [          1:0] ob_uncorrectable;
   logic                            event_sent;
 
   event_c                          flight                     [$];
@@ -69,6 +69,7 @@ module tb_bpf_output_framer;
   int unsigned                     flips                      [2] [Depth];
   int unsigned                     flipped_bit                [2] [Depth];
   logic                            found                      [2] [Depth];
+  logic                            counted                    [2] [Depth];
   logic            [CodeWidth-1:0] stored                     [2] [Depth];
 
   logic                            faults;
@@ -202,7 +203,7 @@ module tb_bpf_output_framer;
     return 1'b1;
   endfunction
 
-  // Buffer port monitors: every read of a word with one flipped bit is one correction, and a
+  // Buffer port monitors: the first read of a word with one flipped bit is one correction, and a
   // write that restores a found word is a scrub write-back
   for (genvar link = 0; link < 2; link++) begin : g_shadow
     always @(posedge clk) begin
@@ -212,15 +213,21 @@ module tb_bpf_output_framer;
       logic [          6:0] write_addr;
       logic [CodeWidth-1:0] write_code;
 
-      read_enable  = u_dut.g_link[link].u_buffer.u_ram.re_i;
-      read_addr    = u_dut.g_link[link].u_buffer.u_ram.raddr_i;
-      write_enable = u_dut.g_link[link].u_buffer.u_ram.we_i;
-      write_addr   = u_dut.g_link[link].u_buffer.u_ram.waddr_i;
-      write_code   = u_dut.g_link[link].u_buffer.u_ram.wdata_i;
+      read_enable  = u_dut.g_link[link].u_buffer.u_ecc_ram.u_ram.re_i;
+      read_addr    = u_dut.g_link[link].u_buffer.u_ecc_ram.u_ram.raddr_i;
+      write_enable = u_dut.g_link[link].u_buffer.u_ecc_ram.u_ram.we_i;
+      write_addr   = u_dut.g_link[link].u_buffer.u_ecc_ram.u_ram.waddr_i;
+      write_code   = u_dut.g_link[link].u_buffer.u_ecc_ram.u_ram.wdata_i;
+
+      // A reset leaves the contents, and no word counts again until it is written
+      if (!rst_n) begin
+        for (int addr = 0; addr < Depth; addr++) counted[link][addr] = 1'b1;
+      end
 
       // A scrub read is a RAM read without a live read at the buffer port
-      if (read_enable && known[link][read_addr] && flips[link][read_addr] == 1) begin
-        expected_corrected++;
+      if (rst_n && read_enable && known[link][read_addr] && flips[link][read_addr] == 1) begin
+        if (!counted[link][read_addr]) expected_corrected++;
+        counted[link][read_addr] = 1'b1;
         if (!u_dut.g_link[link].u_buffer.rd_en_i) begin
           found[link][read_addr] = 1'b1;
         end
@@ -237,8 +244,9 @@ module tb_bpf_output_framer;
           stored[link][write_addr] = write_code;
           known[link][write_addr]  = 1'b1;
         end
-        flips[link][write_addr] = 0;
-        found[link][write_addr] = 1'b0;
+        flips[link][write_addr]   = 0;
+        found[link][write_addr]   = 1'b0;
+        counted[link][write_addr] = 1'b0;
       end
     end
   end
@@ -433,6 +441,7 @@ module tb_bpf_output_framer;
         known[link][addr] = 1'b0;
         flips[link][addr] = 0;
         found[link][addr] = 1'b0;
+        counted[link][addr] = 1'b0;
         stored[link][addr] = '0;
         flipped_bit[link][addr] = 0;
       end
@@ -499,8 +508,8 @@ module tb_bpf_output_framer;
           end else if (flips[link][addr] == 0) begin
             logic [CodeWidth-1:0] content;
 
-            content = (link == 0) ? u_dut.g_link[0].u_buffer.u_ram.mem_q[addr] :
-                u_dut.g_link[1].u_buffer.u_ram.mem_q[addr];
+            content = (link == 0) ? u_dut.g_link[0].u_buffer.u_ecc_ram.u_ram.mem_q[addr] :
+                u_dut.g_link[1].u_buffer.u_ecc_ram.u_ram.mem_q[addr];
             if (content !== stored[link][addr]) begin
               fail($sformatf(
                    "link %0d address %0d holds %018h, written %018h",

@@ -31,39 +31,40 @@ module tb_bpf_global_sorter #(
     logic        uncorrectable;
   endclass
 
-  logic                              clk = 1'b0;
-  logic                              rst_n = 1'b0;
-  int unsigned                       cycle = 0;
+  logic                                  clk = 1'b0;
+  logic                                  rst_n = 1'b0;
+  int unsigned                           cycle = 0;
 
-  bpf_sched_t                        sched;
-  logic                              cand_rd_en;
-  logic        [           4:0]      cand_rd_addr;
-  bpf_cand_t   [NumRegions-1:0][1:0] cand_rd_data;
-  logic        [NumRegions-1:0][1:0] cand_rd_corrected;
-  logic        [NumRegions-1:0][1:0] cand_rd_uncorrectable;
-  logic                              merge_valid;
-  logic        [           5:0]      merge_index;
-  bpf_cand_t   [           1:0]      merge_data;
-  bpf_tag_t                          merge_tag;
-  logic                              report_valid;
-  bpf_tag_t                          report_tag;
-  logic                              report_uncorrectable;
-  logic        [           7:0]      report_corrected;
+  bpf_sched_t                            sched;
+  logic                                  cand_rd_en;
+  logic        [               4:0]      cand_rd_addr;
+  bpf_cand_t   [    NumRegions-1:0][1:0] cand_rd_data;
+  logic        [    NumRegions-1:0][1:0] cand_rd_corrected;
+  logic        [    NumRegions-1:0][1:0] cand_rd_uncorrectable;
+  logic                                  merge_valid;
+  logic        [               5:0]      merge_index;
+  bpf_cand_t   [               1:0]      merge_data;
+  bpf_tag_t                              merge_tag;
+  logic                                  report_valid;
+  bpf_tag_t                              report_tag;
+  logic                                  report_uncorrectable;
+  logic        [CB_CORRECTED_W-1:0]      report_corrected;
 
   // Candidate buffer contents, per bank, region and rank
-  bpf_cand_t                         cb_word               [2] [NumRegions][Ranks];
-  logic                              cb_corrected          [2] [NumRegions][Ranks];
-  logic                              cb_uncorrectable      [2] [NumRegions][Ranks];
+  bpf_cand_t                             cb_word               [2] [NumRegions][Ranks];
+  logic                                  cb_corrected          [2] [NumRegions][Ranks];
+  logic                                  cb_uncorrectable      [2] [NumRegions][Ranks];
 
-  event_c                            merge_queue           [$];
-  event_c                            report_queue          [$];
+  event_c                                merge_queue           [$];
+  event_c                                report_queue          [$];
 
-  int unsigned                       errors = 0;
-  int unsigned                       checks = 0;
-  int unsigned                       events_merged = 0;
-  int unsigned                       events_reported = 0;
-  int                                merge_offset = -1;
-  int unsigned                       lost_seen = 0;
+  int unsigned                           errors = 0;
+  int unsigned                           checks = 0;
+  int unsigned                           events_merged = 0;
+  int unsigned                           events_reported = 0;
+  int                                    merge_offset = -1;
+  int unsigned                           lost_seen = 0;
+  int unsigned                           most_corrected = 0;
 
   always #1 clk = ~clk;
 
@@ -211,7 +212,7 @@ module tb_bpf_global_sorter #(
     for (int i = 0; i < GLOBAL_TOP; i++) begin
       event_record.ranks[i] = (i < words.size()) ? words[i] : '0;
     end
-    event_record.corrected = (corrected > 255) ? 255 : corrected;
+    event_record.corrected = corrected;
     event_record.uncorrectable = uncorrectable;
   endfunction
 
@@ -245,12 +246,15 @@ module tb_bpf_global_sorter #(
   // One event's lists into the bank of its sequence number
   task automatic fill_bank(input int unsigned bank, input mode_e mode);
     int unsigned favourite;
+    logic        every_word;
 
     if (mode == MODE_BURSTS) begin
       fill_bursts(bank);
       return;
     end
-    favourite = $urandom % NumRegions;
+    favourite  = $urandom % NumRegions;
+    // Some events have a correction in every word, the most one event can hold
+    every_word = (mode == MODE_ECC) && ($urandom % 4 == 0);
     for (int region = 0; region < NumRegions; region++) begin
       int unsigned count;
       int unsigned low;
@@ -281,9 +285,10 @@ module tb_bpf_global_sorter #(
         end else begin
           cb_word[bank][region][rank] = zero_nulls ? '0 : 64'({$urandom, $urandom} >> 1);
         end
-        cb_uncorrectable[bank][region][rank] = (mode == MODE_ECC) && ($urandom % 40 == 0);
+        cb_uncorrectable[bank][region][rank] = (mode == MODE_ECC) && !every_word &&
+            ($urandom % 40 == 0);
         cb_corrected[bank][region][rank] = (mode == MODE_ECC || mode == MODE_RANDOM)
-            && !cb_uncorrectable[bank][region][rank] && ($urandom % 8 == 0);
+            && !cb_uncorrectable[bank][region][rank] && (every_word || $urandom % 8 == 0);
         if (cb_uncorrectable[bank][region][rank] && rank < count) begin
           lost_seen++;
         end
@@ -376,7 +381,7 @@ module tb_bpf_global_sorter #(
             fail($sformatf("report tag %h, want %h", report_tag, expected.tag));
           end
           if (report_uncorrectable !== expected.uncorrectable
-              || report_corrected !== 8'(expected.corrected)) begin
+              || report_corrected !== CB_CORRECTED_W'(expected.corrected)) begin
             fail($sformatf(
                  "report uncorrectable %b corrected %0d, want %b %0d",
                  report_uncorrectable,
@@ -389,6 +394,7 @@ module tb_bpf_global_sorter #(
             fail("report after the frame strobe");
           end
           events_reported++;
+          if (report_corrected > most_corrected) most_corrected = report_corrected;
         end
       end
     end
@@ -504,8 +510,19 @@ module tb_bpf_global_sorter #(
       fail("no event was checked");
     end
 
+    // The ecc mode reaches the most corrections an event can hold
+    if (fixed_mode == MODE_ECC) begin
+      checks++;
+      if (most_corrected != NumRegions * Ranks) begin
+        fail($sformatf(
+             "at most %0d corrections in one report, want %0d", most_corrected, NumRegions * Ranks
+             ));
+      end
+    end
+
     $display("%0d events merged, %0d reported, %0d lost candidates, %0d checks, %0d errors",
              events_merged, events_reported, lost_seen, checks, errors);
+    $display("at most %0d corrections in one report", most_corrected);
     if (errors == 0) begin
       $display("PASS global_sorter");
       $finish;

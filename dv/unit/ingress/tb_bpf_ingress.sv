@@ -163,22 +163,24 @@ module tb_bpf_ingress #(
     bpf_word_t data;
   } tx_t;
 
-  tx_t         tx_q          [NumLinks] [$];
-  longint      busy_until    [NumLinks];
-  longint      up_low_from   [NumLinks];
-  longint      up_low_to     [NumLinks];
-  kind_e       next_kind     [NumLinks];
-  int          force_skew    [NumLinks];
-  bit          silent        [NumLinks];
-  kind_e       phase_kind    [NumLinks];
-  int          only_parity   [NumLinks];
+  tx_t         tx_q            [NumLinks] [$];
+  longint      busy_until      [NumLinks];
+  longint      up_low_from     [NumLinks];
+  longint      up_low_to       [NumLinks];
+  kind_e       next_kind       [NumLinks];
+  int          force_skew      [NumLinks];
+  bit          silent          [NumLinks];
+  kind_e       phase_kind      [NumLinks];
+  int          only_parity     [NumLinks];
   int          max_skew;
   int          max_bubbles;
   int          error_percent;
   int          flip_percent;
+  bit          flip_every_word;
+  int unsigned most_corrected;
 
   // Verdict the generator meant, for frames sent at their planned clock
-  verdict_e    intended      [longint];
+  verdict_e    intended        [longint];
   int unsigned cross_checks;
 
   function automatic kind_e draw_kind();
@@ -580,14 +582,14 @@ module tb_bpf_ingress #(
   task automatic inject_flips(input event_c e);
     for (int l = 0; l < NumLinks; l++) begin
       for (int r = 0; r < Rows; r++) begin
-        if ($urandom_range(999) < flip_percent * 10 / Rows) begin
+        if (flip_every_word || $urandom_range(999) < flip_percent * 10 / Rows) begin
           int first;
           int second;
           int addr;
           addr  = {e.tag.seq[0], 6'(r)};
           first = $urandom_range(ECC_WORD_W - 1);
           flips[l].push_back('{addr: addr, bit_index: first});
-          if ($urandom_range(2) == 0) begin
+          if (!flip_every_word && $urandom_range(2) == 0) begin
             second = (first + 1 + $urandom_range(ECC_WORD_W - 2)) % ECC_WORD_W;
             flips[l].push_back('{addr: addr, bit_index: second});
             e.flip[l][r] = 2;
@@ -613,8 +615,8 @@ module tb_bpf_ingress #(
   task automatic scrub_probe();
     logic [6:0] addr;
     if (!scrub_test || scrub_flips >= 4) return;
-    if (!u_dut.g_link[0].u_buffer.scrub_read) return;
-    addr = u_dut.g_link[0].u_buffer.scrub_addr_q;
+    if (!u_dut.g_link[0].u_buffer.u_ecc_ram.scrub_read) return;
+    addr = u_dut.g_link[0].u_buffer.u_ecc_ram.scrub_addr_q;
     for (int i = 0; i + 1 < events.size(); i++) begin
       event_c e;
       e = events[i];
@@ -640,15 +642,17 @@ module tb_bpf_ingress #(
   task automatic race_probe();
     logic [6:0] addr;
     bit hit;
-    if (NumLinks < 2 || !u_dut.g_link[1].u_buffer.scrub_read) return;
-    addr = u_dut.g_link[1].u_buffer.scrub_addr_q;
+    if (NumLinks < 2 || !u_dut.g_link[1].u_buffer.u_ecc_ram.scrub_read) return;
+    addr = u_dut.g_link[1].u_buffer.u_ecc_ram.scrub_addr_q;
     hit  = u_dut.g_link[1].write && u_dut.g_link[1].write_addr == addr;
     if (u_dut.g_link[1].u_lane.store_word &&
         {u_dut.g_link[1].u_lane.frame_seq_q[0], u_dut.g_link[1].u_lane.count_q} == addr) begin
       hit = 1;
     end
     if (!hit) return;
+    // The scrub read finds the flip in the old word and may count it
     flips[1].push_back('{addr: addr, bit_index: $urandom_range(ECC_WORD_W - 1)});
+    outstanding_singles[1]++;
     race_flips++;
     ->flip_go;
   endtask
@@ -728,11 +732,12 @@ module tb_bpf_ingress #(
           end
         end
       end
-      want.ecc_corrected = corrected > 255 ? 8'hFF : 8'(corrected);
+      want.ecc_corrected = EB_CORRECTED_W'(corrected);
       expect_true($sformatf("slot %0d report %h want %h", report_event.tag.slot, report, want),
                   report == want);
       expect_true("report tag", report_tag == report_event.tag);
       reports_seen++;
+      if (corrected > most_corrected) most_corrected = corrected;
       for (int l = 0; l < NumLinks; l++) begin
         if (report_event.deliver[l]) delivered_words += Rows;
         if (report_event.crc[l]) crc_bits++;
@@ -944,6 +949,8 @@ module tb_bpf_ingress #(
     max_bubbles = 0;
     error_percent = 0;
     flip_percent = 0;
+    flip_every_word = 0;
+    most_corrected = 0;
     scrub_test = 0;
     scrub_pulse_by = Never;
     resync_at = Never;
@@ -1057,6 +1064,13 @@ module tb_bpf_ingress #(
     run_slots(30);
     flip_percent = 0;
     run_slots(3);
+
+    // A single-bit flip in every word of a few events, more corrections than 255
+    flip_every_word = 1;
+    run_slots(4);
+    flip_every_word = 0;
+    run_slots(3);
+    expect_true($sformatf("%0d corrections in one report", most_corrected), most_corrected > 255);
 
     // Scrubber: link 0 sends every other slot so its write port is free after each frame
     only_parity[0] = 0;

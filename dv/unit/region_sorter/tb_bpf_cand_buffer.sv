@@ -16,7 +16,7 @@ module tb_bpf_cand_buffer;
   bpf_cand_t [1:0] rd_data;
   logic      [1:0] rd_corrected;
   logic      [1:0] rd_uncorrectable;
-  logic            scrub_corrected;
+  logic      [1:0] scrub_corrected;
 
   always #1.134 clk = ~clk;
 
@@ -40,14 +40,17 @@ module tb_bpf_cand_buffer;
     bpf_cand_t [1:0] data;
     logic [1:0] corrected;
     logic [1:0] uncorrectable;
+    bit check;
   } read_t;
 
   bpf_cand_t   [1:0] model                  [Depth];
+  bit                written                [Depth];
   read_t             reads                  [    $];
   int unsigned       now = 0;
   int unsigned       errors = 0;
   int unsigned       checks = 0;
   int unsigned       scrub_pulses = 0;
+  int unsigned       both_banks_scrub = 0;
   int unsigned       corrected_seen = 0;
   int unsigned       uncorrectable_seen = 0;
 
@@ -76,7 +79,11 @@ module tb_bpf_cand_buffer;
       read_t expected;
       expected = reads.pop_front();
       checks++;
-      if (rd_data !== expected.data || rd_corrected !== expected.corrected ||
+      if (!expected.check) begin
+        // Random start contents, never counted
+        if (rd_corrected !== 2'b00)
+          fail($sformatf("read of an unwritten word corrected %b", rd_corrected));
+      end else if (rd_data !== expected.data || rd_corrected !== expected.corrected ||
           rd_uncorrectable !== expected.uncorrectable) begin
         fail($sformatf(
              "read got %h %h flags %b %b, want %h %h flags %b %b",
@@ -101,7 +108,7 @@ module tb_bpf_cand_buffer;
     rd_addr = 5'(read_addr);
     if (read) begin
       reads.push_back('{due: now + CB_READ_LATENCY, data: model[read_addr], corrected: 2'b00,
-                      uncorrectable: 2'b00});
+                      uncorrectable: 2'b00, check: written[read_addr]});
     end
     wr_en = 1'b0;
     if (write) write_now(write_addr);
@@ -113,12 +120,17 @@ module tb_bpf_cand_buffer;
     wr_addr = 5'(addr);
     wr_data = {random_cand(), random_cand()};
     model[addr] = wr_data;
+    written[addr] = 1'b1;
   endfunction
 
-  // The scrub flag depends on this clock's write, so count it just before the edge
+  // Scrub counts, one per bank
   always @(posedge clk) begin
-    if (rst_n && scrub_corrected === 1'b1) scrub_pulses++;
-    else if (rst_n && scrub_corrected !== 1'b0) fail("scrub_corrected unknown");
+    if (rst_n && !$isunknown(scrub_corrected)) begin
+      scrub_pulses += $countones(scrub_corrected);
+      if (scrub_corrected == 2'b11) both_banks_scrub++;
+    end else if (rst_n) begin
+      fail("scrub_corrected unknown");
+    end
   end
 
   // Issue a read with the flags it should return; the result is checked two clocks later
@@ -142,7 +154,10 @@ module tb_bpf_cand_buffer;
 
   // Hold reads until the scrubber is about to read the given address
   task automatic wait_for_scrub_of(int unsigned addr);
-    while (!(u_dut.scrub_read && u_dut.scrub_addr_q == 5'(addr))) step();
+    while (!(u_dut.g_bank[0].u_ecc_ram.scrub_read &&
+             u_dut.g_bank[0].u_ecc_ram.scrub_addr_q == 5'(addr))) begin
+      step();
+    end
   endtask
 
   initial begin
@@ -160,8 +175,8 @@ module tb_bpf_cand_buffer;
     repeat (4) step();
     rst_n = 1'b1;
 
-    // After reset every word reads as zero, and the scrubber finds nothing in random contents
-    for (int a = 0; a < Depth; a++) model[a] = '0;
+    // After reset the scrubber and live reads count nothing in the random contents
+    for (int a = 0; a < Depth; a++) written[a] = 1'b0;
     idle(40);
     for (int a = 0; a < Depth; a++) step(1'b0, 0, 1'b1, a);
     idle(200);
@@ -226,6 +241,39 @@ module tb_bpf_cand_buffer;
       read_with_flags(address, 2'b00, 2'b00);
     end
 
+    // A word read again before it is written counts once, live or scrub
+    for (int n = 0; n < 32; n++) begin
+      int unsigned bank;
+      address = $urandom_range(Depth - 1);
+      bank = $urandom_range(1);
+      step(1'b1, address);
+      idle(2);
+      pulses = scrub_pulses;
+      read_flagged(address, 2'b01 << bank, 2'b00);
+      flip(bank, address, $urandom_range(ECC_WORD_W - 1));
+      read_flagged(address, 2'b00, 2'b00);
+      idle(Depth + 4);
+      read_with_flags(address, 2'b00, 2'b00);
+      checks++;
+      if (scrub_pulses != pulses) fail("scrub counted a word that a live read had counted");
+    end
+
+    // Both banks corrected on one clock count two
+    for (int n = 0; n < 16; n++) begin
+      address = $urandom_range(Depth - 1);
+      flip(0, address, $urandom_range(ECC_WORD_W - 1));
+      flip(1, address, $urandom_range(ECC_WORD_W - 1));
+      pulses = scrub_pulses;
+      idle(Depth + 4);
+      checks++;
+      if (scrub_pulses != pulses + 2) begin
+        fail($sformatf("%0d scrub counts for one flip in each bank", scrub_pulses - pulses));
+      end
+    end
+    checks++;
+    if (both_banks_scrub < 16)
+      fail($sformatf("both banks counted together %0d times", both_banks_scrub));
+
     // A write between the scrub read and its write-back wins, at each of the three clocks
     for (int n = 0; n < 96; n++) begin
       int unsigned bank;
@@ -245,27 +293,32 @@ module tb_bpf_cand_buffer;
       end
       idle(4);
       checks++;
-      if (scrub_pulses != pulses) fail("scrub wrote back over a newer live write");
+      // The scrub read found the old word's error, and the newer word reads back clean
+      if (scrub_pulses != pulses + 1) fail("scrub count lost when a live write followed it");
       read_with_flags(address, 2'b00, 2'b00);
     end
 
-    // A live write to another address in the write-back clock also wins
+    // A live write to another address in the write-back clock holds the write-back for a clock.
+    // A second flip of another bit then reads as a new single-bit error, so the word was repaired.
     for (int n = 0; n < 32; n++) begin
       int unsigned other;
       address = $urandom_range(Depth - 1);
       other   = (address + 1 + $urandom_range(Depth - 2)) % Depth;
-      flip(0, address, $urandom_range(ECC_WORD_W - 1));
+      bit_a   = $urandom_range(ECC_WORD_W - 1);
+      bit_b   = (bit_a + 1 + $urandom_range(ECC_WORD_W - 2)) % ECC_WORD_W;
+      flip(0, address, bit_a);
       wait_for_scrub_of(address);
       step();
       pulses = scrub_pulses;
       step(1'b1, other);
       step();
+      step();
       checks++;
-      if (scrub_pulses != pulses) fail("scrub write-back in the clock of a live write");
-      // The word is still corrected on a read, then the scrubber repairs it on its next pass
+      if (scrub_pulses != pulses + 1) fail("scrub count lost in the clock of a live write");
+      flip(0, address, bit_b);
       read_with_flags(address, 2'b01, 2'b00);
-      idle(Depth + 4);
-      read_with_flags(address, 2'b00, 2'b00);
+      step(1'b1, address);
+      step();
     end
 
     // Reset in the middle of reads, then the buffer starts clean
@@ -275,7 +328,6 @@ module tb_bpf_cand_buffer;
     step();
     step();
     rst_n = 1'b1;
-    for (int a = 0; a < Depth; a++) model[a] = '0;
     idle(40);
     for (int a = 0; a < Depth; a++) step(1'b0, 0, 1'b1, a);
     idle(4);

@@ -32,7 +32,7 @@ module tb_bpf_region_sorter;
   bpf_cand_t  [         1:0] rd_data;
   logic       [         1:0] rd_corrected;
   logic       [         1:0] rd_uncorrectable;
-  logic                      scrub_corrected;
+  logic       [         1:0] scrub_corrected;
 
   always #1.134 clk = ~clk;
 
