@@ -74,6 +74,7 @@ module tb_bpf_ecc_ram #(
   typedef struct {
     bit          written;
     data_t       data;
+    code_t       code;
     int unsigned flips;
     bit          counted;
   } word_t;
@@ -198,9 +199,7 @@ module tb_bpf_ecc_ram #(
       for (int unsigned addr = 0; addr < DEPTH; addr++) begin
         if (model[ram][addr].written && model[ram][addr].flips == 1 && stored_word(
                 ram, addr
-            ) === encode(
-                model[ram][addr].data
-            )) begin
+            ) === model[ram][addr].code) begin
           model[ram][addr].flips   = 0;
           model[ram][addr].counted = 1'b0;
           repairs++;
@@ -259,6 +258,7 @@ module tb_bpf_ecc_ram #(
         model[ram][write_addr] = '{
             written: 1'b1,
             data: write_data[ram],
+            code: encode(write_data[ram]),
             flips: 0,
             counted: 1'b0
         };
@@ -313,7 +313,7 @@ module tb_bpf_ecc_ram #(
     for (int unsigned ram = 0; ram < Rams; ram++) write_data[ram] = '0;
     for (int unsigned ram = 0; ram < Rams; ram++) begin
       for (int unsigned addr = 0; addr < DEPTH; addr++) begin
-        model[ram][addr] = '{written: 1'b0, data: '0, flips: 0, counted: 1'b0};
+        model[ram][addr] = '{written: 1'b0, data: '0, code: '0, flips: 0, counted: 1'b0};
         last_scrub_hit[ram][addr] = 0;
       end
     end
@@ -334,8 +334,14 @@ module tb_bpf_ecc_ram #(
       read = 1'b0;
       scrub_grant = 1'b0;
       for (int unsigned ram = 0; ram < Rams; ram++) begin
-        write_data[ram]  = {$urandom, $urandom};
-        model[ram][addr] = '{written: 1'b1, data: write_data[ram], flips: 0, counted: 1'b0};
+        write_data[ram] = {$urandom, $urandom};
+        model[ram][addr] = '{
+            written: 1'b1,
+            data: write_data[ram],
+            code: encode(write_data[ram]),
+            flips: 0,
+            counted: 1'b0
+        };
       end
     end
     traffic(clocks / 2, 60);
@@ -374,7 +380,7 @@ module tb_bpf_ecc_ram #(
       for (int unsigned addr = 0; addr < DEPTH; addr++) begin
         if (model[ram][addr].written && model[ram][addr].flips < 2) begin
           checks++;
-          if (stored_word(ram, addr) !== encode(model[ram][addr].data)) begin
+          if (stored_word(ram, addr) !== model[ram][addr].code) begin
             fail($sformatf(
                  "ram %0d word %0d holds %h after the scrub, want %h",
                  ram,
@@ -382,9 +388,7 @@ module tb_bpf_ecc_ram #(
                  stored_word(
                      ram, addr
                  ),
-                 encode(
-                     model[ram][addr].data
-                 )
+                 model[ram][addr].code
                  ));
           end
         end
