@@ -44,13 +44,9 @@ Known weaknesses
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
 * The reference model does not model memory errors. The ``ecc`` and late-error bits and the six
-  memory counters are checked only in the unit tests of the event buffer, the candidate buffer,
-  the output buffer and the global sorter, never at the top level.
-* The per-event count of single-bit corrections in the ingress report is 8 bits and saturates at
-  255, and so does the global sorter's, so ``EB_CORRECTED`` and ``CB_CORRECTED`` undercount an
-  event with more than 255 corrections.
-* The candidate buffer raises one scrub-correction pulse when both of its banks write back in the
-  same clock, so ``CB_CORRECTED`` counts one correction where there were two.
+  memory counters are checked only in the unit tests of the protected RAM, the event buffer, the
+  candidate buffer, the output buffer, the global sorter and the error controller, never at the
+  top level.
 * The large-build tests at the top level run at one seed each, two for the generated occupancy and
   edge events.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
@@ -67,9 +63,6 @@ Known weaknesses
   minutes without a result. At that time each pile-up lane read a 129-entry inverse table at two
   indices and synthesized to about 5,900 cells. None of the three has been run again since the
   lane was rebuilt.
-* The event buffer, the candidate buffer and the output buffer each carry their own SECDED
-  write, decode and scrubber logic, with different read latencies and start-up rules. One
-  protected-RAM module behind the RAM wrapper should serve all three.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
 * Two mutant rows survive their tests and are waived (see the Mutants section of the

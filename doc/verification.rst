@@ -24,8 +24,8 @@ to choose where the text was open are listed in ``dv/model/NOTES.md`` and have s
 into the specification.
 
 The model does not inject memory errors. Memory protection is covered by the unit tests of the
-event buffer, the candidate buffer and the output buffer, which flip stored bits through the RAM
-model.
+protected RAM, the event buffer, the candidate buffer and the output buffer, which flip stored bits
+through the RAM model.
 
 ``make weights`` checks the model's pile-up arithmetic with NumPy in two parts. First it builds
 the inverse tables T and K from their formulas, compares them with the model's, and checks that no
@@ -59,7 +59,10 @@ Tests
 folder                what the tests check
 ===================== =====================================================================
 dv/unit/common        SECDED with every single and double error, CRC-32 against a bitwise C
-                      reference, the RAM model, the pulse synchronizer
+                      reference, the RAM model, the pulse synchronizer, the protected RAM
+                      against a model of the counting rule (two RAMs on shared controls,
+                      random flips, scrub races with live writes, write-backs held off by
+                      write bursts, a reset in mid-traffic)
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
                       ocr, reset in mid-traffic, the orbit number after a late bc0 with and
                       without ocr and at half an orbit
@@ -74,6 +77,7 @@ dv/unit/pu_weight     the fixed-point weighting against a C implementation and d
 dv/unit/region_sorter sort order and ties, the candidate buffer with ECC flips and scrubbing
 dv/unit/engine        a whole region engine against the model
 dv/unit/global_sorter merge order and ties, all ranks in one region, fixed merge time, ECC
+                      with a correction in every word of an event
 dv/unit/framer        output timing, words and trailer CRC, output buffer ECC and scrubbing
 dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment
 dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access
