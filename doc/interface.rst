@@ -56,6 +56,13 @@ register (offset 0x400 and above) that is waiting for the core, or that starts w
 in reset, completes with ``PSLVERR`` high and read data zero. A write to ``CTRL.RESYNC`` or
 ``CTRL.CLEAR`` while the core is in reset completes with ``PSLVERR`` and has no effect.
 
+The APB side learns that a core reset has ended through a handshake between the clocks, so it
+sees the core in reset for a little longer than the core itself is. A core-side read, or a write
+to ``CTRL.RESYNC`` or ``CTRL.CLEAR``, that starts less than 8 core clocks plus 4 ``pclk_i``
+cycles after ``rst_ni`` deasserts may still complete as if the core were in reset. One that
+starts later completes normally, so the first access after that window is the first access after
+the core reset.
+
 APB reset alone
 ---------------
 

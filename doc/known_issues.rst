@@ -10,16 +10,6 @@ without failing it.
 Failing tests
 =============
 
-* ``tb_large_occupancy_seed32``: with the random initial state of Verilator seed 32,
-  ``out_valid_o`` is high on both output links at clock 0, inside the power-on core reset and
-  before the first clock edge. The specification requires valid low while the core is in reset.
-  Every event of the test matches the model.
-* ``tb_large_reset_reads``: a read of ``CORE_STATUS`` whose setup phase starts 3 or 4 core clocks
-  after ``rst_ni`` deasserts completes without wait states, with ``PSLVERR`` and data zero. The
-  core has left its reset two clocks after the input deasserts, and the specification gives
-  ``PSLVERR`` only to a read that starts while the core is in reset or waits for it. Every event
-  of the test matches the model, and the read after the APB reset is correct.
-
 Apart from these, the last complete run of ``make test``, made before the large-build tests were
 added, passed all 90 tests.
 

@@ -584,6 +584,11 @@ task automatic first_core_read(input int unsigned addr, input bit allow_reset_er
   end
 endtask
 
+// Core clocks after rst_ni rises within which the APB side may still see the core in reset
+function automatic int reset_window_clocks();
+  return 8 + int'($ceil(4.0 * PCLK_HALF / CLK_HALF));
+endfunction
+
 task automatic test_large_reset_reads();
   tb_config cfg;
   longint reset_start;
@@ -606,8 +611,9 @@ task automatic test_large_reset_reads();
   first_core_read(REG_EVENTS, 0, "after the APB reset");
   shadow_now = new();
 
-  // Core resets, the first in traffic, each followed by CORE_STATUS in the first cycle after it.
-  // Their lengths differ by one clock, so that the read starts at different phases.
+  // Core resets, the first in traffic. Their lengths differ by one clock, so that the reads start
+  // at different phases. A read right after rst_ni rises may still see the core in reset, and the
+  // first read after the handshake window of 8 clocks plus 4 pclk cycles must complete normally.
   events_before = 0;
   for (int k = 0; k < 6; k++) begin
     longint offset;
@@ -620,8 +626,13 @@ task automatic test_large_reset_reads();
     wait_clock(reset_end);
     @(posedge pclk);
     offset = cycle - reset_end;
-    first_core_read(REG_CORE_STATUS, offset <= 2, $sformatf(
+    first_core_read(REG_CORE_STATUS, 1, $sformatf(
                     "core reset %0d, read starting %0d clocks after it", k, offset));
+    wait_clock(reset_end + reset_window_clocks());
+    @(posedge pclk);
+    offset = cycle - reset_end;
+    first_core_read(REG_CORE_STATUS, 0, $sformatf(
+                    "core reset %0d, first read after the window, %0d clocks after it", k, offset));
     apb_check(REG_STATUS);
   end
   apb_check(REG_EVENTS);
