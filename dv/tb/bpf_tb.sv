@@ -582,7 +582,7 @@ module bpf_tb;
         if (idle_errors <= 5)
           fail($sformatf("clock %0d: link %0d idle with data %016h", now, l, out_data[l]));
       end
-      // Verilator applies an asynchronous reset on its edge, so a reset net that starts low from
+      // The simulator applies an asynchronous reset on its edge, so a reset net that starts low from
       // the random initial state clears its flops only at the first clock edge
       if (model_base < 0) begin
         if (out_valid[l] && now > 0) begin
