@@ -79,6 +79,16 @@ int bpf_model_commit_pending(void);
 // to stderr with "bpf_model:"). Results that depend on them are not checkable.
 int bpf_model_ambiguity_count(void);
 
+// Memory errors
+// Flips bit bit_index (0 to 71) of the stored codeword at address of one protected buffer on
+// clock `clock`, as the testbench does through flip_bit. buffer 0 is an event buffer (unit link,
+// address {s, row}), 1 a candidate buffer bank (unit 2 x region + bank, address {s, rank >> 1}),
+// 2 an output buffer (unit output link, address {s, pair}). Give every flip before the deadline
+// of the event it lands on. A flip that lands outside the flip windows of the architecture
+// document, or whose count or effect the specification leaves open, counts as an ambiguity.
+// Returns 1 for a flip that names no word.
+int bpf_model_mem_flip(int buffer, int unit, int address, int bit_index, unsigned long long clock);
+
 // Events
 // An event record is ready at the verdict clock W(k) of its slot, long before its output. The queue
 // is unbounded and a record holds about 64 kB, so pop events as they come.

@@ -34,6 +34,15 @@ package bpf_model_dpi_pkg;
   import "DPI-C" function int bpf_model_commit_pending();
   import "DPI-C" function int bpf_model_ambiguity_count();
 
+  // Memory errors
+  import "DPI-C" function int bpf_model_mem_flip(
+    input int buffer,
+    input int unit,
+    input int address,
+    input int bit_index,
+    input longint unsigned clock
+  );
+
   // Events
   import "DPI-C" function int bpf_model_event_ready();
   import "DPI-C" function int bpf_model_pop_event(

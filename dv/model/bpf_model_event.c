@@ -471,6 +471,8 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
   link1[0] = error;
   for (int rank = 0; rank < 128; rank++) {
     uint64_t word = rank < total ? candidate_word(&all[rank]) : 0;
+    result->out_region[rank] = rank < total ? all[rank].region : -1;
+    result->out_rank[rank] = rank < total ? all[rank].rank : -1;
     if (rank & 1) {
       link1[1 + rank / 2] = word;
     } else {

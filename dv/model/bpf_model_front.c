@@ -191,6 +191,7 @@ void bpf_model_core_reset(void) {
   memset(model.slots, 0, sizeof model.slots);
   model.next_slot = 0;
   model.output_count = 0;
+  bpf_mem_reset();
   memset(model.output_valid, 0, sizeof model.output_valid);
   memset(model.output_ctrl, 0, sizeof model.output_ctrl);
   memset(model.output_data, 0, sizeof model.output_data);
@@ -437,7 +438,9 @@ static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
     }
   }
 
+  error |= bpf_mem_release(slot->deadline, node->delivered, payload);
   bpf_event_process(payload, config, &slot->tag, error, &node->result);
+  bpf_mem_send(&node->result);
   for (int region = 0; region < bpf_build.regions; region++) {
     for (int x = 0; x < 2 * KINDS; x++) {
       count(&model.region_count[region][x], node->result.region_counts[region][x]);
@@ -608,6 +611,7 @@ int bpf_model_apb_write(unsigned int addr, unsigned int data) {
         memset(model.link_count, 0, sizeof model.link_count);
         memset(model.region_count, 0, sizeof model.region_count);
         model.skipped = model.resyncs = model.bc0_errors = model.events = 0;
+        bpf_mem_clear();
       }
       return 0;
     }
@@ -642,10 +646,8 @@ static int core_register(unsigned addr, uint32_t *value) {
     *value = region < bpf_build.regions ? model.region_count[region][(addr / 4) & 7] : 0;
     return 1;
   }
+  if (bpf_mem_counter(addr, value)) return 1;
   switch (addr) {
-    case 0x720: case 0x724: case 0x728: case 0x72C: case 0x730: case 0x734:
-      *value = 0;
-      return 1;
     case 0x740: *value = model.skipped; return 1;
     case 0x744: *value = model.resyncs; return 1;
     case 0x748: *value = model.bc0_errors; return 1;
@@ -818,4 +820,228 @@ int bpf_model_pu_weight(int count, const unsigned int *pt, const unsigned int *d
   int weight = bpf_weight(count, pt, dr2, median, invrms & 0xFFFF, &value);
   if (alpha) *alpha = value;
   return weight;
+}
+
+// Memory errors: flips in the event, candidate and output buffers and their counters
+#define MAX_FLIPS 256
+
+typedef struct {
+  int buffer;
+  int unit;
+  int address;
+  int bit_index;
+  uint64_t clock;
+  int done;
+} flip_t;
+
+// Clocks after W(k) in which a flip lands on the data of event k
+static const int window_first[BPF_MEM_BUFFERS] = {0, 277, 360};
+static const int window_last[BPF_MEM_BUFFERS] = {1, 284, 396};
+
+static struct {
+  flip_t flips[MAX_FLIPS];
+  int flip_count;
+  unsigned sequence;
+  uint64_t deadline;
+  uint32_t corrected[BPF_MEM_BUFFERS];
+  uint32_t uncorrectable[BPF_MEM_BUFFERS];
+} mem;
+
+static void mem_ambiguity(const flip_t *flip, const char *text) {
+  model.ambiguities++;
+  fprintf(stderr, "bpf_model: flip of buffer %d unit %d address %d bit %d at clock %llu: %s\n",
+          flip->buffer, flip->unit, flip->address, flip->bit_index,
+          (unsigned long long)flip->clock, text);
+}
+
+static int address_bits(int buffer) { return buffer == BPF_MEM_CANDIDATE ? 5 : 7; }
+
+static int unit_count(int buffer) {
+  if (buffer == BPF_MEM_EVENT) return bpf_build.links;
+  if (buffer == BPF_MEM_CANDIDATE) return 2 * bpf_build.regions;
+  return 2;
+}
+
+void bpf_mem_reset(void) { memset(&mem, 0, sizeof mem); }
+
+void bpf_mem_clear(void) {
+  memset(mem.corrected, 0, sizeof mem.corrected);
+  memset(mem.uncorrectable, 0, sizeof mem.uncorrectable);
+}
+
+int bpf_mem_counter(unsigned addr, uint32_t *value) {
+  if (addr < 0x720 || addr > 0x734) return 0;
+  int buffer = (int)(addr - 0x720) / 8;
+  *value = (addr & 4) ? mem.uncorrectable[buffer] : mem.corrected[buffer];
+  return 1;
+}
+
+int bpf_model_mem_flip(int buffer, int unit, int address, int bit_index,
+                       unsigned long long clock) {
+  flip_t flip = {buffer, unit, address, bit_index, clock, 0};
+  if (buffer < 0 || buffer >= BPF_MEM_BUFFERS || unit < 0 || unit >= unit_count(buffer) ||
+      address < 0 || address >= 1 << address_bits(buffer) || bit_index < 0 || bit_index > 71) {
+    mem_ambiguity(&flip, "no such word or bit");
+    return 1;
+  }
+  if (mem.flip_count == MAX_FLIPS) {
+    mem_ambiguity(&flip, "too many flips");
+    return 1;
+  }
+  mem.flips[mem.flip_count++] = flip;
+  return 0;
+}
+
+// Rows 62 and 63 of an event buffer hold no event data, so only the scrubber reads them
+static int scrub_only(const flip_t *flip) {
+  return flip->buffer == BPF_MEM_EVENT && (flip->address & 63) >= BPF_MODEL_ROWS;
+}
+
+// Bits flipped in one word, as a 72-bit mask: one bit is corrected, two are detected
+typedef struct {
+  int unit;
+  int address;
+  uint64_t low_bits;
+  unsigned high_bits;
+  int bits;
+  const flip_t *first;
+} word_error_t;
+
+// Flips of `buffer` that land on the data of the event with deadline `deadline` and sequence
+// parity `parity`, merged per word. Flips that no later event can claim are reported.
+static int claim(int buffer, uint64_t deadline, unsigned parity, word_error_t *words) {
+  int found = 0;
+  uint64_t first = deadline + (uint64_t)window_first[buffer];
+  uint64_t last = deadline + (uint64_t)window_last[buffer];
+  int msb = address_bits(buffer) - 1;
+  for (int i = 0; i < mem.flip_count; i++) {
+    flip_t *flip = &mem.flips[i];
+    if (flip->done || flip->buffer != buffer) continue;
+    if (scrub_only(flip)) {
+      if (flip->clock > deadline) continue;
+    } else if (flip->clock < first) {
+      flip->done = 1;
+      mem_ambiguity(flip, "lands outside the window of every event");
+      continue;
+    } else if (flip->clock > last || (unsigned)(flip->address >> msb) != parity) {
+      continue;
+    }
+    flip->done = 1;
+
+    int w = 0;
+    while (w < found && !(words[w].unit == flip->unit && words[w].address == flip->address)) w++;
+    if (w == found) {
+      memset(&words[w], 0, sizeof words[w]);
+      words[w].unit = flip->unit;
+      words[w].address = flip->address;
+      words[w].first = flip;
+      found++;
+    }
+    if (flip->bit_index < 64) {
+      words[w].low_bits ^= 1ull << flip->bit_index;
+    } else {
+      words[w].high_bits ^= 1u << (flip->bit_index - 64);
+    }
+  }
+
+  for (int w = 0; w < found; w++) {
+    words[w].bits =
+        __builtin_popcountll(words[w].low_bits) + __builtin_popcount(words[w].high_bits);
+    if (words[w].bits > 2) {
+      mem_ambiguity(words[w].first, "three or more bits in one word");
+      words[w].bits = 0;
+    }
+  }
+  return found;
+}
+
+uint64_t bpf_mem_release(uint64_t deadline, const int *delivered, uint64_t *payload) {
+  static word_error_t words[MAX_FLIPS];
+  uint64_t error = 0;
+  int dropped = 0;
+  mem.deadline = deadline;
+  int claimed = claim(BPF_MEM_EVENT, deadline, mem.sequence & 1, words);
+  for (int w = 0; w < claimed; w++) {
+    int link = words[w].unit;
+    int row = words[w].address & 63;
+    if (words[w].bits == 1) {
+      count(&mem.corrected[BPF_MEM_EVENT], 1);
+    } else if (words[w].bits == 2 && row < BPF_MODEL_ROWS) {
+      if (!delivered[link]) {
+        mem_ambiguity(words[w].first, "double-bit error on a link that is not delivered");
+        continue;
+      }
+      payload[row * BPF_MODEL_MAX_LINKS + link] = 0;
+      dropped = 1;
+    }
+  }
+  if (dropped) {
+    error |= 1ull << ERROR_ECC_BIT;
+    count(&mem.uncorrectable[BPF_MEM_EVENT], 1);
+  }
+  return error;
+}
+
+static void seal_trailer(uint64_t *link_words, int late) {
+  uint64_t trailer = link_words[65] & 0xFFFFFFFFull;
+  if (late) trailer |= 1ull << 30;
+  link_words[65] = (uint64_t)bpf_crc32_words(link_words, 65) << 32 | trailer;
+}
+
+void bpf_mem_send(bpf_event_result_t *result) {
+  static word_error_t words[MAX_FLIPS];
+  uint64_t deadline = mem.deadline;
+  unsigned parity = mem.sequence & 1;
+  int late[2] = {0, 0};
+  int changed = 0;
+  mem.sequence++;
+
+  // Candidate buffers: a lost candidate leaves a null at its output rank
+  int dropped = 0;
+  int claimed = claim(BPF_MEM_CANDIDATE, deadline, parity, words);
+  for (int w = 0; w < claimed; w++) {
+    int region = words[w].unit / 2;
+    int rank = 2 * (words[w].address & 15) + words[w].unit % 2;
+    int output = -1;
+    for (int i = 0; i < 128; i++) {
+      if (result->out_region[i] == region && result->out_rank[i] == rank) output = i;
+    }
+    if (words[w].bits == 0) continue;
+    if (output < 0) {
+      mem_ambiguity(words[w].first, "candidate word that may not be read before it is rewritten");
+      continue;
+    }
+    if (words[w].bits == 1) {
+      count(&mem.corrected[BPF_MEM_CANDIDATE], 1);
+    } else {
+      result->words[(output & 1) * BPF_MODEL_FRAME_WORDS + 1 + output / 2] = 0;
+      dropped = 1;
+    }
+  }
+  if (dropped) {
+    result->error |= 1ull << ERROR_ECC_BIT;
+    result->words[BPF_MODEL_FRAME_WORDS] |= 1ull << ERROR_ECC_BIT;
+    count(&mem.uncorrectable[BPF_MEM_CANDIDATE], 1);
+    changed = 1;
+  }
+
+  // Output buffers: a word is sent as a null and the link's trailer carries the late error
+  claimed = claim(BPF_MEM_OUTPUT, deadline, parity, words);
+  for (int w = 0; w < claimed; w++) {
+    int link = words[w].unit;
+    int pair = words[w].address & 63;
+    if (words[w].bits == 1) {
+      count(&mem.corrected[BPF_MEM_OUTPUT], 1);
+    } else if (words[w].bits == 2) {
+      result->words[link * BPF_MODEL_FRAME_WORDS + 1 + pair] = 0;
+      count(&mem.uncorrectable[BPF_MEM_OUTPUT], 1);
+      late[link] = 1;
+      changed = 1;
+    }
+  }
+  if (changed) {
+    for (int link = 0; link < 2; link++) {
+      seal_trailer(&result->words[link * BPF_MODEL_FRAME_WORDS], late[link]);
+    }
+  }
 }

@@ -92,6 +92,8 @@ typedef struct {
   unsigned cluster_neutral[BPF_MODEL_MAX_REGIONS][24];
   int object_count;
   bpf_object_t objects[MAX_OBJECTS];
+  int out_region[128];
+  int out_rank[128];
 } bpf_event_result_t;
 
 extern bpf_build_t bpf_build;
@@ -122,5 +124,13 @@ void bpf_build_set(int large);
 // Event level: payload is [row * 16 + link], zero for null or undelivered words
 void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, const bpf_tag_t *tag,
                        uint64_t error, bpf_event_result_t *result);
+
+// Memory errors, applied by the front end around the event level
+enum { BPF_MEM_EVENT, BPF_MEM_CANDIDATE, BPF_MEM_OUTPUT, BPF_MEM_BUFFERS };
+void bpf_mem_reset(void);
+void bpf_mem_clear(void);
+int bpf_mem_counter(unsigned addr, uint32_t *value);
+uint64_t bpf_mem_release(uint64_t deadline, const int *delivered, uint64_t *payload);
+void bpf_mem_send(bpf_event_result_t *result);
 
 #endif

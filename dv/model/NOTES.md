@@ -42,7 +42,6 @@ reading below, one per line. A test that depends on one of these points should s
 - A core reset drops every event whose trailer has not left the block.
 - Link counters for links and region counters for regions that the build does not have read as zero without PSLVERR.
 - Link counters increment at the verdict, region counters at the verdict in the model (later in the block), and EVENTS on the trailer clock, so a counter read is checked against the range of values over its request window.
-- The model has no memory errors: the ecc and late error bits are zero and the six memory counters read zero.
 
 ## Event processing
 
@@ -54,3 +53,15 @@ reading below, one per line. A test that depends on one of these points should s
 - Pile-up neighbours are all kept tracks of the region whatever their identity (electron and muon tracks included).
 - A track with a muon assigned is a muon even when EM clusters are assigned to it, and all those EM clusters are photons.
 - Only the first slot of a new phase can be skipped, because the next one starts at least 66 clocks after the previous slot start.
+
+## Memory errors
+
+- A flip given for clock t lands after the rising edge of clock t and before the next one, and it belongs to event k when t lies in the flip window of its buffer after W(k) and the address carries the sequence parity of event k. Any other flip is outside the model, except one in rows 62 and 63 of an event buffer, which hold no event data.
+- A single-bit error adds one to its counter whichever read finds it. Tests flip single bits only in words that are read before they are rewritten, or in words that nothing rewrites (the event buffer of a link that is down), because the count of a word rewritten unread is left open.
+- A double-bit error in rows 0 to 61 of a delivered link drops the word, sets the ecc bit and counts the event once, also when the word was a null word, since the release cannot tell.
+- A double-bit error on a link that is not delivered is outside the model, because the text does not say whether the release reads it.
+- A flip in a candidate buffer word is outside the model unless the candidate reaches the output ranks, because the merge may never read it and the next event may rewrite it first.
+- A lost candidate keeps the place its stored value gives it, so the other ranks are those of the error-free sort.
+- EB_UNCORRECTABLE and CB_UNCORRECTABLE count events, OB_UNCORRECTABLE counts words.
+- An output buffer double-bit error leaves the error word alone, because the error word is fixed before the output buffer is read.
+- The memory counters increment at the verdict in the model (later in the block), so tests read them once the counters have settled.
