@@ -10,7 +10,12 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all 90 tests.
+The last complete run of ``make test`` passed all 90 tests that existed then. The memory error
+tests added since fail as listed below.
+
+* ``tb_mem_single``, ``tb_mem_single_seed22``, ``tb_mem_double``, ``tb_mem_scrub`` and
+  ``tb_mem_banks`` fail because the buffers are not yet built on ``bpf_ecc_ram``, so the
+  testbench has no ``flip_bit`` hook to call and no flip reaches a buffer.
 
 Features and sign-off steps not built yet
 =========================================
@@ -30,9 +35,18 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
-* The reference model does not model memory errors. The ``ecc`` and late-error bits and the six
-  memory counters are checked only in the unit tests of the event buffer, the candidate buffer,
-  the output buffer and the global sorter, never at the top level.
+* The top-level memory tests flip only words whose outcome the specification fixes. No test
+  flips two bits in a link that is not delivered, a null candidate rank, a candidate that does not
+  reach the output, or rows 62 and 63 of an event buffer, which no frame writes. The model treats
+  such flips as outside the specification.
+* ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
+  found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
+  the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
+  error, because either counts it once.
+* With some random initial states (``+verilator+seed+22`` or ``+verilator+seed+5`` on
+  ``tb_no_tracks``) ``out_valid_o`` is high on the first clock of the power-on reset, although the
+  output links must be idle while the core is in reset. The existing top-level tests use initial
+  states where this does not happen.
 * The per-event count of single-bit corrections in the ingress report is 8 bits and saturates at
   255, and so does the global sorter's, so ``EB_CORRECTED`` and ``CB_CORRECTED`` undercount an
   event with more than 255 corrections.

@@ -23,9 +23,14 @@ or its truncation, and the charged share and neutral of every cluster. The readi
 to choose where the text was open are listed in ``dv/model/NOTES.md`` and have since been written
 into the specification.
 
-The model does not inject memory errors. Memory protection is covered by the unit tests of the
-event buffer, the candidate buffer and the output buffer, which flip stored bits through the RAM
-model.
+The model also takes the testbench's list of memory errors. Each entry flips one bit of one
+stored word of an event buffer, a candidate buffer bank or an output buffer on a given clock. The
+model works out from the flip windows of the microarchitecture document which event's data the
+flip lands on, and predicts the corrected or dropped words, the ``ecc`` bit, the late error bits
+of the trailers and the six memory counters. A flip whose effect the specification leaves open
+(for example a double-bit error in a link that is not delivered) counts as a situation outside the
+specification, which fails the test. The unit tests of the three buffers also flip stored bits
+through the RAM model.
 
 ``make weights`` runs the model's fixed-point weight path on 144,000 neutrals in 4,000 generated
 regions, with medians placed close to the neutrals' alpha for most of them and inverse RMS over
@@ -44,6 +49,43 @@ injected errors. The scoreboard feeds every clock's link inputs to the model and
 output word of every event, and the clock of word 0, with the model. It also checks the object
 accounting and energy invariants from the model's side information, that each trailer carries its
 own event's tag, and it measures the latency of every event from ``W(k) - 1``.
+
+Memory errors at the top level
+------------------------------
+
+The testbench flips stored bits through the ``flip_bit`` function of each ``bpf_ecc_ram``
+instance, half a clock after the rising edge of the planned clock, and gives the same list to the
+model before the deadline of the event. The calls are compiled only when the testbench is built
+with ``+define+BPF_TB_FLIP``. The event of a source slot has the sequence number of the slot,
+because these tests schedule every slot from the first bc0 without a skip. Each test compares
+every output word of every event with the model, checks the ``ecc`` and late error bits of every
+event against the slots it touched, and reads the six memory counters over APB once they have
+settled. The bits, links and regions are drawn from the seed.
+
+============================ ================================================== =====================
+test                         flips                                              counters read
+============================ ================================================== =====================
+tb_mem_single,               one bit of an object of a track or hadronic link   EB, CB and OB
+tb_mem_single_seed22         at ``W``, one bit of rank 0 of a region's          corrected 1 each,
+                             candidate buffer at ``W + 277``, one bit of an     uncorrectable 0
+                             output word of pairs 0 to 9 at ``W + 396``, each
+                             in its own event
+tb_mem_double                two bits in each of two objects of one event       EB and CB
+                             (links 0 and 2, on ``W`` and ``W + 1``), in ranks  uncorrectable 1,
+                             0 and 3 of one region in a second event, in one    OB uncorrectable 3
+                             output word per link in a third event and in one
+                             word of link 1 in a fourth
+tb_mem_scrub                 one bit of a random row of the muon link's event   EB corrected 1
+                             buffer, while the link has been down since slot
+                             20, read 130 slots after the flip
+tb_mem_banks                 one bit in each bank at one address of a region's  CB corrected 4
+                             candidate buffer on one clock, in two events
+============================ ================================================== =====================
+
+In ``tb_mem_double`` the touched events must carry the ``ecc`` bit (event and candidate
+buffers) or the late error bit of the touched link (output buffer), the lost candidate must leave
+a null rank with candidates after it, and the touched output words must be sent as nulls. Every
+other event must be bit-exact with no memory bit set.
 
 Tests
 =====

@@ -330,6 +330,7 @@ module bpf_tb;
     end
     src_by_start[start]   = s;
     src_by_index[s.index] = s;
+    mem_slot_prepared(s);
   endfunction
 
   // Prepares every slot that starts by clock t
@@ -1032,6 +1033,49 @@ module bpf_tb;
   endtask
 
   `include "bpf_tb_tests.svh"
+  `include "bpf_tb_mem.svh"
+
+`ifdef BPF_TB_FLIP
+  // Memory errors: flips land through each bpf_ecc_ram's flip_bit, half a clock after the edge
+  for (genvar l = 0; l < NL; l++) begin : g_event_flip
+    always @(negedge clk) begin
+      int address;
+      int bit_index;
+      while (mem_take(
+          0, l, address, bit_index
+      )) begin
+        u_dut.u_ingress.g_link[l].u_buffer.u_ecc_ram.flip_bit(address, bit_index);
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NR; r++) begin : g_candidate_flip
+    for (genvar b = 0; b < 2; b++) begin : g_bank
+      always @(negedge clk) begin
+        int address;
+        int bit_index;
+        while (mem_take(
+            1, 2 * r + b, address, bit_index
+        )) begin
+          u_dut.gen_engine[r].u_region_engine.u_buffer.g_bank[b].u_ecc_ram.flip_bit(address,
+                                                                                    bit_index);
+        end
+      end
+    end
+  end
+
+  for (genvar o = 0; o < 2; o++) begin : g_output_flip
+    always @(negedge clk) begin
+      int address;
+      int bit_index;
+      while (mem_take(
+          2, o, address, bit_index
+      )) begin
+        u_dut.u_output_framer.g_link[o].u_buffer.u_ecc_ram.flip_bit(address, bit_index);
+      end
+    end
+  end
+`endif
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tb_occupancy";

@@ -884,7 +884,9 @@ task automatic run_test();
     "tb_noise": test_noise();
     "tb_large_smoke": test_large_smoke();
     default: begin
-      fail($sformatf("unknown test %s", test_name));
+      bit known;
+      mem_run_test(test_name, known);
+      if (!known) fail($sformatf("unknown test %s", test_name));
     end
   endcase
   finish_test(cycle);

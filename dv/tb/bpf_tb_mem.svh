@@ -1,0 +1,392 @@
+// Memory error tests of the top-level testbench, included in bpf_tb
+
+typedef enum int {
+  MEM_EVENT     = 0,
+  MEM_CANDIDATE = 1,
+  MEM_OUTPUT    = 2
+} mem_buffer_e;
+
+// One planned flip: source slot, buffer, unit (link, 2 x region + bank, or output link), word
+// within the event's half of the buffer, bit, and clock counted from W(k). An event buffer row
+// below zero picks a valid object of the link instead: -1 the first, -2 the second. A candidate
+// unit below zero picks bank -1 - unit of the region with the most candidates.
+typedef struct {
+  int index;
+  mem_buffer_e buffer;
+  int unit;
+  int word;
+  int bit_index;
+  int offset;
+} mem_flip_t;
+
+// A flip placed on its clock
+typedef struct {
+  longint clock;
+  mem_buffer_e buffer;
+  int unit;
+  int address;
+  int bit_index;
+  bit done;
+} mem_due_t;
+
+mem_flip_t mem_plan[$];
+mem_due_t mem_due[$];
+int mem_flips_done = 0;
+
+localparam int unsigned REG_EB_CORRECTED = 'h720;
+localparam int MEM_WINDOW_FIRST[3] = '{0, 277, 360};
+localparam int MEM_WINDOW_LAST[3] = '{1, 284, 396};
+
+function automatic int mem_address_bits(mem_buffer_e buffer);
+  return buffer == MEM_CANDIDATE ? 4 : 6;
+endfunction
+
+// Row of the n-th valid object of a link in the source payload, -1 when there is none
+function automatic int mem_valid_row(source_slot s, int link, int n);
+  for (int row = 0; row < ROWS; row++) begin
+    if (s.payload[row*16+link][63]) begin
+      if (n == 0) return row;
+      n--;
+    end
+  end
+  return -1;
+endfunction
+
+// Region with the most candidates in the event, from a run of the model on the source payload
+// (every link delivered). The flips must hit candidates that reach the output, because the merge
+// may skip a null rank.
+function automatic int mem_busiest_region(source_slot s, int ranks);
+  longint unsigned words[132];
+  int unsigned tag[4];
+  int count[9];
+  int best;
+  tag = '{0, 0, 0, 0};
+  foreach (count[r]) count[r] = 0;
+  bpf_model_event_direct(s.payload, 0, tag, words);
+  for (int rank = 0; rank < 128; rank++) begin
+    word_t word;
+    int region;
+    word = words[(rank%2)*OUT_WORDS+1+rank/2];
+    if (!word[63]) continue;
+    region = bpf_gen_core_region(int'($signed(word[46:36])), int'($signed(word[35:25])));
+    if (region >= 0 && region < NR) count[region]++;
+  end
+  best = 0;
+  for (int r = 1; r < NR; r++) if (count[r] > count[best]) best = r;
+  if (count[best] < ranks) begin
+    fail($sformatf("source slot %0d: no region with %0d candidates", s.index, ranks));
+  end
+  return best;
+endfunction
+
+// Called once a source slot is prepared. The sequence number of the event is its source index,
+// because the memory tests schedule every planned slot from the first bc0 without a skip.
+function automatic void mem_slot_prepared(source_slot s);
+  int flips[longint];
+  int busiest = -1;
+  foreach (mem_plan[i]) begin
+    mem_flip_t plan;
+    mem_due_t due;
+    int word;
+    plan = mem_plan[i];
+    if (plan.index != s.index) continue;
+    word = plan.word;
+    if (plan.buffer == MEM_CANDIDATE && plan.unit < 0) begin
+      if (busiest < 0) busiest = mem_busiest_region(s, 8);
+      plan.unit = 2 * busiest - 1 - plan.unit;
+    end
+    if (plan.buffer == MEM_EVENT && word < 0) begin
+      word = mem_valid_row(s, plan.unit, -word - 1);
+      if (word < 0) begin
+        fail($sformatf("source slot %0d: link %0d has no valid object to flip", s.index, plan.unit
+             ));
+        continue;
+      end
+    end
+    if (plan.offset < MEM_WINDOW_FIRST[plan.buffer] || plan.offset > MEM_WINDOW_LAST[plan.buffer])
+    begin
+      fail($sformatf(
+           "flip at W + %0d lies outside the window of buffer %0d", plan.offset, plan.buffer));
+    end
+    due.clock = s.start + DESKEW + plan.offset;
+    due.buffer = plan.buffer;
+    due.unit = plan.unit;
+    due.address = (s.index & 1) << mem_address_bits(plan.buffer) | word;
+    due.bit_index = plan.bit_index;
+    due.done = 0;
+    if (bpf_model_mem_flip(
+            int'(due.buffer), due.unit, due.address, due.bit_index, longint'(due.clock - model_base)
+        ) != 0) begin
+      fail(
+          $sformatf(
+          "flip of buffer %0d unit %0d word %0d rejected by the model", plan.buffer, plan.unit, word
+          ));
+    end
+    mem_due.push_back(due);
+
+    // A dropped input object leaves the source copy too, so that the side checks agree
+    if (plan.buffer == MEM_EVENT) begin
+      longint key;
+      key = longint'(plan.unit) * 64 + word;
+      flips[key] = flips.exists(key) ? flips[key] + 1 : 1;
+      if (flips[key] == 2 && word < ROWS) s.payload[word*16+plan.unit] = '0;
+    end
+  end
+endfunction
+
+function automatic void mem_flip(input mem_flip_t flip);
+  mem_plan.push_back(flip);
+endfunction
+
+// Next flip due for one buffer unit on the clock just past, for the flip hooks in bpf_tb
+function automatic bit mem_take(input int buffer, input int unit, output int address,
+                                output int bit_index);
+  foreach (mem_due[i]) begin
+    if (mem_due[i].clock == cycle - 1 && int'(mem_due[i].buffer) == buffer &&
+        mem_due[i].unit == unit && !mem_due[i].done) begin
+      mem_due[i].done = 1;
+      address = mem_due[i].address;
+      bit_index = mem_due[i].bit_index;
+      mem_flips_done++;
+      return 1;
+    end
+  end
+  return 0;
+endfunction
+
+// Counter names in register order
+function automatic string mem_counter_name(int i);
+  string names[6] = '{
+      "EB_CORRECTED",
+      "EB_UNCORRECTABLE",
+      "CB_CORRECTED",
+      "CB_UNCORRECTABLE",
+      "OB_CORRECTED",
+      "OB_UNCORRECTABLE"
+  };
+  return names[i];
+endfunction
+
+// Reads the six counters once only empty events are in flight. Each read is checked against the
+// model by the APB agent and here against the count that the test planned.
+task automatic mem_check_counters(input int unsigned expected[6]);
+  quiet_after = cycle;
+  wait_clocks(10 * SLOT_CLOCKS);
+  if (mem_flips_done != mem_due.size()) begin
+    fail($sformatf("%0d of %0d flips reached a buffer", mem_flips_done, mem_due.size()));
+  end
+  for (int i = 0; i < 6; i++) begin
+    int unsigned data;
+    bit error;
+    apb_read(REG_EB_CORRECTED + 4 * i, data, error);
+    if (error || data != expected[i]) begin
+      fail($sformatf(
+           "%s reads %0d (PSLVERR %0d), %0d planned", mem_counter_name(i), data, error, expected[i]
+           ));
+    end
+  end
+endtask
+
+function automatic bit mem_listed(int list[$], int index);
+  foreach (list[i]) if (list[i] == index) return 1;
+  return 0;
+endfunction
+
+// Error word and trailer bits of every event: ecc only on `ecc_slots`, the late error of link l
+// only on `late_slots[l]`
+function automatic void mem_check_flags(int ecc_slots[$], int late0[$], int late1[$]);
+  foreach (sb.seen[i]) begin
+    source_slot s;
+    bit want_ecc;
+    bit want_late[2];
+    s = source_of(sb.seen[i]);
+    if (s == null) continue;
+    want_ecc = mem_listed(ecc_slots, s.index);
+    want_late[0] = mem_listed(late0, s.index);
+    want_late[1] = mem_listed(late1, s.index);
+    if (sb.seen[i].error_word() [ERR_ECC] != want_ecc) begin
+      fail($sformatf(
+           "source slot %0d: ecc bit %0d, expected %0d",
+           s.index,
+           sb.seen[i].error_word() [ERR_ECC],
+           want_ecc
+           ));
+    end
+    for (int l = 0; l < 2; l++) begin
+      if (sb.seen[i].words[l][65][30] != want_late[l]) begin
+        fail($sformatf(
+             "source slot %0d: link %0d late error %0d, expected %0d",
+             s.index,
+             l,
+             sb.seen[i].words[l][65][30],
+             want_late[l]
+             ));
+      end
+    end
+  end
+  foreach (ecc_slots[i]) if (seen_of(ecc_slots[i]) == null) fail("no event of a touched slot");
+endfunction
+
+function automatic int mem_random_bit();
+  return $urandom_range(71, 0);
+endfunction
+
+// Two different bits
+function automatic void mem_random_pair(output int first, output int second);
+  first  = $urandom_range(71, 0);
+  second = (first + 1 + $urandom_range(70, 0)) % 72;
+endfunction
+
+// Common start: physics events, empty ones from `busy` on to keep long runs short
+task automatic mem_start(input tb_config cfg, input int busy);
+  for (int i = busy; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  standard_start(cfg, 1);
+endtask
+
+// One single-bit flip in each buffer: the data is corrected and each counter counts one
+task automatic test_mem_single();
+  tb_config cfg;
+  int empty[$];
+  cfg = new();
+  mem_flip(mem_flip_t'{12, MEM_EVENT, $urandom_range(LARGE ? 12 : 3, 0), -1, mem_random_bit(), 0});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -1, 0, mem_random_bit(), 277});
+  mem_flip(mem_flip_t
+'{20, MEM_OUTPUT, $urandom_range(1, 0), $urandom_range(4, 0), mem_random_bit(), 396});
+  mem_start(cfg, 40);
+  min_events = 30;
+  finish_checks_at(slot_end(32));
+  mem_check_counters('{1, 0, 1, 0, 1, 0});
+  mem_check_flags(empty, empty, empty);
+  expect_no_link_errors(6, 32, "single-bit flips");
+endtask
+
+// Double-bit flips: two words of one event in each buffer, and one more output word. Event and
+// candidate buffers count events, the output buffer counts words.
+task automatic test_mem_double();
+  tb_config cfg;
+  int empty[$];
+  int first;
+  int second;
+  seen_event e;
+  cfg = new();
+
+  // Event buffer: two objects of event 12, one on each of two links, bits on W and W + 1
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{12, MEM_EVENT, 0, -1, first, 0});
+  mem_flip(mem_flip_t'{12, MEM_EVENT, 0, -1, second, 1});
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{12, MEM_EVENT, 2, -2, first, 1});
+  mem_flip(mem_flip_t'{12, MEM_EVENT, 2, -2, second, 1});
+
+  // Candidate buffer: ranks 0 and 3 of one region in event 16
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -1, 0, first, 277});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -1, 0, second, 284});
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -2, 1, first, 280});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -2, 1, second, 280});
+
+  // Output buffer: one word per link in event 20, one word of link 1 in event 24
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 0, 2, first, 360});
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 0, 2, second, 396});
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 5, first, 370});
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 5, second, 371});
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{24, MEM_OUTPUT, 1, 0, first, 380});
+  mem_flip(mem_flip_t'{24, MEM_OUTPUT, 1, 0, second, 380});
+
+  mem_start(cfg, 40);
+  min_events = 30;
+  finish_checks_at(slot_end(32));
+  mem_check_counters('{0, 1, 0, 1, 0, 3});
+  mem_check_flags('{12, 16}, '{20}, '{20, 24});
+
+  // The lost candidate leaves a null with a candidate after it, the output words are nulls
+  e = seen_of(16);
+  if (e != null) begin
+    bit gap;
+    bit null_seen;
+    gap = 0;
+    null_seen = 0;
+    for (int rank = 0; rank < 128; rank++) begin
+      word_t word;
+      word = e.words[rank%2][1+rank/2];
+      if (word == 0) null_seen = 1;
+      else if (null_seen) gap = 1;
+    end
+    if (!gap) fail("source slot 16: no null rank before a candidate");
+  end
+  e = seen_of(20);
+  if (e != null && (e.words[0][3] != 0 || e.words[1][6] != 0)) begin
+    fail("source slot 20: words with double-bit errors not sent as nulls");
+  end
+  e = seen_of(24);
+  if (e != null && e.words[1][1] != 0) fail("source slot 24: rank 1 not sent as a null");
+  expect_link_errors_only_ecc(6, 32);
+endtask
+
+// Link error bits stay clear; the ecc bit is checked on its own
+function automatic void expect_link_errors_only_ecc(int from, int to);
+  foreach (sb.seen[i]) begin
+    source_slot s;
+    s = source_of(sb.seen[i]);
+    if (s == null || s.index < from || s.index >= to) continue;
+    if (sb.seen[i].error_word() [47:0] != 0 || sb.seen[i].error_word() [63:58] != 0) begin
+      fail($sformatf("source slot %0d has error word %016h", s.index, sb.seen[i].error_word()));
+    end
+  end
+endfunction
+
+// A word of a link that is down is never rewritten, so the scrubber must find and count its
+// single-bit error within 128 slots. The release may read it first, and it still counts once.
+task automatic test_mem_scrub();
+  tb_config cfg;
+  window_t down;
+  int empty[$];
+  longint flip_clock;
+  cfg = new();
+  mem_flip(mem_flip_t'{24, MEM_EVENT, NL - 1, $urandom_range(ROWS - 1, 0), mem_random_bit(), 0});
+  mem_start(cfg, 30);
+
+  // The link is back once the scrubber has had 128 slots, so that its counters settle
+  flip_clock = planned_start(24) + DESKEW;
+  down.link = NL - 1;
+  down.from = planned_start(20) - 20;
+  down.to = flip_clock + 129 * SLOT_CLOCKS;
+  down_windows.push_back(down);
+  min_events = 150;
+  finish_checks_at(flip_clock + 132 * SLOT_CLOCKS);
+  mem_check_counters('{1, 0, 0, 0, 0, 0});
+  mem_check_flags(empty, empty, empty);
+endtask
+
+// Both banks of one candidate buffer at one address on one clock: two corrections
+task automatic test_mem_banks();
+  tb_config cfg;
+  int empty[$];
+  cfg = new();
+  mem_flip(mem_flip_t'{14, MEM_CANDIDATE, -1, 0, mem_random_bit(), 281});
+  mem_flip(mem_flip_t'{14, MEM_CANDIDATE, -2, 0, mem_random_bit(), 281});
+  mem_flip(mem_flip_t'{19, MEM_CANDIDATE, -1, 1, mem_random_bit(), 278});
+  mem_flip(mem_flip_t'{19, MEM_CANDIDATE, -2, 1, mem_random_bit(), 278});
+  mem_start(cfg, 40);
+  min_events = 30;
+  finish_checks_at(slot_end(32));
+  mem_check_counters('{0, 0, 4, 0, 0, 0});
+  mem_check_flags(empty, empty, empty);
+  expect_no_link_errors(6, 32, "flips in both banks");
+endtask
+
+// Returns 0 when the name is not a memory test
+task automatic mem_run_test(input string name, output bit known);
+  known = 1;
+  case (name)
+    "tb_mem_single": test_mem_single();
+    "tb_mem_double": test_mem_double();
+    "tb_mem_scrub": test_mem_scrub();
+    "tb_mem_banks": test_mem_banks();
+    default: known = 0;
+  endcase
+endtask
