@@ -60,7 +60,11 @@ with ``+define+BPF_TB_FLIP``. The event of a source slot has the sequence number
 because these tests schedule every slot from the first bc0 without a skip. Each test compares
 every output word of every event with the model, checks the ``ecc`` and late error bits of every
 event against the slots it touched, and reads the six memory counters over APB once they have
-settled. The bits, links and regions are drawn from the seed.
+settled. The bits, links and regions are drawn from the seed. Both bits of a double-bit error
+are flipped on one clock, because the scrubber may read the word between two clocks, correct the
+first flip and write it back over the second. The candidate flips go to the region with the most
+candidates, found by running the model on the source payload, because a null rank may never be
+read.
 
 ============================ ================================================== =====================
 test                         flips                                              counters read
@@ -71,10 +75,11 @@ tb_mem_single_seed22         at ``W``, one bit of rank 0 of a region's          
                              output word of pairs 0 to 9 at ``W + 396``, each
                              in its own event
 tb_mem_double                two bits in each of two objects of one event       EB and CB
-                             (links 0 and 2, on ``W`` and ``W + 1``), in ranks  uncorrectable 1,
-                             0 and 3 of one region in a second event, in one    OB uncorrectable 3
-                             output word per link in a third event and in one
-                             word of link 1 in a fourth
+                             (links 0 and 2, at ``W`` and ``W + 1``), in ranks  uncorrectable 1,
+                             0 and 3 of one region in a second event (at        OB uncorrectable 3
+                             ``W + 277`` and ``W + 284``), in one output word
+                             per link in a third event (at ``W + 360`` and
+                             ``W + 396``) and in one word of link 1 in a fourth
 tb_mem_scrub                 one bit of a random row of the muon link's event   EB corrected 1
                              buffer, while the link has been down since slot
                              20, read 130 slots after the flip

@@ -937,6 +937,9 @@ static int claim(int buffer, uint64_t deadline, unsigned parity, word_error_t *w
       words[w].first = flip;
       found++;
     }
+    if (flip->clock != words[w].first->clock) {
+      mem_ambiguity(flip, "flips of one word on different clocks, a scrub may come between");
+    }
     if (flip->bit_index < 64) {
       words[w].low_bits ^= 1ull << flip->bit_index;
     } else {

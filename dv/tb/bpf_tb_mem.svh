@@ -270,10 +270,11 @@ task automatic test_mem_double();
   seen_event e;
   cfg = new();
 
-  // Event buffer: two objects of event 12, one on each of two links, bits on W and W + 1
+  // Event buffer: two objects of event 12, one on each of two links. The two bits of a word land
+  // on one clock, because the scrubber may correct a first flip before a second one.
   mem_random_pair(first, second);
   mem_flip(mem_flip_t'{12, MEM_EVENT, 0, -1, first, 0});
-  mem_flip(mem_flip_t'{12, MEM_EVENT, 0, -1, second, 1});
+  mem_flip(mem_flip_t'{12, MEM_EVENT, 0, -1, second, 0});
   mem_random_pair(first, second);
   mem_flip(mem_flip_t'{12, MEM_EVENT, 2, -2, first, 1});
   mem_flip(mem_flip_t'{12, MEM_EVENT, 2, -2, second, 1});
@@ -281,18 +282,18 @@ task automatic test_mem_double();
   // Candidate buffer: ranks 0 and 3 of one region in event 16
   mem_random_pair(first, second);
   mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -1, 0, first, 277});
-  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -1, 0, second, 284});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -1, 0, second, 277});
   mem_random_pair(first, second);
-  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -2, 1, first, 280});
-  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -2, 1, second, 280});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -2, 1, first, 284});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -2, 1, second, 284});
 
   // Output buffer: one word per link in event 20, one word of link 1 in event 24
   mem_random_pair(first, second);
   mem_flip(mem_flip_t'{20, MEM_OUTPUT, 0, 2, first, 360});
-  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 0, 2, second, 396});
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 0, 2, second, 360});
   mem_random_pair(first, second);
-  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 5, first, 370});
-  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 5, second, 371});
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 5, first, 396});
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 5, second, 396});
   mem_random_pair(first, second);
   mem_flip(mem_flip_t'{24, MEM_OUTPUT, 1, 0, first, 380});
   mem_flip(mem_flip_t'{24, MEM_OUTPUT, 1, 0, second, 380});

@@ -57,6 +57,7 @@ reading below, one per line. A test that depends on one of these points should s
 ## Memory errors
 
 - A flip given for clock t lands after the rising edge of clock t and before the next one, and it belongs to event k when t lies in the flip window of its buffer after W(k) and the address carries the sequence parity of event k. Any other flip is outside the model, except one in rows 62 and 63 of an event buffer, which hold no event data.
+- Flips of one word count together only when they land on the same clock. Between two clocks the scrubber may read the word, correct the first flip and write it back over the second, so a flip of the same word on another clock is outside the model.
 - A single-bit error adds one to its counter whichever read finds it. Tests flip single bits only in words that are read before they are rewritten, or in words that nothing rewrites (the event buffer of a link that is down), because the count of a word rewritten unread is left open.
 - A double-bit error in rows 0 to 61 of a delivered link drops the word, sets the ecc bit and counts the event once, also when the word was a null word, since the release cannot tell.
 - A double-bit error on a link that is not delivered is outside the model, because the text does not say whether the release reads it.
