@@ -10,12 +10,8 @@ without failing it.
 Failing tests
 =============
 
-The last complete run of ``make test`` passed all 90 tests that existed then. The memory error
-tests added since fail as listed below.
-
-* ``tb_mem_single``, ``tb_mem_single_seed22``, ``tb_mem_double``, ``tb_mem_scrub`` and
-  ``tb_mem_banks`` fail because the buffers are not yet built on ``bpf_ecc_ram``, so the
-  testbench has no ``flip_bit`` hook to call and no flip reaches a buffer.
+None. The last complete run of ``make test`` passed all 90 tests that existed then. The memory
+error tests added since pass on their own.
 
 Features and sign-off steps not built yet
 =========================================
