@@ -10,8 +10,16 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all 90 tests that existed then. The memory
-error tests added since pass on their own.
+The last complete run of ``make test`` passed all 90 tests that existed then. Of the memory error
+tests added since, one fails.
+
+* ``tb_mem_double_seed27``: a double-bit error (codeword bits 64 and 68, both check bits) in rank
+  0 of region 2 (pT 82) of the event of slot 16 must leave a null at that candidate's own output
+  rank 1, with the muon of pT 186 from region 1 staying at rank 0. The design sends the null at
+  rank 0 and moves the muon to rank 1, so the merge orders the lost word by something other than
+  its stored pT, although its data bits were intact. When a double-bit error hits the pT bits, no
+  design can know the stored pT, so the specification should also say where the null goes then.
+  In ``tb_mem_double`` the lost candidates happen to keep their places, and that test passes.
 
 Features and sign-off steps not built yet
 =========================================

@@ -69,10 +69,10 @@ read.
 ============================ ================================================== =====================
 test                         flips                                              counters read
 ============================ ================================================== =====================
-tb_mem_single,               one bit of an object of a track or hadronic link   EB, CB and OB
-tb_mem_single_seed22         at ``W``, one bit of rank 0 of a region's          corrected 1 each,
+tb_mem_single                one bit of an object of a track or hadronic link   EB, CB and OB
+                             at ``W``, one bit of rank 0 of a region's          corrected 1 each,
                              candidate buffer at ``W + 277``, one bit of an     uncorrectable 0
-                             output word of pairs 0 to 9 at ``W + 396``, each
+                             output word of pairs 0 to 4 at ``W + 396``, each
                              in its own event
 tb_mem_double                two bits in each of two objects of one event       EB and CB
                              (links 0 and 2, at ``W`` and ``W + 1``), in ranks  uncorrectable 1,
@@ -81,16 +81,17 @@ tb_mem_double                two bits in each of two objects of one event       
                              per link in a third event (at ``W + 360`` and
                              ``W + 396``) and in one word of link 1 in a fourth
 tb_mem_scrub                 one bit of a random row of the muon link's event   EB corrected 1
-                             buffer, while the link has been down since slot
-                             20, read 130 slots after the flip
+                             buffer, while the link is down from slot 20 until
+                             129 slots after the flip
 tb_mem_banks                 one bit in each bank at one address of a region's  CB corrected 4
                              candidate buffer on one clock, in two events
 ============================ ================================================== =====================
 
-In ``tb_mem_double`` the touched events must carry the ``ecc`` bit (event and candidate
-buffers) or the late error bit of the touched link (output buffer), the lost candidate must leave
-a null rank with candidates after it, and the touched output words must be sent as nulls. Every
-other event must be bit-exact with no memory bit set.
+``tb_mem_single_seed22``, ``tb_mem_double_seed27`` and ``tb_mem_banks_seed28`` run the same
+tests with other seeds. In ``tb_mem_double`` the touched events must carry the ``ecc`` bit (event
+and candidate buffers) or the late error bit of the touched link (output buffer), the lost
+candidate must leave a null rank with candidates after it, and the touched output words must be
+sent as nulls. Every other event must be bit-exact with no memory bit set.
 
 Tests
 =====

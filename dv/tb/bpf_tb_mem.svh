@@ -123,6 +123,8 @@ function automatic void mem_slot_prepared(source_slot s);
           ));
     end
     mem_due.push_back(due);
+    $display("flip: source slot %0d buffer %0d unit %0d address %0d bit %0d at W + %0d (clock %0d)",
+             s.index, plan.buffer, plan.unit, due.address, due.bit_index, plan.offset, due.clock);
 
     // A dropped input object leaves the source copy too, so that the side checks agree
     if (plan.buffer == MEM_EVENT) begin
