@@ -10,8 +10,16 @@ without failing it.
 Failing tests
 =============
 
-Apart from these, the last complete run of ``make test``, made before the large-build tests were
-added, passed all 90 tests.
+The last complete run of ``make test`` passed all 90 tests that existed then. Of the memory error
+tests added since, one fails.
+
+* ``tb_mem_double_seed27``: a double-bit error (codeword bits 64 and 68, both check bits) in rank
+  0 of region 2 (pT 82) of the event of slot 16 must leave a null at that candidate's own output
+  rank 1, with the muon of pT 186 from region 1 staying at rank 0. The design sends the null at
+  rank 0 and moves the muon to rank 1, so the merge orders the lost word by something other than
+  its stored pT, although its data bits were intact. When a double-bit error hits the pT bits, no
+  design can know the stored pT, so the specification should also say where the null goes then.
+  In ``tb_mem_double`` the lost candidates happen to keep their places, and that test passes.
 
 Features and sign-off steps not built yet
 =========================================
@@ -33,10 +41,14 @@ Known weaknesses
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
-* The reference model does not model memory errors. The ``ecc`` and late-error bits and the six
-  memory counters are checked only in the unit tests of the protected RAM, the event buffer, the
-  candidate buffer, the output buffer, the global sorter and the error controller, never at the
-  top level.
+* The top-level memory tests flip only words whose outcome the specification fixes. No test
+  flips two bits in a link that is not delivered, a null candidate rank, a candidate that does not
+  reach the output, or rows 62 and 63 of an event buffer, which no frame writes. The model treats
+  such flips as outside the specification.
+* ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
+  found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
+  the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
+  error, because either counts it once.
 * The large-build tests at the top level run at one seed each, two for the generated occupancy and
   edge events.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,

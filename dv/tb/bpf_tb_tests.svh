@@ -895,6 +895,7 @@ task automatic run_test();
         run_large_test(test_name);
       end else begin
         run_recovery(found);
+        if (!found) mem_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end
