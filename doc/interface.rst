@@ -579,11 +579,19 @@ Memory protection
 The link event buffers, the region candidate buffers and the output buffer hold (72,64) SECDED
 words. A single-bit error is corrected on every read and counted. A double-bit error found when an
 event's data is read drops the word: an input object becomes a null word, a region candidate is
-lost (its output rank holds a null word, so the ranks below it do not move) and the ``ecc`` bit
-is set, and an output buffer word is sent as a null word with the
-trailer's late error bit set. Each buffer has a background scrubber that reads locations in
-otherwise idle read cycles and writes back the corrected word, but only when the location was not
-written since the scrubber read it. A live write always wins over a scrub write-back.
+lost and the ``ecc`` bit is set, and an output buffer word is sent as a null word with the
+trailer's late error bit set.
+
+A region word lost this way still takes part in the global sort, because its stored pT cannot be
+trusted. It is sorted with the sort pT of the word above it in its region's ranks, 65535 for rank
+0, and with its own region index and rank as usual. It is sorted as a null word when the word
+above it is sorted as a null word (no candidate). When it is placed within the first 128, its output rank
+holds a null word. For example, when rank 0 of region 2 is lost and region 1's best candidate has
+pT 186, output rank 0 is the null word and the candidate of pT 186 moves to rank 1.
+
+Each buffer has a background scrubber that reads locations in otherwise idle read cycles and
+writes back the corrected word, but only when the location was not written since the scrubber
+read it. A live write always wins over a scrub write-back.
 
 The scrubber reads every location of its buffer at least once every 128 slots. It never writes
 back or counts a word with a double-bit error. A word that holds a single-bit error adds exactly
