@@ -17,7 +17,7 @@ JOBS ?= $(shell nproc)
 SEED ?= 1
 TEST_TIMEOUT ?= 300
 TEST_FILTER ?= *
-TEST_DIRS ?= $(patsubst %/tests.txt,%,$(wildcard dv/unit/*/tests.txt dv/tb/tests.txt))
+TEST_DIRS ?= $(patsubst %/tests.txt,%,$(wildcard dv/unit/*/tests.txt dv/formal/tests.txt dv/tb/tests.txt))
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -41,7 +41,7 @@ slang_top = $(if $(call has_top,$(1)),--top bpf_top -G LARGE=$(LARGE_$(1)))
 yosys_read = read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_top,$(1)) \
   -f $(call filelist,$(1))
 
-.PHONY: all lint elab test weights mutants format format-check clean \
+.PHONY: all lint elab test weights mutants formal format format-check clean \
 	$(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) \
 	$(addprefix elab-,$(CONFIGS))
 
@@ -87,6 +87,14 @@ clean:
 # Pile-up weights of the reference model against a double-precision evaluation, bound 1/256
 weights:
 	$(PYTHON) dv/py/check_pu_weight.py --build $(BUILD_DIR)/weights
+
+# SymbiYosys proofs in dv/formal, two at a time. Proofs listed in dv/formal/known_failures.txt
+# report XFAIL without failing the target.
+FORMAL_JOBS ?= 2
+FORMAL_FILTER ?= *
+formal:
+	$(PYTHON) dv/formal/run_formal.py --out $(BUILD_DIR)/formal --jobs $(FORMAL_JOBS) \
+	  --filter '$(FORMAL_FILTER)'
 
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree
 MUTANTS ?=

@@ -1,0 +1,56 @@
+// Random stimulus for one formal harness, chosen with +define+HARNESS=<module>
+
+`timescale 1ns / 1ps
+
+module bpf_formal_tb;
+
+  localparam int unsigned StimWidth = 32;
+
+  logic                 clk;
+  logic                 rst_n;
+  logic [StimWidth-1:0] stim;
+  logic [         31:0] checks;
+
+  int unsigned          cycles;
+  int unsigned          reset_every;
+
+  `HARNESS u_harness (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .stim_i  (stim),
+      .checks_o(checks)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Stimulus changes away from the clock edge
+  initial begin
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
+    rst_n = 1'b0;
+    stim  = '0;
+    repeat (3) @(posedge clk);
+    #2 rst_n = 1'b1;
+    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      stim = StimWidth'($urandom());
+      if (reset_every != 0 && $urandom_range(reset_every - 1) == 0) begin
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    end
+
+    // A harness whose properties never applied has checked nothing
+    if (checks == 0) begin
+      $display("FAIL %m: no property of the harness was exercised");
+    end else begin
+      $display("PASS %m: %0d cycles, %0d checked steps", cycles, checks);
+    end
+    $finish;
+  end
+
+endmodule
