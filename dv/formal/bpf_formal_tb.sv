@@ -13,6 +13,7 @@ module bpf_formal_tb;
 
   int unsigned          cycles;
   int unsigned          reset_every;
+  longint unsigned      checked;
 
   `HARNESS u_harness (
       .clk_i   (clk),
@@ -30,14 +31,16 @@ module bpf_formal_tb;
   initial begin
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     if (!$value$plusargs("reset_every=%d", reset_every)) reset_every = 0;
-    rst_n = 1'b0;
-    stim  = '0;
+    rst_n   = 1'b0;
+    stim    = '0;
+    checked = 0;
     repeat (3) @(posedge clk);
     #2 rst_n = 1'b1;
     for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
       @(negedge clk);
       stim = StimWidth'($urandom());
       if (reset_every != 0 && $urandom_range(reset_every - 1) == 0) begin
+        checked += checks;
         rst_n = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
@@ -45,10 +48,11 @@ module bpf_formal_tb;
     end
 
     // A harness whose properties never applied has checked nothing
-    if (checks == 0) begin
+    checked += checks;
+    if (checked == 0) begin
       $display("FAIL %m: no property of the harness was exercised");
     end else begin
-      $display("PASS %m: %0d cycles, %0d checked steps", cycles, checks);
+      $display("PASS %m: %0d cycles, %0d checked steps", cycles, checked);
     end
     $finish;
   end

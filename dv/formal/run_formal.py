@@ -45,7 +45,9 @@ def describe(sby_file):
     options = dict(line.split(None, 1) for line in sections.get("options", []) if " " in line)
     mode = options.get("mode", "?")
     engines = " / ".join(sections.get("engines", [])) or "?"
-    if mode == "prove":
+    if mode == "prove" and engines.startswith("smtbmc"):
+        depth = f"k-induction, depth {options.get('depth', '20')}"
+    elif mode == "prove":
         depth = "unbounded"
     else:
         depth = f"depth {options.get('depth', '20')}"
