@@ -6,14 +6,14 @@ module bpf_formal_tb;
 
   localparam int unsigned StimWidth = 32;
 
-  logic                 clk;
-  logic                 rst_n;
-  logic [StimWidth-1:0] stim;
-  logic [         31:0] checks;
+  logic                            clk;
+  logic                            rst_n;
+  logic            [StimWidth-1:0] stim;
+  logic            [         31:0] checks;
 
-  int unsigned          cycles;
-  int unsigned          reset_every;
-  longint unsigned      checked;
+  int unsigned                     cycles;
+  int unsigned                     reset_every;
+  longint unsigned                 checked;
 
   `HARNESS u_harness (
       .clk_i   (clk),

@@ -177,34 +177,41 @@ module bpf_link_fsm_formal
     if (!started) assume (!rst_ni);
   end
 
-  LegalTransition : assert property (@(posedge clk_i) !rst_ni || !past_valid_q || legal);
-  DownWhenLinkDown : assert property (@(posedge clk_i)
+  LegalTransition :
+  assert property (@(posedge clk_i) !rst_ni || !past_valid_q || legal);
+  DownWhenLinkDown :
+  assert property (@(posedge clk_i)
       !rst_ni || !past_valid_q || past_inputs_q.up || state == LINK_DOWN);
-  RequalifyHunts : assert property (@(posedge clk_i)
+  RequalifyHunts :
+  assert property (@(posedge clk_i)
       !rst_ni || !past_valid_q || !past_inputs_q.up || !past_inputs_q.requalify
       || past_state_q == LINK_DOWN || state == LINK_HUNTING);
-  ActiveAfterQualifying : assert property (@(posedge clk_i)
+  ActiveAfterQualifying :
+  assert property (@(posedge clk_i)
       !rst_ni || !past_valid_q || !entered_active || past_qualified_q);
-  LockLostCounted : assert property (@(posedge clk_i) !rst_ni || lock_lost == expect_lock_lost);
-  LockLostExplained : assert property (@(posedge clk_i)
-      !rst_ni || !past_valid_q || !left_active || past_lock_lost_q);
-  StateAhead : assert property (@(posedge clk_i)
-      !rst_ni || !past_valid_2_q || state == past_ahead_2_q);
+  LockLostCounted :
+  assert property (@(posedge clk_i) !rst_ni || lock_lost == expect_lock_lost);
+  LockLostExplained :
+  assert property (@(posedge clk_i) !rst_ni || !past_valid_q || !left_active || past_lock_lost_q);
+  StateAhead :
+  assert property (@(posedge clk_i) !rst_ni || !past_valid_2_q || state == past_ahead_2_q);
 
   // Invariants on the state machine's own counter that close the induction
-  QualifyingCountIsRun : assert property (@(posedge clk_i)
+  QualifyingCountIsRun :
+  assert property (@(posedge clk_i)
       !rst_ni || state != LINK_QUALIFYING || {1'b0, u_fsm.count_q} == good_run_q);
-  ActiveCountIsRun : assert property (@(posedge clk_i)
+  ActiveCountIsRun :
+  assert property (@(posedge clk_i)
       !rst_ni || state != LINK_ACTIVE || {1'b0, u_fsm.count_q} == bad_run_q);
-  HuntingRunEmpty : assert property (@(posedge clk_i)
-      !rst_ni || state != LINK_HUNTING || good_run_q == '0);
-  CountNeverFull : assert property (@(posedge clk_i) !rst_ni || u_fsm.count_q != 8'hff);
+  HuntingRunEmpty :
+  assert property (@(posedge clk_i) !rst_ni || state != LINK_HUNTING || good_run_q == '0);
+  CountNeverFull :
+  assert property (@(posedge clk_i) !rst_ni || u_fsm.count_q != 8'hff);
 `else
   LegalTransition :
   assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_q |-> legal);
   DownWhenLinkDown :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !current_q.up |=> state == LINK_DOWN);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !current_q.up |=> state == LINK_DOWN);
   RequalifyHunts :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       current_q.up && current_q.requalify && state != LINK_DOWN |=> state == LINK_HUNTING);
@@ -218,8 +225,9 @@ module bpf_link_fsm_formal
       state == LINK_ACTIVE && current_q.up && !current_q.requalify && !lock_lost
       |=> state == LINK_ACTIVE);
   StateAhead :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      past_valid_2_q |-> state == $past(state_ahead, 2));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) past_valid_2_q |-> state == $past(
+      state_ahead, 2
+  ));
 
   QualifyingCountIsRun :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -229,7 +237,8 @@ module bpf_link_fsm_formal
       state == LINK_ACTIVE |-> {1'b0, u_fsm.count_q} == bad_run_q);
   HuntingRunEmpty :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state == LINK_HUNTING |-> good_run_q == '0);
-  CountNeverFull : assert property (@(posedge clk_i) disable iff (!rst_ni) u_fsm.count_q != 8'hff);
+  CountNeverFull :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) u_fsm.count_q != 8'hff);
 `endif
 
 endmodule

@@ -123,10 +123,12 @@ module bpf_merge_fifo_formal #(
     if (!started) assume (!rst_ni);
   end
 
-  HeadInOrder : assert property (@(posedge clk_i)
-      !rst_ni || head == (model_count_q != '0 ? model_q[0] : '0));
-  PopReportedOnce : assert property (@(posedge clk_i) !rst_ni || popped == expect_popped_q);
-  NoOverflowUnderCredit : assert property (@(posedge clk_i) !rst_ni || !overflow);
+  HeadInOrder :
+  assert property (@(posedge clk_i) !rst_ni || head == (model_count_q != '0 ? model_q[0] : '0));
+  PopReportedOnce :
+  assert property (@(posedge clk_i) !rst_ni || popped == expect_popped_q);
+  NoOverflowUnderCredit :
+  assert property (@(posedge clk_i) !rst_ni || !overflow);
 `else
   HeadInOrder :
   assert property (@(posedge clk_i) disable iff (!rst_ni) model_count_q != '0 |-> head == model_q[0]);

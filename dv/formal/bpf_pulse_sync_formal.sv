@@ -104,15 +104,20 @@ module bpf_pulse_sync_formal (
     if (!started) assume (!rst_ni);
   end
 
-  NoPulseInvented : assert property (@(posedge clk_i) !rst_ni || !receive || pending_q);
-  NoPulseLost : assert property (@(posedge clk_i) !rst_ni || !send || !pending_q || receive);
-  PulseWithinLatency : assert property (@(posedge clk_i)
+  NoPulseInvented :
+  assert property (@(posedge clk_i) !rst_ni || !receive || pending_q);
+  NoPulseLost :
+  assert property (@(posedge clk_i) !rst_ni || !send || !pending_q || receive);
+  PulseWithinLatency :
+  assert property (@(posedge clk_i)
       !rst_ni || !pending_q || !dst_rise || receive || wait_q < 3'(Latency - 1));
 `else
-  NoPulseInvented : assert property (@(posedge clk_i) disable iff (!rst_ni) receive |-> pending_q);
-  NoPulseLost : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send && pending_q |-> receive);
-  PulseWithinLatency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  NoPulseInvented :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) receive |-> pending_q);
+  NoPulseLost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send && pending_q |-> receive);
+  PulseWithinLatency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && dst_rise && wait_q == 3'(Latency - 1) |-> receive);
 `endif
 
