@@ -5,6 +5,8 @@
 module bpf_formal_tb;
 
   localparam int unsigned StimWidth = 32;
+  // Long enough for the slower clocks that some harnesses make from this one to tick under reset
+  localparam int unsigned ResetClocks = 32;
 
   logic                            clk;
   logic                            rst_n;
@@ -40,15 +42,18 @@ module bpf_formal_tb;
       @(negedge clk);
       stim = StimWidth'($urandom());
       if (reset_every != 0 && $urandom_range(reset_every - 1) == 0) begin
-        checked += checks;
+        checked += 64'(checks);
         rst_n = 1'b0;
-        @(negedge clk);
+        repeat (ResetClocks) begin
+          @(negedge clk);
+          stim = StimWidth'($urandom());
+        end
         rst_n = 1'b1;
       end
     end
 
     // A harness whose properties never applied has checked nothing
-    checked += checks;
+    checked += 64'(checks);
     if (checked == 0) begin
       $display("FAIL %m: no property of the harness was exercised");
     end else begin

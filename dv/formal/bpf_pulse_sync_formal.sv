@@ -31,15 +31,10 @@ module bpf_pulse_sync_formal (
   assign src_fall = stim_i[0] && src_clk_q;
   assign dst_rise = stim_i[1] && !dst_clk_q;
 
-  // Clocks
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      src_clk_q <= 1'b0;
-      dst_clk_q <= 1'b0;
-    end else begin
-      src_clk_q <= src_clk_q ^ stim_i[0];
-      dst_clk_q <= dst_clk_q ^ stim_i[1];
-    end
+  // Clocks keep running under reset, as the real ones do, so they have no reset
+  always_ff @(posedge clk_i) begin
+    src_clk_q <= src_clk_q ^ stim_i[0];
+    dst_clk_q <= dst_clk_q ^ stim_i[1];
   end
 
   // Source pulses change on the falling source edge and keep the required spacing
