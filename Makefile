@@ -1,6 +1,7 @@
 # Butuan-PF lint, elaboration and tests
 #
-# Tests: every folder dv/unit/<unit>/ and dv/tb/ that holds a tests.txt is picked up. Its lines:
+# Tests: every folder dv/unit/<unit>/, dv/formal/ and dv/tb/ that holds a tests.txt is picked up.
+# Its lines:
 #   build <build> <top module> <arguments...>
 #   test <test> <build> [plusargs...]
 # Build arguments are paths from the repository root: *.f file lists, *.sv sources and

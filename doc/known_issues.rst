@@ -16,8 +16,6 @@ Features and sign-off steps not built yet
 =========================================
 
 * ``make coverage`` (line, branch and cover-point coverage with exclusions) does not exist yet.
-* ``make formal`` (SymbiYosys proofs at small sizes, each also as concurrent SVA) does not exist
-  yet.
 * ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
   in Icarus have not been set up.
 * The RAM wrapper is a behavioural model that synthesizes to flops. It is not yet mapped to the
@@ -61,6 +59,11 @@ Known weaknesses
   protected-RAM module behind the RAM wrapper should serve all three.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
+* ``make formal`` proves six units at small sizes only (Verification, section Formal proofs). The
+  merge node is proved with queues of 2 and with streams that are whole before the window opens,
+  a queue depth of 4 did not finish within 10 minutes, and the global sorter as a whole, the
+  commit handshake of ``bpf_cfg_ctrl`` and separate resets of the two clock domains are not
+  proved.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
   the output register. The specification only requires it to be zero once the core is out of
   reset.

@@ -70,8 +70,103 @@ dv/unit/framer        output timing, words and trailer CRC, output buffer ECC an
 dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment
 dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access
 dv/unit/model         the reference model's self-test on hand-worked cases
+dv/formal             the formal harnesses under random stimulus, properties as assertions
 dv/tb                 top-level tests on the small build and a smoke test on the large build
 ===================== =====================================================================
+
+Formal proofs
+=============
+
+Where a fault would show only under a rare order of events, we prove the property with
+SymbiYosys instead of waiting for a test to hit it. Each harness in ``dv/formal`` instantiates
+one unit at a small size and models its surroundings: a producer that keeps to its credit, a
+requester on another clock, or streams that are sorted by construction. The harness keeps its own
+reference state, such as a queue, a count of words or a run of verdicts, and states the
+properties against it. ``make formal`` runs every proof, two at a time, and prints one line per
+proof. Any result other than a pass fails the target, so a failed, undecided, errored or
+timed-out proof (400 s each) is never counted as a pass. A proof listed in
+``dv/formal/known_failures.txt`` would be reported as ``XFAIL`` without failing the target, the
+way ``dv/known_failures.txt`` works for tests. The list is empty.
+
+Yosys reads the harnesses with ``read_slang`` and accepts only a clocked assertion of one
+expression, so every property is written that way for the proof and again as a concurrent SVA
+property with ``|->`` or ``|=>`` for Verilator. Note that ``read_slang`` drops a concurrent
+assertion with an implication without a message. The units are read with ``SYNTHESIS`` defined,
+so their own assertions are not part of the proofs. The first step of every proof is in reset,
+and reset can be asserted again at any later step.
+
+The proofs below were run with ``make formal``. The whole target took 178 s on two cores of a
+shared machine, and the slowest proof, the merge node, took 166 s.
+
+================== ================================================== ========================
+harness            unit and size                                      method
+================== ================================================== ========================
+merge_fifo         ``bpf_merge_fifo``, 3-bit words, ``DEPTH`` 4       abc pdr, unbounded
+merge_node         ``bpf_merge_node``, 3-bit keys, queues and limits  abc pdr, unbounded
+                   of 2, window of 4 clocks, no output credit
+link_fsm           ``bpf_link_fsm``, 8-bit targets                    k-induction, depth 6
+pulse_sync         ``bpf_pulse_sync`` between two random clocks       abc pdr, unbounded
+core_read_bridge   ``bpf_core_read_bridge`` between random APB and    abc pdr, unbounded
+                   core clocks
+region_slots       ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
+                   up to 6 rows
+================== ================================================== ========================
+
+The properties are these.
+
+* merge_fifo: the head always equals the head of a reference queue, so words leave in order and
+  none is lost or duplicated, and an empty queue shows zero. Every pop of a word is reported once
+  and no other. No push finds the queue full while the producer keeps to its credit of one word
+  per place, restarted by the flush.
+* merge_node: each output pair is ordered, pairs descend within a window, no word is invented,
+  the marked word is output at most once, and by the end of the window every word, the marked
+  one included, has been output.
+* link_fsm: transitions are legal, the link goes down when the PHY drops it and back to hunting
+  on a resynchronization, it becomes active only after as many consecutive good verdicts as the
+  qualification count asks, lock loss is flagged exactly when the run of bad verdicts reaches
+  the error limit, active is left for hunting only by a lock loss or a resynchronization, and
+  the look-ahead state equals the state two clocks later.
+* pulse_sync: no pulse is invented, none is lost while source pulses are at least three
+  destination clocks apart, and each pulse comes out by the third destination clock.
+* core_read_bridge: each request makes exactly one register read at the held address, the
+  acknowledge carries the data of that read, it rises within 7 core clocks of the request when
+  a register read takes up to 3, and it falls within 3 core clocks of the request falling.
+* region_slots: core copies kept plus core copies truncated equal the core copies that arrived,
+  and halo copies kept plus dropped equal the halo copies that arrived. No core copy is
+  truncated while a halo copy is stored, halo copies are dropped only from a full store, and
+  core copies fill from slot 0 and halo copies from the top with no gap.
+
+Every word of the merge node harness carries a marker bit, and at most one word of an event is
+marked. The proof lets the mark sit on any word, so the marked word shows that each word is output
+exactly once, and the count shows that nothing else comes out. The streams of both inputs are
+whole in their queues before the window opens, as for the leaves of the global sorter.
+
+The link state machine needs four invariants on its own counter to close the induction: the
+counter equals the run of good verdicts while qualifying and the run of bad verdicts while
+active, the run is empty while hunting, and the counter never reaches 255. They are proved with
+the rest.
+
+Two clocks are modelled by making both from the harness clock with random enables, so either
+clock can run faster, slower or stall for any time. Metastability is not modelled, so a
+synchronizer flop always settles to the value at its input. The bounds of the pulse synchronizer
+are tight, because the proof fails with a spacing of two destination clocks or a latency bound of
+two, and the acknowledge bound of the read bridge fails at six.
+
+Each harness also runs in Verilator under random stimulus from ``dv/formal/bpf_formal_tb.sv``,
+with its properties as concurrent assertions (``dv/formal/tests.txt``, picked up by
+``make test``). Every harness runs once without and once with random resets, and a run fails if
+no property applied. The units' own assertions are active in these runs.
+
+Not proved
+----------
+
+* The merge node with its real queue depth of 4 or more, with output credits and back pressure,
+  and with a stream that arrives while the window is open. The whole global sorter is not proved.
+* The merge queue with a ``LIMIT`` stream and pops of an empty queue.
+* The commit handshake of ``bpf_cfg_ctrl``, its APB-side counterpart and separate resets of the
+  two clock domains. The read bridge proof uses one reset for both clocks.
+* Payload order in the region slots, which store is read by ``show_i`` while the other is written,
+  and the full capacity of 32 slots.
 
 Mutants
 =======
