@@ -3,8 +3,6 @@
 // the APB side of the register block: it raises the request with its address held, lowers it on
 // the synchronized acknowledge and starts again only once that acknowledge has fallen.
 
-`include "bpf_assert.svh"
-
 module bpf_core_read_bridge_formal
   import bpf_reg_pkg::*;
 (

@@ -1,7 +1,5 @@
 // Link state machine against counts of consecutive verdicts kept here
 
-`include "bpf_assert.svh"
-
 module bpf_link_fsm_formal
   import bpf_pkg::*;
 (

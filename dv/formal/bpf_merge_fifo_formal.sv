@@ -1,7 +1,5 @@
 // Merge queue against a reference queue, under a producer that keeps to its credit
 
-`include "bpf_assert.svh"
-
 module bpf_merge_fifo_formal #(
     parameter int unsigned WIDTH = 3,
     parameter int unsigned DEPTH = 4

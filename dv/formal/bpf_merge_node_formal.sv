@@ -2,8 +2,6 @@
 // window opens. Every word carries its key and a marker bit, and at most one word of an event is
 // marked, so counting marked words shows that each word is output exactly once.
 
-`include "bpf_assert.svh"
-
 module bpf_merge_node_formal #(
     parameter int unsigned KEY_W = 3,
     parameter int unsigned DEPTH = 2

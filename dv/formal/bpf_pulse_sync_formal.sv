@@ -1,8 +1,6 @@
 // Pulse synchronizer between two clocks that run at random rates. Both clocks are made here from
 // one harness clock with random enables, so one model serves SymbiYosys and Verilator.
 
-`include "bpf_assert.svh"
-
 module bpf_pulse_sync_formal (
     input  logic        clk_i,
     input  logic        rst_ni,

@@ -1,7 +1,5 @@
 // Region slot allocator at a small capacity, with the copies of every event counted here
 
-`include "bpf_assert.svh"
-
 module bpf_region_slots_formal
   import bpf_pkg::*;
 #(
