@@ -59,11 +59,12 @@ Known weaknesses
   protected-RAM module behind the RAM wrapper should serve all three.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
-* ``make formal`` proves six units at small sizes only (Verification, section Formal proofs). The
-  merge node is proved with queues of 2 and with streams that are whole before the window opens,
-  a queue depth of 4 did not finish within 10 minutes, and the global sorter as a whole, the
-  commit handshake of ``bpf_cfg_ctrl`` and separate resets of the two clock domains are not
-  proved.
+* ``make formal`` proves six units at small sizes only and checks a seventh to a bound
+  (Verification, section Formal proofs). The merge node is proved with queues of 2 and with
+  streams that are whole before the window opens, because a queue depth of 4 did not finish
+  within 10 minutes. The commit copy of ``bpf_cfg_ctrl`` is checked only to a depth of 40 clocks,
+  which does not reach the end of its flip guard. The global sorter as a whole and separate
+  resets of the two clock domains are not proved.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
   the output register. The specification only requires it to be zero once the core is out of
   reset.

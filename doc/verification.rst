@@ -95,8 +95,9 @@ assertion with an implication without a message. The units are read with ``SYNTH
 so their own assertions are not part of the proofs. The first step of every proof is in reset,
 and reset can be asserted again at any later step.
 
-The proofs below were run with ``make formal``. The whole target took 178 s on two cores of a
-shared machine, and the slowest proof, the merge node, took 166 s.
+The proofs below were run with ``make formal``. In the last run the whole target took 131 s on
+two cores of a shared machine, and the slowest proof, the merge node, took 109 s. Under heavier
+load the merge node has taken up to 198 s.
 
 ================== ================================================== ========================
 harness            unit and size                                      method
@@ -110,6 +111,8 @@ core_read_bridge   ``bpf_core_read_bridge`` between random APB and    abc pdr, u
                    core clocks
 region_slots       ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
                    up to 6 rows
+cfg_ctrl           ``bpf_cfg_ctrl``, one clock, APB reset as a        bounded model check,
+                   withdrawn request                                  depth 40
 ================== ================================================== ========================
 
 The properties are these.
@@ -135,6 +138,11 @@ The properties are these.
   and halo copies kept plus dropped equal the halo copies that arrived. No core copy is
   truncated while a halo copy is stored, halo copies are dropped only from a full store, and
   core copies fill from slot 0 and halo copies from the top with no gap.
+* cfg_ctrl: every commit request writes the inactive bank at most once, the acknowledge rises
+  only after that write and with the requested set in the inactive bank, a write only ever
+  carries the set of the latest request, the active bank is never written, the epoch flips only
+  with a written bank pending, and no write comes within 640 clocks of a flip or while the reset
+  notice is raised.
 
 Every word of the merge node harness carries a marker bit, and at most one word of an event is
 marked. The proof lets the mark sit on any word, so the marked word shows that each word is output
@@ -145,6 +153,12 @@ The link state machine needs four invariants on its own counter to close the ind
 counter equals the run of good verdicts while qualifying and the run of bad verdicts while
 active, the run is empty while hunting, and the counter never reaches 255. They are proved with
 the rest.
+
+The cfg_ctrl check is bounded. Its depth of 40 clocks covers the reset notice and one commit up
+to its flip, which a cover run (``cfg_ctrl_cover``) reaches at clock 19, but not the end of the
+640-clock flip guard. A second commit is covered only by the random test. The requester stands in
+for the APB side on the core clock, holds its shadow set while it requests and, after
+withdrawing a request, waits 8 clocks before the next one.
 
 Two clocks are modelled by making both from the harness clock with random enables, so either
 clock can run faster, slower or stall for any time. Metastability is not modelled, so a
@@ -163,8 +177,10 @@ Not proved
 * The merge node with its real queue depth of 4 or more, with output credits and back pressure,
   and with a stream that arrives while the window is open. The whole global sorter is not proved.
 * The merge queue with a ``LIMIT`` stream and pops of an empty queue.
-* The commit handshake of ``bpf_cfg_ctrl``, its APB-side counterpart and separate resets of the
-  two clock domains. The read bridge proof uses one reset for both clocks.
+* The commit copy of ``bpf_cfg_ctrl`` beyond 40 clocks, with the APB side on its own clock, or
+  with a new commit sooner than 8 clocks after a withdrawn one. The control pulses and the
+  clearing of the reset notice are not checked. Separate resets of the two clock domains are not proved anywhere, and
+  the read bridge proof uses one reset for both clocks.
 * Payload order in the region slots, which store is read by ``show_i`` while the other is written,
   and the full capacity of 32 slots.
 
