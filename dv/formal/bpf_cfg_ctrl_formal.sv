@@ -117,8 +117,6 @@ module bpf_cfg_ctrl_formal
   );
 
   // Bank writes of the current request, flips and the clocks between them
-  logic           write;
-  logic           flip;
   logic     [1:0] writes_q;
   logic           ack_q;
   logic           epoch_q;
@@ -126,9 +124,6 @@ module bpf_cfg_ctrl_formal
   logic     [9:0] since_flip_q;
   bpf_cfg_t [1:0] cfg_q;
   logic           past_valid_q;
-
-  assign write = cfg != cfg_q && past_valid_q;
-  assign flip  = epoch != epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -171,7 +166,7 @@ module bpf_cfg_ctrl_formal
   end
 
   logic unused;
-  assign unused = ^{apb_ready, resync_req, clear, abort_apb, flip, write};
+  assign unused = ^{apb_ready, resync_req, clear, abort_apb};
 
   logic ack_rise;
   logic active_kept;
