@@ -25,8 +25,6 @@ Features and sign-off steps not built yet
 =========================================
 
 * ``make coverage`` (line, branch and cover-point coverage with exclusions) does not exist yet.
-* ``make formal`` (SymbiYosys proofs at small sizes, each also as concurrent SVA) does not exist
-  yet.
 * ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
   in Icarus have not been set up.
 * The RAM wrapper is a behavioural model that synthesizes to flops. It is not yet mapped to the
@@ -74,6 +72,12 @@ Known weaknesses
   also stopped unfinished.
 * ``make mutants`` compiles one unit testbench per row and one per named test, so it adds to the
   CI time. It took 36 minutes with ``JOBS=3`` on a machine shared with other jobs.
+* ``make formal`` proves six units at small sizes only and checks a seventh to a bound
+  (Verification, section Formal proofs). The merge node is proved with queues of 2 and with
+  streams that are whole before the window opens, because a queue depth of 4 did not finish
+  within 10 minutes. The commit copy of ``bpf_cfg_ctrl`` is checked only to a depth of 40 clocks,
+  which does not reach the end of its flip guard. The global sorter as a whole and separate
+  resets of the two clock domains are not proved.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
   the output register. The specification only requires it to be zero once the core is out of
   reset.
