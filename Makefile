@@ -50,7 +50,7 @@ yosys_read = read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_to
 	$(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) \
 	$(addprefix elab-,$(CONFIGS))
 
-all: lint elab test weights mutants
+all: lint elab test weights formal mutants
 
 lint: $(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) format-check
 
