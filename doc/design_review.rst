@@ -31,18 +31,18 @@ R6  One region holding all top ranks needs two   high     Candidate buffers spli
     reads per clock from a one-port buffer.               odd ranks; one output bank per link.
 R7  66-word frames in 66 clocks leave no idle    high     64-word frames, two idle words per    ingress_small, tb_skew_high
     words, so bubbles turn into lasting skew.             period, skew plus bubbles at most 8.
-R8  A merge node with two comparator levels in   medium   One comparator level in the loop,     make synth of bpf_merge_node
+R8  A merge node with two comparator levels in   medium   One comparator level in the loop,     make synth of bpf_merge_node, make formal
     its loop misses 2.268 ns.                             bitonic stages outside it.
 R9  A bc0 10 clocks early starts a slot 56       high     The timebase only lengthens a slot;   timebase_small, tb_bc0_early, tb_bc0_late
     clocks after the last one.                            a too-short slot is skipped, counted
                                                           and flagged.
 R10 A 0.25 link limit lets two regions subtract  medium   Link limits clamped in hardware (now  link_stage_directed
     one track from different clusters.                    to 30 units, see S1).
-R11 An APB-only reset between commit and orbit   medium   The copy runs under a handshake, the  regs_small, tb_commit_traffic
-    boundary let the core flip to a reset or              flip waits for a complete copy, and
+R11 An APB-only reset between commit and orbit   medium   The copy runs under a handshake, the  regs_small, tb_commit_traffic,
+    boundary let the core flip to a reset or              flip waits for a complete copy, and   tb_large_commit_traffic
     half-copied bank.                                     an APB reset aborts the copy.
-R12 Latency measured from the actual last word   low      Latency is defined from the deadline  tb_skew_low, tb_skew_high, tb_link_down
-    varies with skew.                                     W(k) - 1, with L = 400.
+R12 Latency measured from the actual last word   low      Latency is defined from the deadline  tb_skew_sweep, tb_skew_high, tb_link_down,
+    varies with skew.                                     W(k) - 1, with L = 400.               tb_large_skew_sweep
 === ============================================ ======== ===================================== ================================================
 
 Second review
@@ -51,7 +51,7 @@ Second review
 === ============================================ ======== ===================================== ================================================
 id  failing case                                 severity fix                                   covered by
 === ============================================ ======== ===================================== ================================================
-S1  With 46-unit limits, the decision on a core  high     Limits are clamped to 30 units, a     link_stage_directed (phi edge only)
+S1  With 46-unit limits, the decision on a core  high     Limits are clamped to 30 units, a     link_stage_directed, tb_large_clamp_chain
     cluster depends on a chain of three links             third of the halo, so the whole chain
     (cluster, track, EM cluster, competing                lies in the extended region.
     track) that can reach 138 units, beyond the
