@@ -40,7 +40,7 @@ store          W + 76     region store bank complete                   readable 
 link           W + 76     track-calorimeter and muon-EM linking        handoff at W + 150
 vertex         W + 140    vertex held for the engines                  until W + 206
 pu             W + 150    pile-up weighting                            handoff at W + 215
-sort           W + 215    region sort                                  candidate buffer by W + 285
+sort           W + 215    region sort                                  candidate buffer by W + 255
 merge          W + 285    global merge, two ranks per clock            output buffer by W + 360
 frame          W + 360    error word and vertex word fixed             
 out            W + 397    output buffer reads                          word 0 at W + 399
@@ -152,7 +152,7 @@ One engine per region, with four stages.
   in a pipeline. The stage hands 68 candidate slots (``bpf_cand_t``, index order of the interface
   rules) to the sorter at ``W + 215``.
 * The region sorter (``bpf_region_sorter``) orders the 68 slots by pT and index and writes ranks
-  0 to 31 into the candidate buffer by ``W + 285``.
+  0 to 31 into the candidate buffer by ``W + 255``, well before the merge reads it.
 * The candidate buffer (``bpf_cand_buffer``) has two banks, even ranks and odd ranks, each a
   ``bpf_ecc_ram`` of 32 words (two events of 16 words). The global sorter reads both banks at one
   address per clock, so a region can supply two ranks per clock.
@@ -272,7 +272,8 @@ Fault injection in simulation
 Tests inject memory errors by flipping stored bits. Every ``bpf_ecc_ram`` has a simulation-only
 function ``flip_bit(addr, bit_index)`` that inverts bit ``bit_index`` (0 to 71) of the stored
 codeword at ``addr``. One flip in a word is a correctable error, and two flips of different bits
-in one word are a detected double-bit error. The instances below are relative to the
+in one word on the same clock are a detected double-bit error. Flips of one word on different
+clocks can meet a scrub read in between, which corrects the first before the second lands. The instances below are relative to the
 ``bpf_top`` instance. In the address, ``s`` is the low bit of the event's sequence number, which
 is 0 for the first slot scheduled after a core reset and increments for every scheduled slot.
 

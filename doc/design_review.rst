@@ -76,3 +76,46 @@ S5  Rounding the vertex to 0.05 cm flips the     high     The divider gives the 
                                                           which is exact.
 === ============================================ ======== ===================================== ================================================
 
+
+Review of the later changes
+===========================
+
+The rounded pile-up term, the protected RAM and its counting rule, the orbit number after a late
+bc0, the place of a lost candidate in the global sort and the window after a core reset were
+reviewed in the same way, from the two specification documents alone. The reviewer also
+recomputed the term bound (worst 2.74 x 10^-4 at p = 725, d = 253), the table margins and the
+flop and counter sizes, and found them as stated.
+
+=== ============================================ ======== ===================================== ================================================
+id  failing case                                 severity fix                                   covered by
+=== ============================================ ======== ===================================== ================================================
+T1  A scrub read of a word rewritten before it   high     None needed in the design: a write    common_ecc_ram at depth 8 (random traffic,
+    decides could mark the new word as counted,           between a read's address and its      no directed case)
+    so the new word's error is never counted.             decision marks the read dirty, and a
+                                                          dirty read sets no quiet bit. The
+                                                          text did not say so.
+T2  A live read in flight behind a counting      high     None needed in the design: a read     common_ecc_ram at depth 8 (random traffic,
+    scrub read, with the write-back landing               takes the quiet bit at its address    no directed case)
+    between them, counts the error twice.                 clock and any mark made before it
+                                                          decides.
+T3  A live write on the clock of a scrub read    high     The text now says a write on the      common_ecc_ram at depth 8 (random traffic,
+    was not said to cancel the write-back, so             clock of the scrub read or later      no directed case)
+    stale data could overwrite a new event.               cancels the write-back, as the
+                                                          design does.
+T4  Two flips of one word on different clocks    medium   The fault injection text now asks for tb_mem_double, tb_mem_banks
+    can meet a scrub read and become two                  both flips on one clock.
+    corrections.
+T5  The candidate buffer flip window did not     medium   The schedule gives the sorter's last  tb_mem_double, tb_mem_banks
+    follow from the schedule table.                       write, by W + 255.
+T6  "After an orbit start without a bc0" did not medium   The text names the most recent orbit  timebase_small
+    say which orbit start.                                start.
+T7  CTRL.COMMIT written inside the window after  medium   Open, listed as a known issue.        none
+    a core reset, and a write of COMMIT with
+    RESYNC there, have no stated outcome.
+T8  Whether every rank of every region is read   low      The text says every rank is read for  none directed
+    was not stated, so the ecc bit could differ.          every event.
+T9  The ranges of M and V disagreed at           low      M is 8192 to 16382.                   make weights
+    M = 16383, which no d reaches.
+T10 The sentence on slots between the two orbit  low      Qualified for an ocr_i pulse.         tb_bc0_late_ocr
+    starts was false with an ocr_i pulse.
+=== ============================================ ======== ===================================== ================================================

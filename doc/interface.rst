@@ -134,12 +134,13 @@ orbit clock counter ``c`` (0 to 39,203) and a 24-bit orbit number ``O``.
   reloaded from the active bank, and every link in the ``QUALIFYING`` or ``ACTIVE`` state goes
   back to ``HUNTING``. Several requests before that clock are merged into one.
 * A ``bc0_i`` pulse that performs a resynchronization less than 19,602 clocks (half an orbit)
-  after an orbit start without a ``bc0_i`` pulse is the late bc0 of that orbit. Its orbit start
+  after the most recent orbit start, when that orbit start had no ``bc0_i`` pulse, is the late
+  bc0 of that orbit. Its orbit start
   leaves ``O`` unchanged, or sets it to 0 when an ``ocr_i`` pulse was seen since the previous
   orbit start, so ``O`` keeps following the count of bc0 pulses. For example, when bc0 arrives
   10 clocks late, the clock with ``c = 0`` before it increments ``O`` and the resynchronization
   on the late pulse does not. Slots scheduled between the two orbit starts carry the same
-  expected orbit ID.
+  expected orbit ID, unless an ``ocr_i`` pulse came between them.
 
 Event slots
 -----------
@@ -433,7 +434,7 @@ candidate ``n`` gets its weight from the following steps, which are exact intege
    nothing. Otherwise let ``c`` be the bit length of ``P2`` (1 to 24). The mantissa
    ``R = ((P2 << 14) + 2^c) >> (c + 1)`` is ``P2 x 2^(13 - c)`` rounded half up, 4096 to 8191 (no
    square rounds up to 8192). With ``d = max(dr2, 16)`` and ``b`` the bit length of ``d`` (5 to
-   14), the mantissa of ``d`` is ``M = d << (14 - b)``, 8192 to 16383. With ``i = M[12:7]`` and
+   14), the mantissa of ``d`` is ``M = d << (14 - b)``, 8192 to 16382. With ``i = M[12:7]`` and
    ``g = M[6:0]``, the inverse is ``V = T[i] - ((K[i] x g) >> 7)``, 8193 to 16383, and the term is
    ``((R x V) >> 10) << (c - b + 15)``.
 3. ``S`` is the sum of the terms over all neighbours (57 bits, units of 2^-31). When ``S = 0`` the
@@ -582,16 +583,18 @@ event's data is read drops the word: an input object becomes a null word, a regi
 lost and the ``ecc`` bit is set, and an output buffer word is sent as a null word with the
 trailer's late error bit set.
 
-A region word lost this way still takes part in the global sort, because its stored pT cannot be
+Every rank of every region is read for every event, so a double-bit error in any of them sets
+the ``ecc`` bit, even in a word that would not reach the output. A region word lost this way
+still takes part in the global sort, because its stored pT cannot be
 trusted. It is sorted with the sort pT of the word above it in its region's ranks, 65535 for rank
 0, and with its own region index and rank as usual. It is sorted as a null word when the word
-above it is sorted as a null word (no candidate). When it is placed within the first 128, its output rank
-holds a null word. For example, when rank 0 of region 2 is lost and region 1's best candidate has
+above it is sorted as a null word (no candidate). When it is placed within the first 128, its
+output rank holds a null word. For example, when rank 0 of region 2 is lost and region 1's best candidate has
 pT 186, output rank 0 is the null word and the candidate of pT 186 moves to rank 1.
 
 Each buffer has a background scrubber that reads locations in otherwise idle read cycles and
-writes back the corrected word, but only when the location was not written since the scrubber
-read it. A live write always wins over a scrub write-back.
+writes back the corrected word, but only when the location was not written on the clock of the
+scrub read or since. A live write always wins over a scrub write-back.
 
 The scrubber reads every location of its buffer at least once every 128 slots. It never writes
 back or counts a word with a double-bit error. A word that holds a single-bit error adds exactly

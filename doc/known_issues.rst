@@ -33,6 +33,10 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
+* The specification gives no outcome for ``CTRL.COMMIT`` written inside the window after a core
+  reset in which the APB side may still see the core in reset, nor for a write of ``COMMIT`` and
+  ``RESYNC`` together there, where ``RESYNC`` may be refused. No test writes a commit in that
+  window.
 * The pile-up pair lane misses its target of 1,500 cells. ``make synth SYNTH_TOP=bpf_pu_lane``
   gives 3,198 cells with 341.8 ps of setup slack at the slow corner. In trial syntheses with parts
   of the lane removed, the 13 x 14 product ``R x V`` took about a third of the cells, and the
