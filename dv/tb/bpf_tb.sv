@@ -693,7 +693,9 @@ module bpf_tb;
     end
     check_idle_and_timing(now);
     if (rst_ni) pop_model_events();
-    monitor(now);
+
+    // The outputs at the first edge can still hold the random initial state, as in the idle check
+    if (now > 0) monitor(now);
     sb.check_overdue(now);
     drive_next(now + 1);
     if (now >= max_cycles) begin
