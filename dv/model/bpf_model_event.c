@@ -434,10 +434,62 @@ static uint64_t trailer_word(const uint64_t *words, const bpf_tag_t *tag) {
   return word;
 }
 
+// One entry of the global sort
+typedef struct {
+  int pt;
+  int region;
+  int rank;
+  uint64_t word;
+} merge_entry_t;
+
+static int compare_entries(const void *left, const void *right) {
+  const merge_entry_t *a = (const merge_entry_t *)left;
+  const merge_entry_t *b = (const merge_entry_t *)right;
+  if (a->pt != b->pt) return a->pt > b->pt ? -1 : 1;
+  if (a->region != b->region) return a->region < b->region ? -1 : 1;
+  return (a->rank > b->rank) - (a->rank < b->rank);
+}
+
+void bpf_event_merge(bpf_event_result_t *result, const uint32_t *lost) {
+  static merge_entry_t entries[BPF_MODEL_MAX_REGIONS * 32];
+  int total = 0;
+  for (int region = 0; region < bpf_build.regions; region++) {
+    // A lost word sorts with the sort pT of the word above it and sends a null. Below a null
+    // word it is a null word itself, whether or not it held a candidate.
+    int above = 65535;
+    for (int rank = 0; rank < 32; rank++) {
+      merge_entry_t *entry = &entries[total];
+      if (lost && ((lost[region] >> rank) & 1)) {
+        if (above < 0) continue;
+        entry->pt = above;
+        entry->word = 0;
+      } else if (rank < result->ranked_count[region]) {
+        entry->pt = result->ranked_pt[region][rank];
+        entry->word = result->ranked_word[region][rank];
+        above = entry->pt;
+      } else {
+        above = -1;
+        continue;
+      }
+      entry->region = region;
+      entry->rank = rank;
+      total++;
+    }
+  }
+  qsort(entries, (size_t)total, sizeof entries[0], compare_entries);
+
+  for (int rank = 0; rank < 128; rank++) {
+    uint64_t word = rank < total ? entries[rank].word : 0;
+    result->out_region[rank] = rank < total ? entries[rank].region : -1;
+    result->out_rank[rank] = rank < total ? entries[rank].rank : -1;
+    result->words[(rank & 1) * BPF_MODEL_FRAME_WORDS + 1 + rank / 2] = word;
+  }
+}
+
 void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, const bpf_tag_t *tag,
                        uint64_t error, bpf_event_result_t *result) {
   static region_store_t stores[BPF_MODEL_MAX_REGIONS];
-  static candidate_t all[BPF_MODEL_MAX_REGIONS * 32];
+  static candidate_t all[32];
 
   memset(result->region_counts, 0, sizeof result->region_counts);
   memset(result->region_stored, 0, sizeof result->region_stored);
@@ -448,14 +500,17 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
   regionize(result, stores);
   find_vertex(config, result);
 
-  int total = 0;
   for (int region = 0; region < bpf_build.regions; region++) {
-    total += process_region(region, &stores[region], config, result, &all[total]);
+    int count = process_region(region, &stores[region], config, result, all);
+    result->ranked_count[region] = count;
+    for (int rank = 0; rank < count; rank++) {
+      result->ranked_pt[region][rank] = all[rank].pt;
+      result->ranked_word[region][rank] = candidate_word(&all[rank]);
+    }
     for (int x = 0; x < 2 * KINDS; x++) {
       if (result->region_counts[region][x]) error |= 1ull << (ERROR_OVERFLOW_LSB + region);
     }
   }
-  qsort(all, (size_t)total, sizeof all[0], compare_candidates);
   result->error = error;
 
   // Output words
@@ -469,16 +524,7 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
     link0[0] |= (uint64_t)result->sum_w & 0xFFFFFFF;
   }
   link1[0] = error;
-  for (int rank = 0; rank < 128; rank++) {
-    uint64_t word = rank < total ? candidate_word(&all[rank]) : 0;
-    result->out_region[rank] = rank < total ? all[rank].region : -1;
-    result->out_rank[rank] = rank < total ? all[rank].rank : -1;
-    if (rank & 1) {
-      link1[1 + rank / 2] = word;
-    } else {
-      link0[1 + rank / 2] = word;
-    }
-  }
+  bpf_event_merge(result, NULL);
   link0[65] = trailer_word(link0, tag);
   link1[65] = trailer_word(link1, tag);
 }

@@ -1012,9 +1012,15 @@ void bpf_mem_send(bpf_event_result_t *result) {
   int changed = 0;
   mem.sequence++;
 
-  // Candidate buffers: a lost candidate leaves a null at its output rank
+  // Candidate buffers: lost candidates are sorted again and send nulls
   int dropped = 0;
   int claimed = claim(BPF_MEM_CANDIDATE, deadline, parity, words);
+  uint32_t lost[BPF_MODEL_MAX_REGIONS] = {0};
+  for (int w = 0; w < claimed; w++) {
+    int rank = 2 * (words[w].address & 15) + words[w].unit % 2;
+    if (words[w].bits == 2) lost[words[w].unit / 2] |= 1u << rank;
+  }
+  bpf_event_merge(result, lost);
   for (int w = 0; w < claimed; w++) {
     int region = words[w].unit / 2;
     int rank = 2 * (words[w].address & 15) + words[w].unit % 2;
@@ -1024,13 +1030,14 @@ void bpf_mem_send(bpf_event_result_t *result) {
     }
     if (words[w].bits == 0) continue;
     if (output < 0) {
-      mem_ambiguity(words[w].first, "candidate word that may not be read before it is rewritten");
+      mem_ambiguity(words[w].first, words[w].bits == 2
+                                        ? "lost candidate sorted as a null or below rank 127"
+                                        : "candidate word that may not be read before it is rewritten");
       continue;
     }
     if (words[w].bits == 1) {
       count(&mem.corrected[BPF_MEM_CANDIDATE], 1);
     } else {
-      result->words[(output & 1) * BPF_MODEL_FRAME_WORDS + 1 + output / 2] = 0;
       dropped = 1;
     }
   }
@@ -1060,4 +1067,12 @@ void bpf_mem_send(bpf_event_result_t *result) {
       seal_trailer(&result->words[link * BPF_MODEL_FRAME_WORDS], late[link]);
     }
   }
+}
+
+void bpf_model_event_lost(const unsigned int *lost, unsigned long long *words) {
+  event_node_t *node = last_event();
+  uint32_t masks[BPF_MODEL_MAX_REGIONS];
+  for (int region = 0; region < BPF_MODEL_MAX_REGIONS; region++) masks[region] = lost[region];
+  bpf_event_merge(&node->result, masks);
+  memcpy(words, node->result.words, sizeof node->result.words);
 }

@@ -92,6 +92,9 @@ typedef struct {
   unsigned cluster_neutral[BPF_MODEL_MAX_REGIONS][24];
   int object_count;
   bpf_object_t objects[MAX_OBJECTS];
+  int ranked_count[BPF_MODEL_MAX_REGIONS];
+  int ranked_pt[BPF_MODEL_MAX_REGIONS][32];
+  uint64_t ranked_word[BPF_MODEL_MAX_REGIONS][32];
   int out_region[128];
   int out_rank[128];
 } bpf_event_result_t;
@@ -126,6 +129,9 @@ void bpf_build_set(int large);
 // Event level: payload is [row * 16 + link], zero for null or undelivered words
 void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, const bpf_tag_t *tag,
                        uint64_t error, bpf_event_result_t *result);
+// Global sort of the ranked words into the output ranks, with the ranks of region r set in
+// lost[r] lost to a double-bit error (lost may be NULL)
+void bpf_event_merge(bpf_event_result_t *result, const uint32_t *lost);
 
 // Memory errors, applied by the front end around the event level
 enum { BPF_MEM_EVENT, BPF_MEM_CANDIDATE, BPF_MEM_OUTPUT, BPF_MEM_BUFFERS };

@@ -645,6 +645,61 @@ static void test_late_bc0(void) {
   late_bc0_run(1, 1, 0);
 }
 
+// Output rank of a frame pair
+static unsigned long long output_rank(int rank) { return words[(rank & 1) * 66 + 1 + rank / 2]; }
+
+static void check_ranks(const char *name, const unsigned long long *expected, int count) {
+  for (int rank = 0; rank < 128; rank++) {
+    check_value(name, output_rank(rank), rank < count ? expected[rank] : 0);
+  }
+}
+
+// Photons without a vertex keep their ET. Regions 0, 1 and 2 rank (100, 80, 60), (90, 50) and
+// (70), so the error-free order is 100, 90, 80, 70, 60, 50. Worked by hand with lost ranks:
+//   region 2 rank 0           -> sorts at 65535, null at output rank 0, the rest move down
+//   region 0 rank 1           -> sorts at 100 after region 0 rank 0, null at output rank 1
+//   region 0 rank 3 (a null)  -> sorts at 60 after region 0 rank 2, 50 moves to rank 6
+//   region 2 ranks 0 and 1    -> both sort at 65535, nulls at output ranks 0 and 1
+//   ranks below a null (region 0 rank 4, region 1 rank 3, region 2 rank 2) -> no change
+static void test_lost_candidates(void) {
+  bpf_model_init(0);
+  clear_payload();
+  static const int ets[6] = {100, 80, 60, 90, 50, 70};
+  static const int phis[6] = {-480, -480, -480, 0, 0, 480};
+  for (int row = 0; row < 6; row++) payload[row * 16 + 4] = calo_word(ets[row], 0, phis[row]);
+  unsigned zero_tag[4] = {0, 0, 0, 0};
+  bpf_model_event_direct(payload, 0, zero_tag, words);
+
+  unsigned long long c[6];
+  for (int i = 0; i < 6; i++) c[i] = candidate(ets[i], 0, phis[i], 5, 0, 256, 0);
+  const unsigned long long error_free[6] = {c[0], c[3], c[1], c[5], c[2], c[4]};
+  check_ranks("lost none", error_free, 6);
+
+  const unsigned lost_rank0[3] = {0, 0, 1};
+  const unsigned long long expect_rank0[6] = {0, c[0], c[3], c[1], c[2], c[4]};
+  bpf_model_event_lost(lost_rank0, words);
+  check_ranks("lost rank 0", expect_rank0, 6);
+
+  const unsigned lost_middle[3] = {1u << 1, 0, 0};
+  const unsigned long long expect_middle[6] = {c[0], 0, c[3], c[5], c[2], c[4]};
+  bpf_model_event_lost(lost_middle, words);
+  check_ranks("lost middle rank", expect_middle, 6);
+
+  const unsigned lost_null[3] = {1u << 3, 0, 0};
+  const unsigned long long expect_null[7] = {c[0], c[3], c[1], c[5], c[2], 0, c[4]};
+  bpf_model_event_lost(lost_null, words);
+  check_ranks("lost null below a candidate", expect_null, 7);
+
+  const unsigned lost_pair[3] = {0, 0, 3};
+  const unsigned long long expect_pair[7] = {0, 0, c[0], c[3], c[1], c[2], c[4]};
+  bpf_model_event_lost(lost_pair, words);
+  check_ranks("lost ranks 0 and 1", expect_pair, 7);
+
+  const unsigned lost_below_null[3] = {1u << 4, 1u << 3, 1u << 2};
+  bpf_model_event_lost(lost_below_null, words);
+  check_ranks("lost below a null", error_free, 6);
+}
+
 int bpf_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -656,6 +711,7 @@ int bpf_model_selftest(void) {
   test_region_slots();
   test_large_regions();
   test_wrap_invalid_vertex();
+  test_lost_candidates();
   test_vertex_floor();
   test_linking_tie();
   test_clock_level();

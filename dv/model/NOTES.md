@@ -62,8 +62,9 @@ reading below, one per line. A test that depends on one of these points should s
 - A single-bit error adds one to its counter whichever read finds it. Tests flip single bits only in words that are read before they are rewritten, or in words that nothing rewrites (the event buffer of a link that is down), because the count of a word rewritten unread is left open.
 - A double-bit error in rows 0 to 61 of a delivered link drops the word, sets the ecc bit and counts the event once, also when the word was a null word, since the release cannot tell.
 - A double-bit error on a link that is not delivered is outside the model, because the text does not say whether the release reads it.
-- A flip in a candidate buffer word is outside the model unless the candidate reaches the output ranks, because the merge may never read it and the next event may rewrite it first.
-- A lost candidate keeps the place its stored value gives it, so the other ranks are those of the error-free sort.
+- A flip in a candidate buffer word is outside the model unless the word reaches the output ranks (a lost word by the sort pT it takes from the word above it), because the merge may never read it and the next event may rewrite it first.
+- A lost word takes part in the global sort even when it held a null word, as long as the word above it is sorted as a candidate, because the merge cannot tell what it held.
+- A lost word below a word that is sorted as a null is outside the model, because the text leaves open whether the merge reads it and so whether the ecc bit is set.
 - EB_UNCORRECTABLE and CB_UNCORRECTABLE count events, OB_UNCORRECTABLE counts words.
 - An output buffer double-bit error leaves the error word alone, because the error word is fixed before the output buffer is read.
 - The memory counters increment at the verdict in the model (later in the block), so tests read them once the counters have settled.
