@@ -92,13 +92,24 @@ tb_mem_scrub                 one bit of a random row of the muon link's event   
                              129 slots after the flip
 tb_mem_banks                 one bit in each bank at one address of a region's  CB corrected 4
                              candidate buffer on one clock, in two events
+tb_mem_middle                two bits of a rank in the middle of a region's     CB uncorrectable 1
+                             list at ``W + 280``, at the first rank that has a
+                             candidate of another region between it and the
+                             rank above it in the error-free output
 ============================ ================================================== =====================
 
-``tb_mem_single_seed22``, ``tb_mem_double_seed27`` and ``tb_mem_banks_seed28`` run the same
-tests with other seeds. In ``tb_mem_double`` the touched events must carry the ``ecc`` bit (event
-and candidate buffers) or the late error bit of the touched link (output buffer), the lost
-candidate must leave a null rank with candidates after it, and the touched output words must be
-sent as nulls. Every other event must be bit-exact with no memory bit set.
+``tb_mem_single_seed22``, ``tb_mem_double_seed27``, ``tb_mem_banks_seed28`` and
+``tb_mem_middle_seed36`` run the same tests with other seeds. In ``tb_mem_double`` the touched
+events must carry the ``ecc`` bit (event and candidate buffers) or the late error bit of the
+touched link (output buffer), the lost candidate must leave a null rank with candidates after it,
+and the touched output words must be sent as nulls. In ``tb_mem_middle`` the null must directly
+follow the rank above the lost word, because the lost word is sorted with that rank's pT. Every
+other event must be bit-exact with no memory bit set.
+
+The model self-test works the placement of lost words by hand on one event with six photons in
+three regions. It loses a rank 0, a rank in the middle of a list, the null word just below a
+region's last candidate, rank 0 and 1 of one region together, and words below a null, which
+leave the output unchanged.
 
 Tests
 =====

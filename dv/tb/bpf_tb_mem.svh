@@ -9,7 +9,8 @@ typedef enum int {
 // One planned flip: source slot, buffer, unit (link, 2 x region + bank, or output link), word
 // within the event's half of the buffer, bit, and clock counted from W(k). An event buffer row
 // below zero picks a valid object of the link instead: -1 the first, -2 the second. A candidate
-// unit below zero picks bank -1 - unit of the region with the most candidates.
+// unit below zero picks bank -1 - unit of the region with the most candidates, and a candidate
+// word below zero picks the rank of that region that mem_middle_rank finds.
 typedef struct {
   int index;
   mem_buffer_e buffer;
@@ -30,6 +31,7 @@ typedef struct {
 } mem_due_t;
 
 mem_flip_t mem_plan[$];
+word_t mem_middle_above;
 mem_due_t mem_due[$];
 int mem_flips_done = 0;
 
@@ -79,6 +81,31 @@ function automatic int mem_busiest_region(source_slot s, int ranks);
   return best;
 endfunction
 
+// First rank of a region with a candidate of another region between it and the rank above it in
+// the error-free output, so that a lost word there moves. -1 when there is none.
+function automatic int mem_middle_rank(source_slot s, int region, output word_t above);
+  longint unsigned words[132];
+  int unsigned tag[4];
+  int rank;
+  int last;
+  tag = '{0, 0, 0, 0};
+  bpf_model_event_direct(s.payload, 0, tag, words);
+  rank = 0;
+  last = -1;
+  for (int i = 0; i < 128; i++) begin
+    word_t word;
+    word = words[(i%2)*OUT_WORDS+1+i/2];
+    if (!word[63]) continue;
+    if (bpf_gen_core_region(int'($signed(word[46:36])), int'($signed(word[35:25]))) != region)
+      continue;
+    if (rank > 0 && i > last + 1) return rank;
+    above = word;
+    last  = i;
+    rank++;
+  end
+  return -1;
+endfunction
+
 // Called once a source slot is prepared. The sequence number of the event is its source index,
 // because the memory tests schedule every planned slot from the first bc0 without a skip.
 function automatic void mem_slot_prepared(source_slot s);
@@ -91,7 +118,17 @@ function automatic void mem_slot_prepared(source_slot s);
     plan = mem_plan[i];
     if (plan.index != s.index) continue;
     word = plan.word;
-    if (plan.buffer == MEM_CANDIDATE && plan.unit < 0) begin
+    if (plan.buffer == MEM_CANDIDATE && word < 0) begin
+      int rank;
+      if (busiest < 0) busiest = mem_busiest_region(s, 8);
+      rank = mem_middle_rank(s, busiest, mem_middle_above);
+      if (rank < 0) begin
+        fail($sformatf("source slot %0d: no rank of region %0d to move", s.index, busiest));
+        continue;
+      end
+      plan.unit = 2 * busiest + rank % 2;
+      word = rank / 2;
+    end else if (plan.buffer == MEM_CANDIDATE && plan.unit < 0) begin
       if (busiest < 0) busiest = mem_busiest_region(s, 8);
       plan.unit = 2 * busiest - 1 - plan.unit;
     end
@@ -330,6 +367,39 @@ task automatic test_mem_double();
   expect_link_errors_only_ecc(6, 32);
 endtask
 
+// Two bits of a rank in the middle of a region's list, chosen so that the null it leaves moves
+// up to follow the rank above it
+task automatic test_mem_middle();
+  tb_config cfg;
+  int empty[$];
+  int first;
+  int second;
+  seen_event e;
+  cfg = new();
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, 0, -1, first, 280});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, 0, -1, second, 280});
+  mem_start(cfg, 40);
+  min_events = 30;
+  finish_checks_at(slot_end(32));
+  mem_check_counters('{0, 0, 0, 1, 0, 0});
+  mem_check_flags('{16}, empty, empty);
+
+  e = seen_of(16);
+  if (e != null) begin
+    int place;
+    place = -1;
+    for (int rank = 0; rank < 127; rank++) begin
+      if (e.words[rank%2][1+rank/2] == mem_middle_above) place = rank + 1;
+    end
+    if (place < 0) fail("source slot 16: the rank above the lost word is not sent");
+    else if (e.words[place%2][1+place/2] != 0) begin
+      fail($sformatf("source slot 16: output rank %0d after the rank above is not a null", place));
+    end
+  end
+  expect_link_errors_only_ecc(6, 32);
+endtask
+
 // Link error bits stay clear; the ecc bit is checked on its own
 function automatic void expect_link_errors_only_ecc(int from, int to);
   foreach (sb.seen[i]) begin
@@ -390,6 +460,7 @@ task automatic mem_run_test(input string name, output bit known);
     "tb_mem_double": test_mem_double();
     "tb_mem_scrub": test_mem_scrub();
     "tb_mem_banks": test_mem_banks();
+    "tb_mem_middle": test_mem_middle();
     default: known = 0;
   endcase
 endtask
