@@ -10,16 +10,9 @@ without failing it.
 Failing tests
 =============
 
-The last complete run of ``make test`` passed all 90 tests that existed then. Of the memory error
-tests added since, one fails.
-
-* ``tb_mem_double_seed27``: a double-bit error (codeword bits 64 and 68, both check bits) in rank
-  0 of region 2 (pT 82) of the event of slot 16 must leave a null at that candidate's own output
-  rank 1, with the muon of pT 186 from region 1 staying at rank 0. The design sends the null at
-  rank 0 and moves the muon to rank 1, so the merge orders the lost word by something other than
-  its stored pT, although its data bits were intact. When a double-bit error hits the pT bits, no
-  design can know the stored pT, so the specification should also say where the null goes then.
-  In ``tb_mem_double`` the lost candidates happen to keep their places, and that test passes.
+The last complete run of ``make test`` passed all 90 tests that existed then. The memory error
+tests added since (``tb_mem_*``) all pass in ``make test TEST_FILTER='tb_mem_*'``, and none of
+them is listed as failing.
 
 Features and sign-off steps not built yet
 =========================================
@@ -45,6 +38,10 @@ Known weaknesses
   flips two bits in a link that is not delivered, a null candidate rank, a candidate that does not
   reach the output, or rows 62 and 63 of an event buffer, which no frame writes. The model treats
   such flips as outside the specification.
+* A candidate word lost below a word that is sorted as a null changes no output rank, but the
+  specification does not say whether the merge reads it, and so whether the ``ecc`` bit is set
+  and ``CB_UNCORRECTABLE`` counts. The model treats such a flip as outside the specification, and
+  no top-level test makes one.
 * ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
