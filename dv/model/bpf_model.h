@@ -129,7 +129,8 @@ void bpf_model_event_object(int index, int *row, int *link, unsigned long long *
 void bpf_model_event_direct(const unsigned long long *payload, unsigned long long error,
                             const unsigned int *tag, unsigned long long *words);
 // Global sort of the last direct event again, with bit r of lost[region] marking rank r of that
-// region as lost to a double-bit error. Only the output ranks (words 1 to 64 of each link) change.
+// region as lost to a double-bit error (one entry per region of the build). Only the output ranks
+// (words 1 to 64 of each link) change.
 void bpf_model_event_lost(const unsigned int *lost, unsigned long long *words);
 
 // Building blocks, for unit tests

@@ -1071,8 +1071,8 @@ void bpf_mem_send(bpf_event_result_t *result) {
 
 void bpf_model_event_lost(const unsigned int *lost, unsigned long long *words) {
   event_node_t *node = last_event();
-  uint32_t masks[BPF_MODEL_MAX_REGIONS];
-  for (int region = 0; region < BPF_MODEL_MAX_REGIONS; region++) masks[region] = lost[region];
+  uint32_t masks[BPF_MODEL_MAX_REGIONS] = {0};
+  for (int region = 0; region < bpf_build.regions; region++) masks[region] = lost[region];
   bpf_event_merge(&node->result, masks);
   memcpy(words, node->result.words, sizeof node->result.words);
 }
