@@ -454,8 +454,8 @@ void bpf_event_merge(bpf_event_result_t *result, const uint32_t *lost) {
   static merge_entry_t entries[BPF_MODEL_MAX_REGIONS * 32];
   int total = 0;
   for (int region = 0; region < bpf_build.regions; region++) {
-    // A lost word sorts with the sort pT of the word above it and sends a null. Below a null
-    // word it is a null word itself, whether or not it held a candidate.
+    // A lost word takes the sort pT of the word above it and sends a null. Below a word sorted
+    // as a null it is a null too.
     int above = 65535;
     for (int rank = 0; rank < 32; rank++) {
       merge_entry_t *entry = &entries[total];
