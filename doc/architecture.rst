@@ -147,6 +147,36 @@ One engine per region, with four stages.
   RAM of 32 words of 72 bits (two events of 16 words), with its own scrubber. The global sorter
   reads both banks at one address per clock, so a region can supply two ranks per clock.
 
+Region sort
+-----------
+
+The region sorter ranks by counting. Four candidates are issued per clock, and each is compared
+with all 68 candidates of the region at once. A candidate's rank is the number of candidates that
+beat it (higher pT, or equal pT and lower index), so the ranks form a permutation and every rank
+below 32 is written exactly once into a register of 32 candidates. The 17 issue groups, the
+comparison, two counting stages and the scatter take 21 clocks, and the 16 rank pairs follow on
+consecutive clocks, 37 clocks in all. Because the count only compares keys, each comparator is a
+17-bit magnitude compare (valid bit and pT) with a one-bit result, and no candidate word moves
+until it is scattered to its rank.
+
+A bitonic network was the other candidate. For 68 inputs it can sort three blocks of 32 (the
+last one padded) and merge them pairwise with a half cleaner that keeps the upper 32, then a
+bitonic merge of 32. Once the compare-exchange elements that see only padding or feed no output
+rank are removed, 694 remain over 27 levels. At two levels per clock it would finish in about
+14 clocks plus the 16 pair writes. Every compare-exchange, however, carries two multiplexers of
+a full candidate word, and every register stage holds up to 96 candidate words.
+
+============================ =============================== ===================
+method                       comparators                     clocks to last pair
+============================ =============================== ===================
+rank count (chosen)          4 x 68 = 272 key comparators    37
+bitonic block sort and merge 694 compare-exchange elements   about 31
+============================ =============================== ===================
+
+We kept the rank count because it is the smaller design, with fewer than half the comparators, no
+candidate multiplexers in the comparison and one 32-word rank register, and both methods finish
+well inside the 70 clocks between the sort and merge strobes.
+
 Global sorter (``bpf_global_sorter``)
 -------------------------------------
 
