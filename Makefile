@@ -38,7 +38,8 @@ filelist = rtl/bpf_$(1).f
 has_top = $(shell grep -qx 'rtl/bpf_top.sv' $(call filelist,$(1)) && echo yes)
 verilator_top = $(if $(call has_top,$(1)),--top-module bpf_top -GLARGE=$(LARGE_$(1)),-Wno-MULTITOP)
 slang_top = $(if $(call has_top,$(1)),--top bpf_top -G LARGE=$(LARGE_$(1)))
-yosys_read = read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_top,$(1)) \
+# Elaboration takes the register-file macros as black boxes
+yosys_read = read_verilog -lib syn/regfile_macros.v; read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_top,$(1)) \
   -f $(call filelist,$(1))
 
 .PHONY: all lint elab test weights mutants format format-check clean \

@@ -20,8 +20,6 @@ Features and sign-off steps not built yet
   yet.
 * ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
   in Icarus have not been set up.
-* The RAM wrapper is a behavioural model that synthesizes to flops. It is not yet mapped to the
-  ASAP7 register-file macros.
 * The mutant table is drawn, but ``make mutants`` is not part of CI yet.  The units' own
   tests were run against their rows during development (for example every control-plane row is
   killed), but no complete ``make mutants`` run over all 30 rows has finished yet, so no kill
@@ -58,6 +56,11 @@ Known weaknesses
   write, decode and scrubber logic, with different read latencies and start-up rules. One
   protected-RAM module behind the RAM wrapper should serve all three. The two linkers likewise
   repeat their side-band delay lines and closest-match logic around the shared distance module.
+* The register-file macros' liberty views say nothing about a read and a write of one word on
+  the same clock. Their simulation models return the old data there, as the RAM wrapper
+  promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
+* The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
+  only on the behavioural RAM model that every test but the tiling test uses.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
 * ``out_data_o`` can hold random values during the power-on reset, before the reset has reached

@@ -52,7 +52,8 @@ Tests
 folder                what the tests check
 ===================== =====================================================================
 dv/unit/common        SECDED with every single and double error, CRC-32 against a bitwise C
-                      reference, the RAM model, the pulse synchronizer
+                      reference, the RAM model, the RAM wrapper's macro tiling against models
+                      of the register-file macros, the pulse synchronizer
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
                       ocr, reset in mid-traffic
 dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID errors, bad control

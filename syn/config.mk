@@ -17,8 +17,13 @@ export SDC_FILE = $(SYN_DIR)/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS ?= -noabc
 
-# The RAM wrapper is mapped to flops, and its largest instances hold 128 x 72 = 9216 bits
-export SYNTH_MEMORY_MAX_BITS ?= 9216
+# Register-file macros. bpf_ram_1r1w tiles every array above 4096 bits with them, so a larger flop
+# array stops the run.
+REGFILE_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(REGFILE_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(REGFILE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export SYNTH_MEMORY_MAX_BITS ?= 4096
+export MACRO_PLACE_HALO = 2 2
 
 # Slow corner for timing, fast corner kept for hold
 export CORNER = WC

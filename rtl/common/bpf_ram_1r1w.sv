@@ -1,4 +1,8 @@
-// Simple dual-port RAM, registered read, read-during-write to one address returns the old data
+// Simple dual-port RAM, registered read, read-during-write to one address returns the old data.
+// Under synthesis an array of more than 4096 bits is built from ASAP7 1R1W register-file macros,
+// tiled in rows of macro depth and columns of macro width. Smaller arrays, and every array in
+// simulation, use the behavioural model below. Simulation builds the macro tiling as well when
+// BPF_RAM_MACROS is defined, against the macro models of the testbench.
 
 `include "bpf_assert.svh"
 
@@ -16,24 +20,131 @@ module bpf_ram_1r1w #(
 );
 
   localparam int unsigned AddrWidth = $clog2(DEPTH);
+  localparam int unsigned MacroMinBits = 4096;
+
+`ifdef SYNTHESIS
+  localparam bit MacrosPresent = 1'b1;
+`elsif BPF_RAM_MACROS
+  localparam bit MacrosPresent = 1'b1;
+`else
+  localparam bit MacrosPresent = 1'b0;
+`endif
+  localparam bit UseMacros = MacrosPresent && WIDTH * DEPTH > MacroMinBits;
+
+  // Macro choice, the shallowest one that holds the depth, else 128-word rows
+  localparam int unsigned MacroDepth = DEPTH <= 32 ? 32 : (DEPTH <= 64 ? 64 : 128);
+  localparam int unsigned MacroWidth = MacroDepth == 32 ? 46 : 64;
+  localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Columns = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowWidth = Rows > 1 ? $clog2(Rows) : 1;
 
   logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rdata_q;
 
-  // Plain always, because the simulation-only start fill and flip_bit also write the array
-  always @(posedge clk_i) begin
-    if (we_i) begin
-      mem_q[waddr_i] <= wdata_i;
+  if (UseMacros) begin : g_macro
+    logic [Columns*MacroWidth-1:0] wdata;
+    logic [MacroAddrWidth-1:0] waddr;
+    logic [MacroAddrWidth-1:0] raddr;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+    logic [RowWidth-1:0] read_row_q;
+    logic [Rows-1:0][Columns*MacroWidth-1:0] rdata;
+
+    assign wdata = (Columns * MacroWidth)'(wdata_i);
+
+    // Address split into macro row and word
+    if (Rows > 1) begin : g_rows
+      assign waddr = waddr_i[MacroAddrWidth-1:0];
+      assign raddr = raddr_i[MacroAddrWidth-1:0];
+      assign write_row = RowWidth'(waddr_i >> MacroAddrWidth);
+      assign read_row = RowWidth'(raddr_i >> MacroAddrWidth);
+    end else begin : g_one_row
+      assign waddr = MacroAddrWidth'(waddr_i);
+      assign raddr = MacroAddrWidth'(raddr_i);
+      assign write_row = '0;
+      assign read_row = '0;
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= mem_q[raddr_i];
+    // The row of the last read selects the output, so the output holds while re_i is low
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    assign rdata_o = WIDTH'(rdata[read_row_q]);
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic write;
+      logic read;
+
+      assign write = we_i && write_row == RowWidth'(row);
+      assign read  = re_i && read_row == RowWidth'(row);
+
+      for (genvar column = 0; column < Columns; column++) begin : g_column
+        logic [MacroWidth-1:0] column_wdata;
+        logic [MacroWidth-1:0] column_rdata;
+
+        assign column_wdata = wdata[column*MacroWidth+:MacroWidth];
+        assign rdata[row][column*MacroWidth+:MacroWidth] = column_rdata;
+
+        if (MacroDepth == 32) begin : g_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write),
+              .waddr_in (waddr),
+              .wdata_in (column_wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read),
+              .raddr_in (raddr),
+              .rdata_out(column_rdata)
+          );
+        end else if (MacroDepth == 64) begin : g_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write),
+              .waddr_in (waddr),
+              .wdata_in (column_wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read),
+              .raddr_in (raddr),
+              .rdata_out(column_rdata)
+          );
+        end else begin : g_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (write),
+              .waddr_in (waddr),
+              .wdata_in (column_wdata),
+              .wmask_in ('1),
+              .rclk     (clk_i),
+              .ren_in   (read),
+              .raddr_in (raddr),
+              .rdata_out(column_rdata)
+          );
+        end
+      end
+    end
+  end else begin : g_flops
+    logic [WIDTH-1:0] rdata_q;
+
+    // Plain always, because the simulation-only start fill and flip_bit also write the array
+    always @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
 
 `ifndef SYNTHESIS
   // Random start contents
@@ -45,9 +156,12 @@ module bpf_ram_1r1w #(
     end
   end
 
-  // Fault injection, called hierarchically from a testbench
+  // Fault injection, called hierarchically from a testbench. The macro tiling has no hook, so a
+  // flip there is an error rather than a silent no-op.
   function automatic void flip_bit(input int unsigned addr, input int unsigned bit_index);
-    if (addr < DEPTH && bit_index < WIDTH) begin
+    if (UseMacros) begin
+      $error("flip_bit is not available on the macro tiling");
+    end else if (addr < DEPTH && bit_index < WIDTH) begin
       mem_q[addr][bit_index] = ~mem_q[addr][bit_index];
     end else begin
       $error("flip_bit out of range: addr %0d bit %0d", addr, bit_index);
