@@ -96,18 +96,32 @@ mutants:
 
 # Synthesis of one top with the OpenROAD flow scripts (ASAP7) and setup timing at the slow corner.
 # Single units: make synth SYNTH_TOP=bpf_merge_node. Large build: SYNTH_LIST=rtl/bpf_large.f
-# SYNTH_PARAMS="LARGE 1". Files outside the list go in SYNTH_EXTRA.
+# SYNTH_PARAMS="LARGE 1". Files outside the list go in SYNTH_EXTRA. SYNTH_HIERARCHICAL=1 keeps
+# every module above about 1000 NAND2 equivalents as a netlist of its own, so each distinct module
+# is mapped once, which shortens a run of the whole top. Timing is flat in both cases.
 SYNTH_TOP ?= bpf_top
 SYNTH_LIST ?= rtl/bpf_small.f
 SYNTH_EXTRA ?=
 SYNTH_PARAMS ?=
+SYNTH_HIERARCHICAL ?= 0
 SYNTH_DIR ?= $(BUILD_DIR)/syn
 SYNTH_FILES = $(shell grep -v '^\s*\(#\|$$\)' $(SYNTH_LIST)) $(SYNTH_EXTRA)
 
-.PHONY: synth
+.PHONY: synth synth-sta
+synth_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(SYNTH_DIR)/$(SYNTH_TOP)) \
+  SYNTH_TOP=$(SYNTH_TOP) SYNTH_FILES="$(abspath $(SYNTH_FILES))" \
+  SYNTH_INCDIRS="$(abspath $(INCDIRS))" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
+  SYNTH_HIERARCHICAL=$(SYNTH_HIERARCHICAL) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=2_sta
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  WORK_HOME=$(abspath $(SYNTH_DIR)/$(SYNTH_TOP)) SYNTH_TOP=$(SYNTH_TOP) \
-	  SYNTH_FILES="$(abspath $(SYNTH_FILES))" SYNTH_INCDIRS="$(abspath $(INCDIRS))" \
-	  SYNTH_PARAMS="$(SYNTH_PARAMS)" RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=2_sta synth run
+	$(synth_flow) synth run
+
+# Timing again on the netlist of an earlier synth run with the same variables, after a change of
+# the constraints
+synth-sta:
+	@test -n "$(FLOW_HOME)" || { echo "synth-sta: FLOW_HOME is not set"; exit 1; }
+	cp syn/constraints.sdc \
+	  $(SYNTH_DIR)/$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_synth.sdc
+	$(synth_flow) run

@@ -231,6 +231,14 @@ candidate buffer          region, parity 2 x 32 x 72  even and odd ranks, SECDED
 output buffer             output link    128 x 72     two events, SECDED, scrubbed
 ========================= ============== ============ ========================================
 
+Under synthesis the wrapper builds every array of more than 4,096 bits from the ASAP7 1R1W
+register-file macros (``fakeregfile_32x46``, ``_64x64`` and ``_128x64``). It picks the shallowest
+macro that holds the depth, or rows of 128-word macros, and places enough macros side by side for
+the width, so the event and output buffers each take two 128 x 64 macros. Smaller arrays, such as
+the candidate buffer banks, stay in flops. Simulation uses the behavioural model unless
+``BPF_RAM_MACROS`` is defined, which the tiling test in ``dv/unit/common`` does against its own
+models of the macros.
+
 Fault injection in simulation
 -----------------------------
 
@@ -263,3 +271,31 @@ candidate buffer   ``W + 277`` to ``W + 284`` (merge - 8 to merge - 1)
 output buffer      ``W + 360`` to ``W + 396`` (frame to out - 1)
 ================== ================================================
 
+Synthesis
+=========
+
+``make synth`` runs Yosys with the slang front end and the OpenROAD flow scripts on the ASAP7
+platform, then times the netlist at the slow corner (WC) before placement. Reset nets are not
+buffered at that point, so only data pins are timed, and reset recovery and removal wait for
+placement. A unit is synthesized alone with ``SYNTH_TOP``, and the large build with
+``SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``.
+
+The two clocks are not declared asynchronous in ``syn/constraints.sdc``. The first flop of every
+``bpf_sync_2ff`` is a false path. The buses that cross under a four-phase handshake are not cut
+but bounded to one period of the capturing clock, so their skew stays below the synchronizer
+delay of the request or acknowledge that qualifies them. OpenSTA has no ``-datapath_only``, so
+the bound is ``set_max_delay -ignore_clock_latency`` with the hold check cut, which is the same
+constraint. Any other crossing is timed against the closest pair of clock edges and fails, which
+is how a missing synchronizer shows up. The timing report lists every crossing path.
+
+=================== ======================================= ================================
+bus                 from                                    to
+=================== ======================================= ================================
+shadow set          ``u_apb_regs.shadow_q`` (``pclk_i``)    ``u_cfg_ctrl.stage_q`` (``clk_i``)
+core read address   ``u_apb_regs.read_addr_q`` (``pclk_i``) ``u_read_bridge.rd_addr_q``
+                                                            (``clk_i``)
+core read data      ``u_read_bridge.data_q`` (``clk_i``)    ``prdata_o`` (``pclk_i``)
+=================== ======================================= ================================
+
+The APB clock has no specified frequency. The constraints assume 100 MHz, which sets the bound of
+the read data path, and must follow the real APB clock.

@@ -10,9 +10,6 @@ create_clock -name clk_i -period $clk_period [get_ports clk_i]
 set apb_clock_port [get_ports -quiet pclk_i]
 if { [llength $apb_clock_port] > 0 } {
   create_clock -name pclk_i -period $apb_period $apb_clock_port
-
-  # Every crossing goes through a synchronizer or a handshake, so no path between the clocks is timed
-  set_clock_groups -asynchronous -group [get_clocks clk_i] -group [get_clocks pclk_i]
 }
 
 # Port groups
@@ -60,9 +57,37 @@ if { [llength $apb_clock_port] > 0 } {
 # recovery and removal are timed once the reset trees are buffered after placement
 set_false_path -from [get_ports -quiet {rst_ni presetn_i}]
 
+# Clock crossings. The clocks are not declared asynchronous, so a crossing that is missing below,
+# or a bus whose cells are not found, is timed against the closest pair of edges and fails.
+
 # The first flop of bpf_sync_2ff samples a signal of the other clock domain, so its input has no
 # timing relation to the capturing clock
 set sync_flops [get_cells -quiet -hierarchical *meta_q*]
 if { [llength $sync_flops] > 0 } {
   set_false_path -to $sync_flops
+}
+
+# Buses that cross under a four-phase handshake. Each is stable long before its request or
+# acknowledge leaves the synchronizer, but its skew must stay within one period of the capturing
+# clock, so we bound the data path instead of cutting it. OpenSTA has no -datapath_only, so we
+# give set_max_delay -ignore_clock_latency and cut the hold check, which is the same. Yosys
+# renames a register after the port it drives, so the patterns take the _q and the _o name.
+proc bpf_cells { pattern } {
+  return [get_cells -quiet -hierarchical $pattern]
+}
+
+proc bpf_bus { from to period } {
+  if { [llength $from] > 0 && [llength $to] > 0 } {
+    set_max_delay -ignore_clock_latency -from $from -to $to $period
+    set_false_path -hold -from $from -to $to
+  }
+}
+
+if { [llength $apb_clock_port] > 0 } {
+  # Shadow set into the commit staging register, and the core read address
+  bpf_bus [get_clocks pclk_i] [bpf_cells *u_cfg_ctrl*stage_q*] $clk_period
+  bpf_bus [get_clocks pclk_i] [bpf_cells *u_read_bridge*rd_addr_*] $clk_period
+
+  # Core read data, which reaches prdata_o through a multiplexer of the APB side
+  bpf_bus [bpf_cells *u_read_bridge*data_*] [get_ports -quiet prdata_o*] $apb_period
 }
