@@ -17,12 +17,12 @@ export SDC_FILE = $(SYN_DIR)/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS ?= -noabc
 
-# Register-file macros. bpf_ram_1r1w tiles every array above 4096 bits with them, so a larger flop
-# array stops the run.
+# Register-file macros. bpf_ram_1r1w tiles every RAM above 4096 bits with them. The memory limit
+# is set by the 512 x 16 constant table of bpf_pu_alpha, which maps to logic.
 REGFILE_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(REGFILE_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(REGFILE_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export SYNTH_MEMORY_MAX_BITS ?= 4096
+export SYNTH_MEMORY_MAX_BITS ?= 8192
 export MACRO_PLACE_HALO = 2 2
 
 # Slow corner for timing, fast corner kept for hold
