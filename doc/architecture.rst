@@ -282,7 +282,10 @@ Synthesis
 platform, then times the netlist at the slow corner (WC) before placement. Reset nets are not
 buffered at that point, so only data pins are timed, and reset recovery and removal wait for
 placement. A unit is synthesized alone with ``SYNTH_TOP``, and the large build with
-``SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``.
+``SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``. The whole top is synthesized with
+``SYNTH_HIERARCHICAL=1``, which maps every module above about 1000 NAND2 equivalents as a netlist
+of its own, and is then timed flat like a unit. ``make synth-sta`` times an earlier netlist again
+after a change of the constraints.
 
 The two clocks are not declared asynchronous in ``syn/constraints.sdc``. The first flop of every
 ``bpf_sync_2ff`` is a false path. The buses that cross under a four-phase handshake are not cut
