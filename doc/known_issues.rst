@@ -53,11 +53,18 @@ Known weaknesses
   a few clocks later), so the orbit number runs one ahead of the upstream count until the next
   ``ocr_i``. The specification allows this, but a user would expect the orbit number to follow
   the bc0 count.
-* Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole
-  small-build top level, of ``bpf_region_engine`` and of ``bpf_pu_weight`` was stopped after 25
-  minutes without a result. At that time each pile-up lane read a 129-entry inverse table at two
-  indices and synthesized to about 5,900 cells. None of the three has been run again since the
-  lane was rebuilt.
+* Synthesis and slow-corner timing have been run on single units only. A hierarchical synthesis
+  of the whole small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) with the
+  reworked pile-up lane did not finish inside the time it was given, and a flat synthesis of the
+  large-build regionizer alone takes about 45 minutes of Yosys time, so the whole block has no
+  cell count or slack yet. The region engine with the reworked lane, and the global sorter and
+  the error controller with the large-build parameters, have not been synthesized.
+* In the large-build synthesis of ``bpf_ingress`` alone
+  (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
+  combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
+  misses by 0.32 ns. The timebase reads that output in the same clock, so the real path runs from
+  the configuration bank through the lane into the timebase's resynchronization flag, and only a
+  top-level run can say whether it closes. Every register-to-register path of the unit passes.
 * The event buffer, the candidate buffer and the output buffer each carry their own SECDED
   write, decode and scrubber logic, with different read latencies and start-up rules. One
   protected-RAM module behind the RAM wrapper should serve all three. The two linkers likewise
