@@ -57,8 +57,9 @@ Known weaknesses
   of the whole small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) with the
   reworked pile-up lane was stopped after 48 minutes, before technology mapping by ABC had
   started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
-  Yosys time, so the whole block has no cell count or slack yet. The region engine with the reworked lane, and the global sorter and
-  the error controller with the large-build parameters, have not been synthesized.
+  Yosys time, so the whole block has no cell count or slack yet. The region engine with the
+  reworked lane, and the global sorter and the vertex finder with the large-build parameters,
+  have no synthesis result.
 * In the large-build synthesis of ``bpf_ingress`` alone
   (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
   combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
