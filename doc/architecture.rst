@@ -157,6 +157,36 @@ One engine per region, with four stages.
   ``bpf_ecc_ram`` of 32 words (two events of 16 words). The global sorter reads both banks at one
   address per clock, so a region can supply two ranks per clock.
 
+Region sort
+-----------
+
+The region sorter ranks by counting. Four candidates are issued per clock, and each is compared
+with all 68 candidates of the region at once. A candidate's rank is the number of candidates that
+beat it (higher pT, or equal pT and lower index), so the ranks form a permutation and every rank
+below 32 is written exactly once into a register of 32 candidates. The 17 issue groups, the
+comparison, two counting stages and the scatter take 21 clocks, and the 16 rank pairs follow on
+consecutive clocks, 37 clocks in all. Because the count only compares keys, each comparator is a
+17-bit magnitude compare (valid bit and pT) with a one-bit result, and no candidate word moves
+until it is scattered to its rank.
+
+A bitonic network was the other candidate. For 68 inputs it can sort three blocks of 32 (the
+last one padded) and merge them pairwise with a half cleaner that keeps the upper 32, then a
+bitonic merge of 32. Once the compare-exchange elements that see only padding or feed no output
+rank are removed, 694 remain over 27 levels. At two levels per clock it would finish in about
+14 clocks plus the 16 pair writes. Every compare-exchange, however, carries two multiplexers of
+a full candidate word, and every register stage holds up to 96 candidate words.
+
+============================ =============================== ===================
+method                       comparators                     clocks to last pair
+============================ =============================== ===================
+rank count (chosen)          4 x 68 = 272 key comparators    37
+bitonic block sort and merge 694 compare-exchange elements   about 31
+============================ =============================== ===================
+
+We kept the rank count because it is the smaller design, with fewer than half the comparators, no
+candidate multiplexers in the comparison and one 32-word rank register, and both methods finish
+well inside the 70 clocks between the sort and merge strobes.
+
 Global sorter (``bpf_global_sorter``)
 -------------------------------------
 
@@ -210,6 +240,14 @@ event buffer              link           128 x 72     two slots, SECDED, scrubbe
 candidate buffer          region, parity 2 x 32 x 72  even and odd ranks, SECDED, scrubbed
 output buffer             output link    128 x 72     two events, SECDED, scrubbed
 ========================= ============== ============ ========================================
+
+Under synthesis the wrapper builds every array of more than 4,096 bits from the ASAP7 1R1W
+register-file macros (``fakeregfile_32x46``, ``_64x64`` and ``_128x64``). It picks the shallowest
+macro that holds the depth, or rows of 128-word macros, and places enough macros side by side for
+the width, so the event and output buffers each take two 128 x 64 macros. Smaller arrays, such as
+the candidate buffer banks, stay in flops. Simulation uses the behavioural model unless
+``BPF_RAM_MACROS`` is defined, which the tiling test in ``dv/unit/common`` does against its own
+models of the macros.
 
 Protected RAM
 -------------
@@ -299,3 +337,34 @@ candidate buffer   ``W + 277`` to ``W + 284`` (merge - 8 to merge - 1)
 output buffer      ``W + 360`` to ``W + 396`` (frame to out - 1)
 ================== ================================================
 
+Synthesis
+=========
+
+``make synth`` runs Yosys with the slang front end and the OpenROAD flow scripts on the ASAP7
+platform, then times the netlist at the slow corner (WC) before placement. Reset nets are not
+buffered at that point, so only data pins are timed, and reset recovery and removal wait for
+placement. A unit is synthesized alone with ``SYNTH_TOP``, and the large build with
+``SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``. The whole top is synthesized with
+``SYNTH_HIERARCHICAL=1``, which maps every module above about 1000 NAND2 equivalents as a netlist
+of its own, and is then timed flat like a unit. ``make synth-sta`` times an earlier netlist again
+after a change of the constraints.
+
+The two clocks are not declared asynchronous in ``syn/constraints.sdc``. The first flop of every
+``bpf_sync_2ff`` is a false path. The buses that cross under a four-phase handshake are not cut
+but bounded to one period of the capturing clock, so their skew stays below the synchronizer
+delay of the request or acknowledge that qualifies them. OpenSTA has no ``-datapath_only``, so
+the bound is ``set_max_delay -ignore_clock_latency`` with the hold check cut, which is the same
+constraint. Any other crossing is timed against the closest pair of clock edges and fails, which
+is how a missing synchronizer shows up. The timing report lists every crossing path.
+
+=================== ======================================= ================================
+bus                 from                                    to
+=================== ======================================= ================================
+shadow set          ``u_apb_regs.shadow_q`` (``pclk_i``)    ``u_cfg_ctrl.stage_q`` (``clk_i``)
+core read address   ``u_apb_regs.read_addr_q`` (``pclk_i``) ``u_read_bridge.rd_addr_q``
+                                                            (``clk_i``)
+core read data      ``u_read_bridge.data_q`` (``clk_i``)    ``prdata_o`` (``pclk_i``)
+=================== ======================================= ================================
+
+The APB clock has no specified frequency. The constraints assume 100 MHz, which sets the bound of
+the read data path, and must follow the real APB clock.

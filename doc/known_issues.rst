@@ -20,8 +20,6 @@ Features and sign-off steps not built yet
 * ``make coverage`` (line, branch and cover-point coverage with exclusions) does not exist yet.
 * ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
   in Icarus have not been set up.
-* The RAM wrapper is a behavioural model that synthesizes to flops. It is not yet mapped to the
-  ASAP7 register-file macros.
 
 Known weaknesses
 ================
@@ -59,11 +57,24 @@ Known weaknesses
   19,601 clocks.
 * ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
   top-level testbench and the larger unit testbenches.
-* Synthesis and slow-corner timing have been run on single units only. Synthesis of the whole
-  small-build top level, of ``bpf_region_engine`` and of ``bpf_pu_weight`` was stopped after 25
-  minutes without a result. At that time each pile-up lane read a 129-entry inverse table at two
-  indices and synthesized to about 5,900 cells. None of the three has been run again since the
-  lane was rebuilt.
+* Synthesis and slow-corner timing have been run on single units only. A hierarchical synthesis
+  of the whole small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) with the
+  reworked pile-up lane was stopped after 48 minutes, before technology mapping by ABC had
+  started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
+  Yosys time, so the whole block has no cell count or slack yet. The region engine with the
+  reworked lane, and the global sorter and the vertex finder with the large-build parameters,
+  have no synthesis result.
+* In the large-build synthesis of ``bpf_ingress`` alone
+  (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
+  combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
+  misses by 0.32 ns. The timebase reads that output in the same clock, so the real path runs from
+  the configuration bank through the lane into the timebase's resynchronization flag, and only a
+  top-level run can say whether it closes. Every register-to-register path of the unit passes.
+* The register-file macros' liberty views say nothing about a read and a write of one word on
+  the same clock. Their simulation models return the old data there, as the RAM wrapper
+  promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
+* The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
+  only on the behavioural RAM model that every test but the tiling test uses.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
 * Two mutant rows survive their tests and are waived (see the Mutants section of the

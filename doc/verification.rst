@@ -118,7 +118,8 @@ Tests
 folder                what the tests check
 ===================== =====================================================================
 dv/unit/common        SECDED with every single and double error, CRC-32 against a bitwise C
-                      reference, the RAM model, the pulse synchronizer, the protected RAM
+                      reference, the RAM model, the RAM wrapper's macro tiling against models
+                      of the register-file macros, the pulse synchronizer, the protected RAM
                       against a model of the counting rule (two RAMs on shared controls,
                       random flips, scrub races with live writes, write-backs held off by
                       write bursts, a reset in mid-traffic)
