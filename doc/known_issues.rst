@@ -10,9 +10,34 @@ without failing it.
 Failing tests
 =============
 
-The last complete run of ``make test`` passed all 90 tests that existed then. The memory error
-tests added since (``tb_mem_*``) all pass in ``make test TEST_FILTER='tb_mem_*'``, and none of
-them is listed as failing.
+None. The last complete run of ``make test`` passed all TESTS_COUNT tests.
+
+Missed targets
+==============
+
+* The pile-up pair lane misses its target of 1,500 cells. ``make synth SYNTH_TOP=bpf_pu_lane``
+  gives 3,198 cells with 341.8 ps of setup slack at the slow corner. In trial syntheses with parts
+  of the lane removed, the 13 x 14 product ``R x V`` took about a third of the cells, and the
+  window and distance stage, the T table with its interpolation and the final shift most of the
+  rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
+  target needs a lane without a general multiplier.
+* Synthesis and slow-corner timing have been run on single units only. A hierarchical synthesis
+  of the whole small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) with the
+  reworked pile-up lane was stopped after 48 minutes, before technology mapping by ABC had
+  started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
+  Yosys time, so the whole block has no cell count or slack yet. The region engine with the
+  reworked lane, and the global sorter and the vertex finder with the large-build parameters,
+  have no synthesis result.
+* In the large-build synthesis of ``bpf_ingress`` alone
+  (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
+  combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
+  misses by 0.32 ns. The timebase reads that output in the same clock, so the real path runs from
+  the configuration bank through the lane into the timebase's resynchronization flag, and only a
+  top-level run can say whether it closes. Every register-to-register path of the unit passes.
+* ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
+  top-level testbench and the larger unit testbenches.
+* ``make mutants`` compiles one unit testbench per row and one per named test, so it adds to the
+  CI time. It took 36 minutes with ``JOBS=3`` on a machine shared with other jobs.
 
 Features and sign-off steps not built yet
 =========================================
@@ -28,20 +53,10 @@ Known weaknesses
   reset in which the APB side may still see the core in reset, nor for a write of ``COMMIT`` and
   ``RESYNC`` together there, where ``RESYNC`` may be refused. No test writes a commit in that
   window.
-* The pile-up pair lane misses its target of 1,500 cells. ``make synth SYNTH_TOP=bpf_pu_lane``
-  gives 3,198 cells with 341.8 ps of setup slack at the slow corner. In trial syntheses with parts
-  of the lane removed, the 13 x 14 product ``R x V`` took about a third of the cells, and the
-  window and distance stage, the T table with its interpolation and the final shift most of the
-  rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
-  target needs a lane without a general multiplier.
 * The top-level memory tests flip only words whose outcome the specification fixes. No test
   flips two bits in a link that is not delivered, a null candidate rank, a candidate that does not
   reach the output, or rows 62 and 63 of an event buffer, which no frame writes. The model treats
   such flips as outside the specification.
-* A candidate word lost below a word that is sorted as a null changes no output rank, but the
-  specification does not say whether the merge reads it, and so whether the ``ecc`` bit is set
-  and ``CB_UNCORRECTABLE`` counts. The model treats such a flip as outside the specification, and
-  no top-level test makes one.
 * ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
@@ -55,21 +70,6 @@ Known weaknesses
   Every frame then has an ID error and no link qualifies until the next ``ocr_i``. This follows
   the specification, and no top-level test covers it. The late bc0 itself is tested at 3 and at
   19,601 clocks.
-* ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
-  top-level testbench and the larger unit testbenches.
-* Synthesis and slow-corner timing have been run on single units only. A hierarchical synthesis
-  of the whole small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) with the
-  reworked pile-up lane was stopped after 48 minutes, before technology mapping by ABC had
-  started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
-  Yosys time, so the whole block has no cell count or slack yet. The region engine with the
-  reworked lane, and the global sorter and the vertex finder with the large-build parameters,
-  have no synthesis result.
-* In the large-build synthesis of ``bpf_ingress`` alone
-  (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
-  combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
-  misses by 0.32 ns. The timebase reads that output in the same clock, so the real path runs from
-  the configuration bank through the lane into the timebase's resynchronization flag, and only a
-  top-level run can say whether it closes. Every register-to-register path of the unit passes.
 * The register-file macros' liberty views say nothing about a read and a write of one word on
   the same clock. Their simulation models return the old data there, as the RAM wrapper
   promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
@@ -82,14 +82,17 @@ Known weaknesses
   was stopped unfinished, so it is not proved with eqy. M28 swaps the lanes of a merge node on
   equal keys, which no test reaches, and its eqy proof over the small build's global sorter was
   also stopped unfinished.
-* ``make mutants`` compiles one unit testbench per row and one per named test, so it adds to the
-  CI time. It took 36 minutes with ``JOBS=3`` on a machine shared with other jobs.
 * ``make formal`` proves six units at small sizes only and checks a seventh to a bound
   (Verification, section Formal proofs). The merge node is proved with queues of 2 and with
   streams that are whole before the window opens, because a queue depth of 4 did not finish
   within 10 minutes. The commit copy of ``bpf_cfg_ctrl`` is checked only to a depth of 40 clocks,
   which does not reach the end of its flip guard. The global sorter as a whole and separate
   resets of the two clock domains are not proved.
-* ``out_data_o`` can hold random values during the power-on reset, before the reset has reached
-  the output register. The specification only requires it to be zero once the core is out of
-  reset.
+* The specification says that every rank of every region is read for every event, so a
+  double-bit error in a candidate word sorted below a null sets the ``ecc`` bit and counts in
+  ``CB_UNCORRECTABLE``. The model does not predict that case yet and treats such a flip as outside
+  the specification, and no top-level test makes one.
+* Verilator applies an asynchronous reset on its edge. With some random initial states the reset
+  net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
+  values until the first clock edge of the power-on reset. The top-level testbench checks the idle
+  outputs and watches for events from that edge on. In silicon the reset is level sensitive.

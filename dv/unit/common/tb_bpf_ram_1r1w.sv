@@ -1,21 +1,23 @@
-// RAM model: random traffic against a scoreboard, read-during-write and flip_bit
+// RAM wrapper: random traffic against a scoreboard, read-during-write, and either flip_bit on the
+// behavioural model or the macro count of the tiling (BPF_RAM_MACROS)
 
-module tb_bpf_ram_1r1w;
+module tb_bpf_ram_1r1w #(
+    parameter int unsigned WIDTH = 72,
+    parameter int unsigned DEPTH = 128
+);
 
-  localparam int unsigned Width = 72;
-  localparam int unsigned Depth = 128;
-  localparam int unsigned AddrWidth = $clog2(Depth);
+  localparam int unsigned AddrWidth = $clog2(DEPTH);
 
   logic                        clk = 1'b0;
   logic                        we;
   logic        [AddrWidth-1:0] waddr;
-  logic        [    Width-1:0] wdata;
+  logic        [    WIDTH-1:0] wdata;
   logic                        re;
   logic        [AddrWidth-1:0] raddr;
-  logic        [    Width-1:0] rdata;
+  logic        [    WIDTH-1:0] rdata;
 
   // Scoreboard of written words
-  logic        [    Width-1:0] model      [Depth];
+  logic        [    WIDTH-1:0] model      [DEPTH];
 
   int unsigned                 errors = 0;
   int unsigned                 checks = 0;
@@ -23,8 +25,8 @@ module tb_bpf_ram_1r1w;
   always #5 clk = ~clk;
 
   bpf_ram_1r1w #(
-      .WIDTH(Width),
-      .DEPTH(Depth)
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
   ) u_dut (
       .clk_i  (clk),
       .we_i   (we),
@@ -35,23 +37,28 @@ module tb_bpf_ram_1r1w;
       .rdata_o(rdata)
   );
 
-  task automatic expect_data(input string what, input logic [Width-1:0] want);
+  task automatic expect_data(input string what, input logic [WIDTH-1:0] want);
     checks++;
     if (rdata !== want) begin
       errors++;
       if (errors <= 20) begin
-        $display("error: %s at %0t: got %018h want %018h", what, $time, rdata, want);
+        $display("error: %s at %0t: got %h want %h", what, $time, rdata, want);
       end
     end
   endtask
 
-  function automatic logic [Width-1:0] random_word();
-    return Width'({$urandom, $urandom, $urandom});
+  function automatic logic [WIDTH-1:0] random_word();
+    logic [WIDTH-1:0] word;
+
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      word[bit_index] = 1'($urandom);
+    end
+    return word;
   endfunction
 
   // One clock with the given controls, then the read result is visible
   task automatic cycle(input logic write, input int unsigned write_address,
-                       input logic [Width-1:0] write_data, input logic read,
+                       input logic [WIDTH-1:0] write_data, input logic read,
                        input int unsigned read_address);
     @(negedge clk);
     we = write;
@@ -67,46 +74,73 @@ module tb_bpf_ram_1r1w;
 
   initial begin
     int unsigned operations;
-    int unsigned nonzero_start;
-    logic [Width-1:0] expected;
-    logic [Width-1:0] held;
+    logic [WIDTH-1:0] expected;
+    logic [WIDTH-1:0] held;
     int unsigned address;
+`ifdef BPF_RAM_MACROS
+    int unsigned macros;
+`else
+    int unsigned nonzero_start;
     int unsigned bit_index;
+`endif
 
     if (!$value$plusargs("operations=%d", operations)) begin
       operations = 20000;
     end
+`ifdef BPF_RAM_MACROS
+    if (!$value$plusargs("macros=%d", macros)) begin
+      $fatal(1, "the macro tiling test needs +macros=<expected macro count>");
+    end
+`endif
     we = 1'b0;
     re = 1'b0;
     waddr = '0;
     raddr = '0;
     wdata = '0;
 
+`ifndef BPF_RAM_MACROS
     // Start contents come from the random fill
     nonzero_start = 0;
-    for (int unsigned a = 0; a < Depth; a++) begin
+    for (int unsigned a = 0; a < DEPTH; a++) begin
       cycle(1'b0, 0, '0, 1'b1, a);
       if (rdata != '0) nonzero_start++;
     end
     checks++;
-    if (nonzero_start < Depth / 2) begin
+    if (nonzero_start < DEPTH / 2) begin
       errors++;
-      $display("error: only %0d of %0d words start nonzero", nonzero_start, Depth);
+      $display("error: only %0d of %0d words start nonzero", nonzero_start, DEPTH);
     end
+`endif
 
     // Fill, then read back
-    for (int unsigned a = 0; a < Depth; a++) begin
+    for (int unsigned a = 0; a < DEPTH; a++) begin
       model[a] = random_word();
       cycle(1'b1, a, model[a], 1'b0, 0);
     end
-    for (int unsigned a = 0; a < Depth; a++) begin
+    for (int unsigned a = 0; a < DEPTH; a++) begin
       cycle(1'b0, 0, '0, 1'b1, a);
       expect_data($sformatf("readback %0d", a), model[a]);
     end
 
+`ifdef BPF_RAM_MACROS
+    // Tiling, counted once every model has started
+    checks++;
+    if (bpf_regfile_model_pkg::macro_count != macros) begin
+      errors++;
+      $display("error: %0d macros for %0d x %0d, want %0d", bpf_regfile_model_pkg::macro_count,
+               DEPTH, WIDTH, macros);
+    end
+    checks++;
+    if (macros != 0 && bpf_regfile_model_pkg::macro_bits < WIDTH * DEPTH) begin
+      errors++;
+      $display("error: macros hold %0d bits, the array %0d", bpf_regfile_model_pkg::macro_bits,
+               WIDTH * DEPTH);
+    end
+`endif
+
     // Read and write of one address in one clock returns the old data
     for (int unsigned n = 0; n < 64; n++) begin
-      address = $urandom_range(Depth - 1);
+      address = $urandom_range(DEPTH - 1);
       expected = model[address];
       model[address] = random_word();
       cycle(1'b1, address, model[address], 1'b1, address);
@@ -115,13 +149,13 @@ module tb_bpf_ram_1r1w;
       expect_data("read after write", model[address]);
     end
 
-    // Output holds while re_i is low
+    // Output holds while re_i is low, also across writes to other macro rows
     cycle(1'b0, 0, '0, 1'b1, 5);
     held = model[5];
-    for (int unsigned n = 0; n < 16; n++) begin
-      address = $urandom_range(Depth - 1);
+    for (int unsigned n = 0; n < 32; n++) begin
+      address = $urandom_range(DEPTH - 1);
       model[address] = random_word();
-      cycle(1'b1, address, model[address], 1'b0, $urandom_range(Depth - 1));
+      cycle(1'b1, address, model[address], 1'b0, $urandom_range(DEPTH - 1));
       expect_data("hold", held);
     end
 
@@ -131,12 +165,12 @@ module tb_bpf_ram_1r1w;
       logic read;
       int unsigned write_address;
       int unsigned read_address;
-      logic [Width-1:0] write_data;
+      logic [WIDTH-1:0] write_data;
 
       write = 1'($urandom);
       read = 1'($urandom);
-      write_address = $urandom_range(Depth - 1);
-      read_address = ($urandom_range(7) == 0) ? write_address : $urandom_range(Depth - 1);
+      write_address = $urandom_range(DEPTH - 1);
+      read_address = ($urandom_range(7) == 0) ? write_address : $urandom_range(DEPTH - 1);
       write_data = random_word();
       if (read) held = model[read_address];
       cycle(write, write_address, write_data, read, read_address);
@@ -144,10 +178,11 @@ module tb_bpf_ram_1r1w;
       expect_data("random traffic", held);
     end
 
+`ifndef BPF_RAM_MACROS
     // Fault injection, and a later write clears the fault
     for (int unsigned n = 0; n < 256; n++) begin
-      address   = $urandom_range(Depth - 1);
-      bit_index = $urandom_range(Width - 1);
+      address   = $urandom_range(DEPTH - 1);
+      bit_index = $urandom_range(WIDTH - 1);
       u_dut.flip_bit(address, bit_index);
       expected = model[address];
       expected[bit_index] = ~expected[bit_index];
@@ -162,13 +197,14 @@ module tb_bpf_ram_1r1w;
         model[address] = expected;
       end
     end
+`endif
 
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
-      $display("PASS bpf_ram_1r1w");
+      $display("PASS bpf_ram_1r1w %0d x %0d", DEPTH, WIDTH);
       $finish;
     end else begin
-      $display("FAIL bpf_ram_1r1w");
+      $display("FAIL bpf_ram_1r1w %0d x %0d", DEPTH, WIDTH);
       $fatal(1, "bpf_ram_1r1w failed");
     end
   end

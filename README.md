@@ -39,20 +39,22 @@ Both builds come from one source, `rtl/bpf_top.sv`, with the file lists `rtl/bpf
 The CI command, which `.ci/run` calls after installing what it needs, is
 
 ```
-make lint elab test weights
+make -j 4 -O lint elab
+make test weights formal mutants
 ```
 
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
 | `make elab` | Yosys (read_slang) on both builds: no latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test (Verilator, assertions on, fixed seeds) |
-| `make weights` | pile-up weights of the reference model against double precision, bound 1/256 |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
-| `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow |
+| `make test` | every unit, formal-harness and top-level test (Verilator, assertions on, fixed seeds), builds and tests sharing the cores |
+| `make weights` | the pile-up term and weights of the reference model against double precision with NumPy |
+| `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator and commit copy |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
 
-Tools: Verilator 5, slang, Verible, Yosys with read_slang, Python 3 with NumPy, and for
-`make synth` the OpenROAD flow scripts with the ASAP7 platform.
+Tools: Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys and eqy, Python 3 with
+NumPy, and for `make synth` the OpenROAD flow scripts with the ASAP7 platform.
 
 ## Measured results
 
@@ -60,25 +62,45 @@ Every figure below names the target that measured it.
 
 | quantity | target | measured | measured by |
 |---|---|---|---|
-| latency, W(k) - 1 to word 0 | identical on every event, L + 8 <= 600 | 400 clocks on every event of every top-level test, so at most 408 from the last input word | `make test` (dv/tb) |
-| pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00209 over 144,000 neutrals | `make weights` |
-| pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00205 over about 84,000 weights | `make test` (pu_weight) |
-| tests | all pass | 90 passed, 0 failed (unit tests of every unit and 21 top-level tests, 20 on the small build and 1 on the large build) | `make test` |
+| latency, W(k) - 1 to word 0 | identical on every event, L + 8 <= 600 | 400 clocks on every event of every top-level test, both builds, errored events included, so at most 408 from the last input word | `make test` (dv/tb) |
+| realignment after a link recovers | within one orbit (594 slots) | 5 slots with `QUAL_COUNT` 4 (link down, crossing-ID slip, orbit-ID slip, `CTRL.RESYNC`, misplaced bc0), 256 slots with `QUAL_COUNT` 255 | `make test TEST_FILTER='tb_re*'` |
+| pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
+| pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
+| pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
+| tests | all pass | TESTS_FIGURE | `make test` |
+| formal proofs | all pass | FORMAL_FIGURE | `make formal` |
+| mutants | killed, proved equal, or at most two waived | MUTANTS_FIGURE | `make mutants` |
+| CI time | under 60 minutes | CI_FIGURE | `.ci/run` |
+
+The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
+usual optimisation. BUILD_FIGURE
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
-(WC) against the 2.268 ns clock, before placement (`make synth SYNTH_TOP=<module>`, small build
-where it applies). These are synthesis-only figures: no placement, routing or hold analysis has
-been run, and the whole top level has not been synthesized yet.
+(WC) against the 2.268 ns clock, before placement. These are synthesis-only figures of single
+units, flat (`make synth SYNTH_TOP=<module>`, with `SYNTH_LIST=rtl/bpf_large.f
+SYNTH_PARAMS="LARGE 1"` for the large build). No placement, routing or hold analysis has been
+run. The whole top level has no result: a hierarchical synthesis of the small build was stopped
+after 48 minutes, before technology mapping (see `doc/known_issues.rst`).
 
-| module | cells | worst setup slack at WC |
-|---|---|---|
-| bpf_merge_node (global sorter node) | 9,237 | +971 ps |
-| bpf_global_sorter | 54,013 | +732 ps |
-| bpf_pu_lane (pile-up pair lane) | 5,885 | +350 ps |
-| bpf_pu_alpha | 9,639 | +803 ps |
-| bpf_vertex_divider | 3,080 | +857 ps |
-| bpf_tkcalo_linker | 13,975 | +959 ps |
-| bpf_regionizer | 126,855 | +1,150 ps |
-| bpf_register_block | 26,131 | +814 ps |
+| module | build | cells | worst setup slack at WC |
+|---|---|---|---|
+| bpf_regionizer | large | 512,277 | +1,124 ps |
+| bpf_ingress | large | 48,742 (32 register-file macros) | -321 ps, a combinational path from `cfg_i` to `link_state_now_o`; every register-to-register path +620 ps |
+| bpf_error_ctrl | large | 37,830 | +862 ps |
+| bpf_output_framer | either | 6,462 (4 register-file macros) | +971 ps |
+| bpf_register_block | small | 26,375 | +839 ps, clock crossings bounded and met |
+| bpf_region_sorter | small | 50,185 | +947 ps |
+| bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +342 ps |
+| bpf_merge_node (global sorter node) | either | 9,237 | +971 ps |
+| bpf_global_sorter | small | 54,013 | +732 ps |
+| bpf_pu_alpha | either | 9,639 | +803 ps |
+| bpf_vertex_divider | either | 3,080 | +857 ps |
+| bpf_tkcalo_linker | either | 13,975 | +959 ps |
+
+In the large regionizer the region store flops take 72,792 cells (14 %) and the write
+multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout buffers, counted
+on the synthesized netlist. The last five rows come from an earlier run. Of those units, the
+global sorter (wider per-event counts) and the track-calorimeter linker (shared closest-match
+lanes) have changed since and have not been synthesized again.
 
 What is not built yet, and every failing test, is listed in `doc/known_issues.rst`.
