@@ -10,7 +10,7 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all TESTS_COUNT tests.
+None. The last complete run of ``make test`` passed all 151 tests.
 
 Missed targets
 ==============
@@ -25,19 +25,19 @@ Missed targets
   of the whole small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) with the
   reworked pile-up lane was stopped after 48 minutes, before technology mapping by ABC had
   started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
-  Yosys time, so the whole block has no cell count or slack yet. The region engine with the
-  reworked lane, and the global sorter and the vertex finder with the large-build parameters,
-  have no synthesis result.
+  Yosys time, so the whole block has no cell count or slack yet. The region engine of the small
+  build (``make synth SYNTH_TOP=bpf_region_engine``) gives 349,788 cells and +447 ps. The global
+  sorter and the vertex finder with the large-build parameters have no synthesis result.
 * In the large-build synthesis of ``bpf_ingress`` alone
   (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
   combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
   misses by 0.32 ns. The timebase reads that output in the same clock, so the real path runs from
   the configuration bank through the lane into the timebase's resynchronization flag, and only a
   top-level run can say whether it closes. Every register-to-register path of the unit passes.
-* ``make test`` takes over the ten-minute aim: most of the time is spent compiling the
-  top-level testbench and the larger unit testbenches.
-* ``make mutants`` compiles one unit testbench per row and one per named test, so it adds to the
-  CI time. It took 36 minutes with ``JOBS=3`` on a machine shared with other jobs.
+* CI aims at ten minutes for lint, elaboration and tests, and at half an hour once coverage,
+  formal and mutants join. ``make test`` took 746 s and the whole ``.ci/run`` 30 min 11 s on a
+  clean clone. Most of the time goes into compiling the two top-level testbenches and the unit
+  testbenches, and ``make mutants`` (842 s) compiles one unit testbench per row.
 
 Features and sign-off steps not built yet
 =========================================

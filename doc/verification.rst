@@ -379,8 +379,8 @@ Not proved
 * The merge queue with a ``LIMIT`` stream and pops of an empty queue.
 * The commit copy of ``bpf_cfg_ctrl`` beyond 40 clocks, with the APB side on its own clock, or
   with a new commit sooner than 8 clocks after a withdrawn one. The control pulses and the
-  clearing of the reset notice are not checked. Separate resets of the two clock domains are not proved anywhere, and
-  the read bridge proof uses one reset for both clocks.
+  clearing of the reset notice are not checked. Separate resets of the two clock domains are not
+  proved anywhere, and the read bridge proof uses one reset for both clocks.
 * Payload order in the region slots, which store is read by ``show_i`` while the other is written,
   and the full capacity of 32 slots.
 
@@ -419,12 +419,17 @@ never replaced or redrawn. Every unit's own tests pass, so all 30 rows run in CI
 
 Two rows name a test other than the unit test they were drawn with. M19 only changes the link
 index of the second EM link, which exists in the large build alone, so it runs against
-``regionizer_large``. M08 runs against ``ingress_small_cut_frame``, which sends a frame one word
+``regionizer_large``. M08 ran against ``ingress_small_cut_frame``, which sends a frame one word
 short as the only frame of its buffer slot and expects the scrubber to correct a flip in its last
-row within 128 slots.
+row within 128 slots. The test stays, but M08 has left the table because its line went with the
+event buffer's own scrubber when the buffers moved to the protected RAM. Its replacement, M31,
+changes only the generate condition around an assertion of the vertex divider. It survives
+``vertex_small`` and is proved equal to the design by ``dv/mutants/proofs/M31/divider.eqy``,
+because synthesis drops the assertion.
 
-The last complete run of ``make mutants`` killed 28 of the 30 rows, and the two survivors below
-are waived. With ``JOBS=3`` on a machine shared with other jobs it took 36 minutes.
+The last complete run of ``make mutants``, in the CI run of ``.ci/run`` with ``JOBS`` at the
+machine's 8 cores, killed 27 of the 30 rows, proved M31 equal with eqy and waived the two
+survivors below, in 842 s.
 
 === =========================================================================================
 row reason for the waiver

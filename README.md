@@ -67,13 +67,14 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | TESTS_FIGURE | `make test` |
-| formal proofs | all pass | FORMAL_FIGURE | `make formal` |
-| mutants | killed, proved equal, or at most two waived | MUTANTS_FIGURE | `make mutants` |
-| CI time | under 60 minutes | CI_FIGURE | `.ci/run` |
+| tests | all pass | 151 passed, 0 failed: unit tests of every unit, 14 formal-harness runs, 40 top-level tests on the small build and 15 on the large build; 746 s | `make test` |
+| formal proofs | all pass | 8 of 8 pass, 6 unbounded proofs, one bounded check to depth 40 and its cover run; 48 s | `make formal` |
+| mutants | killed, proved equal, or at most two waived | 27 killed, 1 proved equal with eqy, 2 waived, 0 survived; 842 s | `make mutants` |
+| CI time | under 60 minutes | 30 min 11 s on a clean clone with an empty HOME | `.ci/run` |
 
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
-usual optimisation. BUILD_FIGURE
+usual optimisation. In the CI run above its build took 515 s of wall time and 989 s of CPU time,
+against an aim of 15 minutes, and the small testbench took 342 s.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. These are synthesis-only figures of single
@@ -85,6 +86,7 @@ after 48 minutes, before technology mapping (see `doc/known_issues.rst`).
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
 | bpf_regionizer | large | 512,277 | +1,124 ps |
+| bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | small | 349,788 | +447 ps, the ten worst paths inside pile-up lanes |
 | bpf_ingress | large | 48,742 (32 register-file macros) | -321 ps, a combinational path from `cfg_i` to `link_state_now_o`; every register-to-register path +620 ps |
 | bpf_error_ctrl | large | 37,830 | +862 ps |
 | bpf_output_framer | either | 6,462 (4 register-file macros) | +971 ps |
