@@ -225,7 +225,8 @@ def main():
     cores = Cores(max(options.jobs, 1))
     needed = sorted({test["build"] for test in tests},
                     key=lambda key: (-build_jobs(builds[key]), str(key)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(needed) + len(tests)) as pool:
+    workers = max(1, len(needed) + len(tests))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout,
                                   cores)
                  for key in needed}
