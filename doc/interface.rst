@@ -54,14 +54,19 @@ A commit in progress when the core enters reset is aborted. The shadow set is un
 ``STATUS.COMMIT_PENDING`` clears and ``STATUS.ABORT_CORE`` is set. An APB read of a core-side
 register (offset 0x400 and above) that is waiting for the core, or that starts while the core is
 in reset, completes with ``PSLVERR`` high and read data zero. A write to ``CTRL.RESYNC`` or
-``CTRL.CLEAR`` while the core is in reset completes with ``PSLVERR`` and has no effect.
+``CTRL.CLEAR`` while the core is in reset completes with ``PSLVERR`` and has no effect. A write
+of ``CTRL.COMMIT`` alone while the core is in reset completes without ``PSLVERR`` but is aborted
+at once: the shadow set stays unlocked, ``STATUS.COMMIT_PENDING`` stays clear and
+``STATUS.ABORT_CORE`` is set. Because the bits of one write act together, a write of ``COMMIT``
+with ``RESYNC`` or ``CLEAR`` then completes with ``PSLVERR`` and none of its bits has an effect.
 
 The APB side learns that a core reset has ended through a handshake between the clocks, so it
 sees the core in reset for a little longer than the core itself is. A core-side read, or a write
 to ``CTRL.RESYNC`` or ``CTRL.CLEAR``, that starts less than 8 core clocks plus 4 ``pclk_i``
-cycles after ``rst_ni`` deasserts may still complete as if the core were in reset. One that
-starts later completes normally, so the first access after that window is the first access after
-the core reset.
+cycles after ``rst_ni`` deasserts may still complete as if the core were in reset. The same
+holds for a write of ``CTRL.COMMIT``, which is then either aborted as above or starts a commit
+that completes normally. One that starts later completes normally, so the first access after
+that window is the first access after the core reset.
 
 APB reset alone
 ---------------
@@ -713,4 +718,6 @@ resynchronization requests before one bc0        merged into one resynchronizati
 ``RESYNC`` and ``COMMIT`` in one write           both take effect
 APB access during the APB reset window           held with wait states until out of reset
 core register read during a core reset           ``PSLVERR``, data zero
+``COMMIT`` alone during a core reset             aborted, ``ABORT_CORE`` set, no ``PSLVERR``
+``COMMIT`` and ``RESYNC`` during a core reset    ``PSLVERR``, neither takes effect
 ================================================ ===============================================

@@ -49,10 +49,9 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
-* The specification gives no outcome for ``CTRL.COMMIT`` written inside the window after a core
-  reset in which the APB side may still see the core in reset, nor for a write of ``COMMIT`` and
-  ``RESYNC`` together there, where ``RESYNC`` may be refused. No test writes a commit in that
-  window.
+* No top-level test writes ``CTRL.COMMIT`` while the core is in reset or inside the window after
+  a core reset in which the APB side may still see the core in reset, alone or together with
+  ``RESYNC``. The outcomes are given in the Interface specification (Core reset alone).
 * The top-level memory tests flip only words whose outcome the specification fixes. No test
   flips two bits in a link that is not delivered, a null candidate rank, a candidate that does not
   reach the output, or rows 62 and 63 of an event buffer, which no frame writes. The model treats
