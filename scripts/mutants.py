@@ -2,15 +2,21 @@
 """Draw, run and prune the deliberate test bugs of dv/mutants/mutants.tsv (see the Makefile)."""
 
 import argparse
-import concurrent.futures
 import csv
 import hashlib
+import heapq
+import itertools
+import json
+import os
 import random
 import re
+import resource
+import shlex
 import shutil
 import subprocess
 import sys
 import tempfile
+import threading
 import time
 from pathlib import Path
 
@@ -205,13 +211,93 @@ def draw(options):
     return 0
 
 
-def make_test(tree, test, build_dir, timeout):
+# Options of the compiler that take the next word as their value
+VALUE_OPTIONS = {"-o", "-x", "-include", "-MF", "-MT", "-MQ", "-I", "-D", "-U", "-isystem"}
+
+
+def compile_cached(options):
+    """Compile one object for a Verilator makefile, or copy it from an earlier identical compile.
+
+    Verilator writes every file of a build again, so make recompiles all of them although a
+    mutant changes one or two. We key each object on the compiler, its words and the
+    preprocessed source, which holds every header and macro. A precompiled header is not in the
+    preprocessed text, so the bytes of the one it names go into the key as well.
+    """
+    command = options.words
+    args = command[1:]
+    sources = [word for index, word in enumerate(args)
+               if not word.startswith("-") and (index == 0 or args[index - 1] not in VALUE_OPTIONS)]
+    if ("-c" not in args and "c++-header" not in args) or len(sources) != 1 or "-E" in args:
+        return subprocess.run(command, check=False).returncode
+    source = sources[0]
+    output = args[args.index("-o") + 1] if "-o" in args else Path(source).with_suffix(".o").name
+    store = Path(options.store)
+    store.mkdir(parents=True, exist_ok=True)
+
+    # Preprocess, writing the dependency file that the compile would write
+    words = []
+    skip = False
+    for word in args:
+        if skip:
+            skip = False
+        elif word == "-o":
+            skip = True
+        elif word != "-c":
+            words.append(word)
+    depend = None
+    if "-MMD" in args or "-MD" in args:
+        depend = Path(output).with_suffix(".d")
+        scratch = store / f"{os.getpid()}.d"
+        words += ["-MF", str(scratch), "-MQ", output]
+    preprocessed = subprocess.run([command[0], *words, "-E", "-P", "-fpch-preprocess"],
+                                  capture_output=True, check=False)
+    key = hashlib.sha256()
+    key.update(json.dumps([shutil.which(command[0]) or command[0]] + [
+        Path(word).name if word == source else word for word in args]).encode())
+    key.update(preprocessed.stdout)
+    try:
+        for header in re.findall(rb'^#pragma GCC pch_preprocess "([^"]+)"',
+                                 preprocessed.stdout, re.M):
+            key.update(Path(header.decode()).read_bytes())
+    except OSError:
+        preprocessed.returncode = 1
+    if preprocessed.returncode != 0:
+        if depend:
+            scratch.unlink(missing_ok=True)
+        return subprocess.run(command, check=False).returncode
+    entry = store / key.hexdigest()
+
+    if entry.exists():
+        shutil.copyfile(entry, output)
+        if depend:
+            os.replace(scratch, depend)
+        outcome = "copied"
+        code = 0
+    else:
+        if depend:
+            scratch.unlink(missing_ok=True)
+        code = subprocess.run(command, check=False).returncode
+        if code == 0 and Path(output).exists():
+            partial = store / f"{entry.name}.{os.getpid()}"
+            shutil.copyfile(output, partial)
+            os.replace(partial, entry)
+        outcome = "compiled"
+    with open(store / "log", "a") as log:
+        log.write(f"{outcome} {Path.cwd() / output}\n")
+    return code
+
+
+def make_test(tree, test, build_dir, timeout, objects):
     """Run one test through make on a tree. Returns (outcome line of the test, whole output)."""
+    # Verilator's makefile puts OBJCACHE in front of every compile
+    compiler = " ".join(shlex.quote(word) for word in (
+        sys.executable, str(Path(__file__).resolve()), "compile", str(objects)))
     try:
         result = subprocess.run(
             ["make", "-C", str(tree), "--no-print-directory", "test", f"TEST_FILTER={test}",
              f"BUILD_DIR={build_dir}", "JOBS=1"],
-            capture_output=True, text=True, timeout=timeout, stdin=subprocess.DEVNULL)
+            capture_output=True, text=True, timeout=timeout, stdin=subprocess.DEVNULL,
+            env=dict(os.environ, OBJCACHE=compiler))
     except subprocess.TimeoutExpired as expired:
         out = expired.stdout or ""
         if isinstance(out, bytes):
@@ -279,7 +365,7 @@ def prove(row, copy, work, timeout):
     return ""
 
 
-def run_one(row, work, timeout):
+def run_one(row, work, timeout, objects):
     copy = work / "trees" / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -288,7 +374,7 @@ def run_one(row, work, timeout):
     if gone:
         shutil.rmtree(copy)
         return LINE_GONE, gone
-    verdict, out = make_test(copy, row["test"], copy / "build", timeout)
+    verdict, out = make_test(copy, row["test"], copy / "build", timeout, objects)
     (work / f"{row['id']}.log").write_text(out)
     outcome, detail = classify(verdict, copy)
     if outcome == SURVIVED and (PROOFS / row["id"]).is_dir():
@@ -299,13 +385,52 @@ def run_one(row, work, timeout):
     return outcome, detail
 
 
-def baseline(test, work, timeout):
+def baseline(test, work, timeout, objects):
     """The row's test must pass on the tree as it is, or no outcome of its rows means anything."""
-    verdict, out = make_test(ROOT, test, work / "baseline", timeout)
+    verdict, out = make_test(ROOT, test, work / "baseline", timeout, objects)
     (work / f"baseline-{test}.log").write_text(out)
     if verdict is None or verdict[0] != "PASS":
         return f"test {test} does not pass without a fault (see baseline-{test}.log)"
     return ""
+
+
+def schedule(jobs, tasks):
+    """Run tasks on jobs threads, the heaviest first and equal weights in order. A task is
+    (weight, function), and its function gets a submit(weight, function) to add more tasks."""
+    queue = []
+    order = itertools.count()
+    ready = threading.Condition()
+    busy = 0
+
+    def submit(weight, function):
+        with ready:
+            heapq.heappush(queue, (-weight, next(order), function))
+            ready.notify()
+
+    def worker():
+        nonlocal busy
+        while True:
+            with ready:
+                ready.wait_for(lambda: queue or busy == 0)
+                if not queue:
+                    ready.notify_all()
+                    return
+                _, _, function = heapq.heappop(queue)
+                busy += 1
+            try:
+                function(submit)
+            finally:
+                with ready:
+                    busy -= 1
+                    ready.notify_all()
+
+    for weight, function in tasks:
+        heapq.heappush(queue, (-weight, next(order), function))
+    threads = [threading.Thread(target=worker) for _ in range(max(jobs, 1))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
 
 def run(options):
@@ -340,22 +465,39 @@ def run(options):
     work.mkdir(parents=True)
     start = time.time()
     known = read_known_failures()
+    objects = work / "objects"
     results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        tests = sorted({row["test"] for row in rows})
-        broken = dict(zip(tests, pool.map(lambda test: baseline(test, work, options.timeout),
-                                          tests)))
-        runnable = []
+    waits = {}
+
+    def check_baseline(test, submit):
+        began = time.time()
+        broken = baseline(test, work, options.timeout, objects)
         for row in rows:
-            if row["test"] in known:
-                results[row["id"]] = (ERROR, f"test {row['test']} is a known failure")
-            elif broken[row["test"]]:
-                results[row["id"]] = (ERROR, broken[row["test"]])
+            if row["test"] != test:
+                continue
+            if broken:
+                results[row["id"]] = (ERROR, broken)
             else:
-                runnable.append(row)
-        for row, result in zip(runnable, pool.map(
-                lambda row: run_one(row, work, options.timeout), runnable)):
-            results[row["id"]] = result
+                # The unmutated run time ranks the rows, so the longest start first
+                submit(time.time() - began, lambda _, row=row: run_row(row))
+
+    def run_row(row):
+        try:
+            results[row["id"]] = run_one(row, work, options.timeout, objects)
+        except OSError as error:
+            results[row["id"]] = (ERROR, f"cannot run: {error}")
+
+    # A test's rows wait for its baseline, which also leaves its objects for them to copy
+    for row in rows:
+        if row["test"] in known:
+            results[row["id"]] = (ERROR, f"test {row['test']} is a known failure")
+        else:
+            waits[row["test"]] = waits.get(row["test"], 0) + 1
+    tests = sorted(waits, key=lambda test: (-waits[test], test))
+    schedule(options.jobs, [(float("inf"), lambda submit, test=test: check_baseline(
+        test, submit)) for test in tests])
+    for row in rows:
+        results.setdefault(row["id"], (ERROR, "not run"))
 
     # Report, and keep the outcomes for prune
     counts = {}
@@ -371,7 +513,13 @@ def run(options):
                        "detail": detail})
         print(f"{row['id']} {outcome} {row['test']} {detail}".rstrip())
     write_rows(work / "results.tsv", "", ["id", "outcome", "test", "detail"], report)
-    print(f"elapsed {time.time() - start:.0f} s, logs in {work.relative_to(ROOT)}")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"elapsed {time.time() - start:.0f} s, CPU {usage.ru_utime + usage.ru_stime:.0f} s "
+          f"(user+sys), logs in {work.relative_to(ROOT)}")
+    log = objects / "log"
+    copies = log.read_text().split() if log.exists() else []
+    print(f"compiles: {copies.count('copied')} copied from an identical earlier compile, "
+          f"{copies.count('compiled')} compiled")
     passed = sum(counts.get(outcome, 0) for outcome in (KILLED, EQUIVALENT, "waived"))
     print("mutants: " + ", ".join(f"{counts.get(outcome, 0)} {outcome}" for outcome in (
         KILLED, EQUIVALENT, "waived", SURVIVED, NO_BUILD, LINE_GONE, ERROR)))
@@ -420,8 +568,12 @@ def main():
     runner.add_argument("only", nargs="*")
     pruner = sub.add_parser("prune")
     pruner.add_argument("--out", default="build/mutants")
+    compiler = sub.add_parser("compile")
+    compiler.add_argument("store")
+    compiler.add_argument("words", nargs=argparse.REMAINDER)
     options = parser.parse_args()
-    return {"draw": draw, "run": run, "prune": prune}[options.command](options)
+    return {"draw": draw, "run": run, "prune": prune,
+            "compile": compile_cached}[options.command](options)
 
 
 if __name__ == "__main__":
