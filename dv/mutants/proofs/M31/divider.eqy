@@ -12,7 +12,7 @@ prep -top bpf_vertex_divider
 memory_map
 opt_clean
 
-[strategy sby]
-use sby
+# Each of the 895 partitions is small, and yosys sat proves one far faster than a sby run
+[strategy sat]
+use sat
 depth 2
-engine smtbmc yices
