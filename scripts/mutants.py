@@ -478,8 +478,12 @@ def run(options):
             if broken:
                 results[row["id"]] = (ERROR, broken)
             else:
-                # The unmutated run time ranks the rows, so the longest start first
-                submit(time.time() - began, lambda _, row=row: run_row(row))
+                # Longest first by the unmutated run, and a row with a proof ahead of all
+                # others, because its eqy run follows the test
+                weight = time.time() - began
+                if (PROOFS / row["id"]).is_dir():
+                    weight += options.timeout
+                submit(weight, lambda _, row=row: run_row(row))
 
     def run_row(row):
         try:
