@@ -37,7 +37,8 @@ Missed targets
 * CI aims at ten minutes for lint, elaboration and tests, and at half an hour once coverage,
   formal and mutants join. ``make test`` took 746 s and the whole ``.ci/run`` 30 min 11 s on a
   clean clone. Most of the time goes into compiling the two top-level testbenches and the unit
-  testbenches, and ``make mutants`` (842 s) compiles one unit testbench per row.
+  testbenches, and ``make mutants`` (842 s) compiled one unit testbench per row. Its rows now
+  copy the objects that their fault leaves unchanged (Verification, section Mutants).
 
 Features and sign-off steps not built yet
 =========================================
@@ -77,11 +78,15 @@ Known weaknesses
   only on the behavioural RAM model that every test but the tiling test uses.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
-* Two mutant rows survive their tests and are waived (see the Mutants section of the
-  verification plan). M01 is equivalent by elaboration, but the eqy proof of the window maximum
-  was stopped unfinished, so it is not proved with eqy. M28 swaps the lanes of a merge node on
-  equal keys, which no test reaches, and its eqy proof over the small build's global sorter was
-  also stopped unfinished.
+* One mutant row survives its test and is waived (see the Mutants section of the verification
+  plan). M28 swaps the lanes of a merge node on equal keys, which no test reaches. The node alone
+  is not equal to its mutant, and its eqy proof over the small build's global sorter was stopped
+  unfinished.
+* The M01 proof of the window maximum covers the small build's parameters only. The large build
+  differs in ``SUM_W``, which the mutated condition does not read.
+* A mutant row whose fault changes the model's header still compiles its whole testbench, and the
+  three rows of the error controller each compile half of its model, because that testbench
+  concatenates its fast code into two files.
 * ``make formal`` proves six units at small sizes only and checks a seventh to a bound
   (Verification, section Formal proofs). The merge node is proved with queues of 2 and with
   streams that are whole before the window opens, because a queue depth of 4 did not finish

@@ -390,10 +390,10 @@ Mutants
 ``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn with ``shuf`` by
 ``scripts/mutants.py draw`` over the RTL of the units, half on lines that the script classes as
 control logic, each with a fault from a fixed list of operators. Each row gives the file, the
-line, the old and the new text and the test that catches it. ``make mutants`` first runs every
-named test on the tree as it is, because a test that already fails would kill every row. It then
-applies each row to its own copy of the tree, never to the product, and runs the row's test
-there. Every row ends in one of the classes below, and the target passes only when every row is
+line, the old and the new text and the test that catches it. ``make mutants`` runs every named
+test on the tree as it is before any of its rows, because a test that already fails would kill
+every row. It then applies each row to its own copy of the tree, never to the product, and runs
+the row's test there. Every row ends in one of the classes below, and the target passes only when every row is
 killed, equivalent or waived.
 
 ============ ============================================================================
@@ -427,19 +427,58 @@ changes only the generate condition around an assertion of the vertex divider. I
 ``vertex_small`` and is proved equal to the design by ``dv/mutants/proofs/M31/divider.eqy``,
 because synthesis drops the assertion.
 
-The last complete run of ``make mutants``, in the CI run of ``.ci/run`` with ``JOBS`` at the
-machine's 8 cores, killed 27 of the 30 rows, proved M31 equal with eqy and waived the two
-survivors below, in 842 s.
+M01 changes the condition of the window maximum's ``g_leaves_check`` generate block from
+``LEAVES < 3`` to ``LEAVES <= 3``. ``LEAVES`` is 126 in both builds, so neither tree elaborates
+the block, and ``dv/mutants/proofs/M01/window_max.eqy`` proves the module equal to its mutant
+with the small build's parameters (``LEAVES`` 126, ``SUM_W`` 25), which ``vertex_small`` runs.
+The large build differs only in ``SUM_W``, which the condition does not read. By default eqy cuts
+this module into 8,448 one-bit partitions and took more than 9 minutes for the cutting alone, so
+the proof merges the whole module into one partition and closes it with one induction step of
+yosys ``sat``, which needs about 4 minutes of CPU and 2.3 GB. The M31 proof keeps eqy's
+partitions but proves each with yosys ``sat`` instead of a sby run, which brought its 895
+partitions from 39 minutes to 5 minutes on the loaded machine of the runs below.
+
+Every row builds its own mutated copy with ``make test`` and runs its own test, as the tests
+themselves do. Verilator writes every C++ file of a build again, so make would compile all of
+them, although a fault changes only one or two. ``make mutants`` therefore hands
+``scripts/mutants.py compile`` to Verilator's makefile as ``OBJCACHE``. It preprocesses each
+compile and copies the object of an earlier compile in the same run when the command, the
+preprocessed text and the bytes of the precompiled header are all the same. Otherwise it compiles.
+The unmutated build of each test fills this store first, and the test's rows start as soon as
+that run has passed. A row with an eqy proof goes first, because its proof follows the test, and
+the other rows follow in the order of their tests' unmutated run times, longest first. The store
+is emptied at the start of every run.
+
+A fault that adds or removes a signal of the model changes the precompiled header, and its row
+compiles everything again (M14, M22, M27 and M29). The error controller testbench concatenates
+its fast code into two files, so each of its three rows (M03, M06, M07) compiles half the model,
+about 160 s of CPU. We also compiled the generated code at ``-O0`` instead of ``-Os``. That cut
+the C++ time of the register testbench from 82 s to 44 s of CPU, but its simulation ran nine
+times slower. ``timebase_small`` already simulates for 27 s at ``-Os``, which would bring it
+close to its 300 s time-out, so the builds keep Verilator's default optimization.
+
+The table compares ``make mutants JOBS=4`` before and after these changes. Both runs shared the
+8 cores with other work at a load average between 15 and 50, so the wall times are long and
+only roughly comparable, and the CPU times are the better measure. The CPU time of the row
+builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in both runs except
+M01, which its new proof moves from waived to equivalent. Before these changes, the CI run of
+``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``.
+
+====== ============ ============ ===================================================
+run    wall         CPU          rows
+====== ============ ============ ===================================================
+before 4,140 s      5,200 s      27 killed, M31 equivalent, M01 and M28 waived
+after  1,626 s      3,078 s      27 killed, M01 and M31 equivalent, M28 waived
+====== ============ ============ ===================================================
 
 === =========================================================================================
 row reason for the waiver
 === =========================================================================================
-M01 The fault changes the condition of the ``g_leaves_check`` generate block from
-    ``LEAVES < 3`` to ``LEAVES <= 3``. ``LEAVES`` is 126 in both builds (slang's elaborated
-    syntax tree), so both conditions are false and the elaborated design is the same. An eqy
-    proof of the window maximum was stopped unfinished, because at the rate measured its 8,448
-    partitions would take several hours.
 M28 The fault swaps the two lanes of a merge node on equal keys. The global order (pT, then
     region, then rank) leaves no two candidates equal, and all 19 global sorter tests of both
-    builds, the tie modes among them, pass with the fault.
+    builds, the tie modes among them, pass with the fault. A merge node alone is not equal to
+    its mutant, because two different words with equal keys change places. The keys are unique
+    because the merge strobes keep the spacing that the sorter's ``StrobeSpacing`` assertion
+    checks, but eqy compares the two designs for every input sequence, closer strobes included.
+    An eqy proof over the small build's global sorter was stopped unfinished.
 === =========================================================================================
