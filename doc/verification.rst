@@ -457,19 +457,21 @@ the C++ time of the register testbench from 82 s to 44 s of CPU, but its simulat
 times slower. ``timebase_small`` already simulates for 27 s at ``-Os``, which would bring it
 close to its 300 s time-out, so the builds keep Verilator's default optimization.
 
-The table compares ``make mutants JOBS=4`` before and after these changes. Both runs shared the
-8 cores with other work at a load average between 15 and 50, so the wall times are long and
-only roughly comparable, and the CPU times are the better measure. The CPU time of the row
-builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in both runs except
-M01, which its new proof moves from waived to equivalent. Before these changes, the CI run of
-``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``.
+The table compares ``make mutants JOBS=4`` before and after these changes, the last row being
+the current script. All runs shared the 8 cores with other work at a load average between 15
+and 50, so the wall times are long and only roughly comparable, and the CPU times are the
+better measure. The CPU time of the row builds alone fell from 2,838 s to 1,452 s. Every row
+ended in the same class in every run except M01, which its new proof moves from waived to
+equivalent. Before these changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for
+``make mutants``.
 
-====== ============ ============ ===================================================
-run    wall         CPU          rows
-====== ============ ============ ===================================================
-before 4,140 s      5,200 s      27 killed, M31 equivalent, M01 and M28 waived
-after  1,626 s      3,078 s      27 killed, M01 and M31 equivalent, M28 waived
-====== ============ ============ ===================================================
+================================ ======= ======= =============================================
+run                              wall    CPU     rows
+================================ ======= ======= =============================================
+before                           4,140 s 5,200 s 27 killed, M31 equivalent, M01 and M28 waived
+shared objects                   1,626 s 3,078 s 27 killed, M01 and M31 equivalent, M28 waived
+shared objects, proof rows first 1,172 s 3,088 s 27 killed, M01 and M31 equivalent, M28 waived
+================================ ======= ======= =============================================
 
 === =========================================================================================
 row reason for the waiver
