@@ -419,6 +419,9 @@ def schedule(jobs, tasks):
                 busy += 1
             try:
                 function(submit)
+            except Exception as error:
+                # The task's rows stay without a result and count as errors
+                print(f"mutants: {error!r}", flush=True)
             finally:
                 with ready:
                     busy -= 1
