@@ -432,7 +432,7 @@ M01 changes the condition of the window maximum's ``g_leaves_check`` generate bl
 the block, and ``dv/mutants/proofs/M01/window_max.eqy`` proves the module equal to its mutant
 with the small build's parameters (``LEAVES`` 126, ``SUM_W`` 25), which ``vertex_small`` runs.
 The large build differs only in ``SUM_W``, which the condition does not read. By default eqy cuts
-this module into 8,448 one-bit partitions and took more than 9 minutes for the cutting alone, so
+this module into 8,448 one-bit partitions and took 9 minutes for the cutting alone, so
 the proof merges the whole module into one partition and closes it with one induction step of
 yosys ``sat``, which needs about 4 minutes of CPU and 2.3 GB. The M31 proof keeps eqy's
 partitions but proves each with yosys ``sat`` instead of a sby run, which brought its 895
