@@ -905,7 +905,7 @@ int bpf_model_mem_flip(int buffer, int unit, int address, int bit_index,
   return 0;
 }
 
-// Rows 62 and 63 of an event buffer hold no event data, so only the scrubber reads them
+// Rows 62 and 63 of an event buffer hold no event data and only the scrubber reads them
 static int scrub_only(const flip_t *flip) {
   return flip->buffer == BPF_MEM_EVENT && (flip->address & 63) >= BPF_MODEL_ROWS;
 }
@@ -980,13 +980,12 @@ uint64_t bpf_mem_release(uint64_t deadline, const int *delivered, uint64_t *payl
   for (int w = 0; w < claimed; w++) {
     int link = words[w].unit;
     int row = words[w].address & 63;
+    // Rows 62 and 63 are never written and never count. The release reads only the buffers of
+    // delivered links.
+    if (row >= BPF_MODEL_ROWS) continue;
     if (words[w].bits == 1) {
       count(&mem.corrected[BPF_MEM_EVENT], 1);
-    } else if (words[w].bits == 2 && row < BPF_MODEL_ROWS) {
-      if (!delivered[link]) {
-        mem_ambiguity(words[w].first, "double-bit error on a link that is not delivered");
-        continue;
-      }
+    } else if (words[w].bits == 2 && delivered[link]) {
       payload[row * BPF_MODEL_MAX_LINKS + link] = 0;
       dropped = 1;
     }
@@ -1021,23 +1020,11 @@ void bpf_mem_send(bpf_event_result_t *result) {
     if (words[w].bits == 2) lost[words[w].unit / 2] |= 1u << rank;
   }
   bpf_event_merge(result, lost);
+  // The merge reads every rank, so a word that reaches no output rank counts as well
   for (int w = 0; w < claimed; w++) {
-    int region = words[w].unit / 2;
-    int rank = 2 * (words[w].address & 15) + words[w].unit % 2;
-    int output = -1;
-    for (int i = 0; i < 128; i++) {
-      if (result->out_region[i] == region && result->out_rank[i] == rank) output = i;
-    }
-    if (words[w].bits == 0) continue;
-    if (output < 0) {
-      mem_ambiguity(words[w].first, words[w].bits == 2
-                                        ? "lost candidate sorted as a null or below rank 127"
-                                        : "candidate word that may not be read before it is rewritten");
-      continue;
-    }
     if (words[w].bits == 1) {
       count(&mem.corrected[BPF_MEM_CANDIDATE], 1);
-    } else {
+    } else if (words[w].bits == 2) {
       dropped = 1;
     }
   }

@@ -700,6 +700,41 @@ static void test_lost_candidates(void) {
   check_ranks("lost below a null", error_free, 6);
 }
 
+// Flips in words that reach no output, with no frames at all: every link is undelivered and
+// every rank is a null. Slot k starts at clock 10 + 66k, so W(k) = 82 + 66k.
+static void test_unread_words(void) {
+  bpf_model_init(0);
+  memset(link_data, 0, sizeof link_data);
+  int pslverr;
+
+  // Event 0: two bits of region 1 rank 5, below a null. Event 1: one bit of region 2 rank 1.
+  bpf_model_mem_flip(1, 2 * 1 + 1, 0 << 4 | 5 >> 1, 3, 82 + 280);
+  bpf_model_mem_flip(1, 2 * 1 + 1, 0 << 4 | 5 >> 1, 40, 82 + 280);
+  bpf_model_mem_flip(1, 2 * 2 + 1, 1 << 4 | 1 >> 1, 70, 82 + 66 + 277);
+
+  // Event 2: two bits of link 0 row 3, not delivered. Event 3: one bit of link 1 row 62 and two
+  // of link 2 row 63, never written.
+  bpf_model_mem_flip(0, 0, 0 << 6 | 3, 5, 82 + 2 * 66);
+  bpf_model_mem_flip(0, 0, 0 << 6 | 3, 66, 82 + 2 * 66);
+  bpf_model_mem_flip(0, 1, 1 << 6 | 62, 9, 82 + 3 * 66 + 1);
+  bpf_model_mem_flip(0, 2, 1 << 6 | 63, 0, 82 + 3 * 66);
+  bpf_model_mem_flip(0, 2, 1 << 6 | 63, 71, 82 + 3 * 66);
+
+  idle_clocks(20, 10);
+  idle_clocks(900, -1);
+  unsigned long long word0;
+  while (bpf_model_event_ready()) {
+    bpf_model_pop_event(&word0, words, tag);
+    check_value("unread words ecc bit", (words[66] >> 57) & 1, tag[0] == 0);
+    for (int rank = 0; rank < 128; rank++) check_value("unread words rank", output_rank(rank), 0);
+  }
+  check_value("unread EB_CORRECTED", bpf_model_apb_read(0x720, &pslverr), 0);
+  check_value("unread EB_UNCORRECTABLE", bpf_model_apb_read(0x724, &pslverr), 0);
+  check_value("unread CB_CORRECTED", bpf_model_apb_read(0x728, &pslverr), 1);
+  check_value("unread CB_UNCORRECTABLE", bpf_model_apb_read(0x72C, &pslverr), 1);
+  check("unread no ambiguity", bpf_model_ambiguity_count() == 0);
+}
+
 int bpf_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -712,6 +747,7 @@ int bpf_model_selftest(void) {
   test_large_regions();
   test_wrap_invalid_vertex();
   test_lost_candidates();
+  test_unread_words();
   test_vertex_floor();
   test_linking_tie();
   test_clock_level();

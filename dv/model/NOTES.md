@@ -58,13 +58,13 @@ reading below, one per line. A test that depends on one of these points should s
 ## Memory errors
 
 - A flip given for clock t lands after the rising edge of clock t and before the next one, and it belongs to event k when t lies in the flip window of its buffer after W(k) and the address carries the sequence parity of event k. Any other flip is outside the model, except one in rows 62 and 63 of an event buffer, which hold no event data.
+- Rows 62 and 63 of an event buffer are never written, because a frame has 62 payload words, so a flip there is never counted and never drops anything.
 - Flips of one word count together only when they land on the same clock. Between two clocks the scrubber may read the word, correct the first flip and write it back over the second, so a flip of the same word on another clock is outside the model.
 - A single-bit error adds one to its counter whichever read finds it. Tests flip single bits only in words that are read before they are rewritten, or in words that nothing rewrites (the event buffer of a link that is down), because the count of a word rewritten unread is left open.
 - A double-bit error in rows 0 to 61 of a delivered link drops the word, sets the ecc bit and counts the event once, also when the word was a null word, since the release cannot tell.
-- A double-bit error on a link that is not delivered is outside the model, because the text does not say whether the release reads it.
-- A flip in a candidate buffer word is outside the model unless the word reaches the output ranks (a lost word by the sort pT it takes from the word above it), because the merge may never read it and the next event may rewrite it first.
+- A double-bit error on a link that is not delivered has no effect, because the release reads only the buffers of delivered links (architecture, Link ingress) and the scrubber never counts a double-bit error.
+- The region sorter writes all 32 ranks of every event and the merge reads all of them, so a flip in any candidate buffer word counts, whether or not the word reaches the output ranks. A double-bit error sets the ecc bit and counts the event in CB_UNCORRECTABLE also when the word is sorted as a null or below rank 127.
 - A lost word takes part in the global sort even when it held a null word, as long as the word above it is sorted as a candidate, because the merge cannot tell what it held.
-- A lost word below a word that is sorted as a null is outside the model, because the text leaves open whether the merge reads it and so whether the ecc bit is set.
 - EB_UNCORRECTABLE and CB_UNCORRECTABLE count events, OB_UNCORRECTABLE counts words.
 - An output buffer double-bit error leaves the error word alone, because the error word is fixed before the output buffer is read.
 - The memory counters increment at the verdict in the model (later in the block), so tests read them once the counters have settled.
