@@ -60,6 +60,10 @@ void bpf_model_output(int link, int *valid, int *ctrl, unsigned long long *data)
 // Registers
 // Returns 1 when the access must complete with PSLVERR. Effects as described above.
 int bpf_model_apb_write(unsigned int addr, unsigned int data);
+// The same write completed by an APB side that still sees the core in reset, which it may for a
+// write that starts less than 8 core clocks plus 4 pclk_i cycles after rst_ni deasserts. The
+// testbench picks this call or the one above from what the block answered.
+int bpf_model_apb_write_seen_in_reset(unsigned int addr, unsigned int data);
 // Expected read data of any register at the current clock, *pslverr as for writes. Counters
 // change while traffic runs, so for a core register compare against the values at the request
 // and at the completion clock and accept anything in between.
@@ -108,6 +112,8 @@ void bpf_model_event_link(int link, int *verdict, int *state, int *delivered);
 // counts[8]: per kind (0 track, 1 hadronic, 2 EM, 3 muon) core truncations then halo drops,
 // as counts[2 * kind + x]. stored[4]: objects stored per kind (core and halo).
 void bpf_model_event_region(int region, unsigned int *counts, unsigned int *stored);
+// Candidates ranked in a region, 0 to 32
+int bpf_model_event_ranked(int region);
 // Hadronic slot h (0 to 23) of a region: returns 0 empty, 1 core copy, 2 halo copy.
 // et, charged share and neutral pT satisfy charged + neutral = et for every stored cluster.
 int bpf_model_event_cluster(int region, int slot, unsigned int *et, unsigned int *charged,

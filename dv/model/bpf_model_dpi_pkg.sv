@@ -26,6 +26,10 @@ package bpf_model_dpi_pkg;
     input int unsigned addr,
     input int unsigned data
   );
+  import "DPI-C" function int bpf_model_apb_write_seen_in_reset(
+    input int unsigned addr,
+    input int unsigned data
+  );
   import "DPI-C" function int unsigned bpf_model_apb_read(
     input int unsigned addr,
     output int pslverr
@@ -65,6 +69,7 @@ package bpf_model_dpi_pkg;
     output int unsigned counts[8],
     output int unsigned stored[4]
   );
+  import "DPI-C" function int bpf_model_event_ranked(input int region);
   import "DPI-C" function int bpf_model_event_cluster(
     input int region,
     input int slot,

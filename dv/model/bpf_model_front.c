@@ -630,6 +630,14 @@ int bpf_model_apb_write(unsigned int addr, unsigned int data) {
   }
 }
 
+int bpf_model_apb_write_seen_in_reset(unsigned int addr, unsigned int data) {
+  int in_reset = model.core_in_reset;
+  model.core_in_reset = 1;
+  int pslverr = bpf_model_apb_write(addr, data);
+  model.core_in_reset = in_reset;
+  return pslverr;
+}
+
 static int core_register(unsigned addr, uint32_t *value) {
   if (addr == 0x400) {
     *value = (uint32_t)model.epoch | (uint32_t)model.running << 1 |
@@ -760,6 +768,11 @@ void bpf_model_event_region(int region, unsigned int *counts, unsigned int *stor
   if (region < 0 || region >= BPF_MODEL_MAX_REGIONS) region = 0;
   for (int x = 0; x < 2 * KINDS; x++) counts[x] = result->region_counts[region][x];
   for (int kind = 0; kind < KINDS; kind++) stored[kind] = result->region_stored[region][kind];
+}
+
+int bpf_model_event_ranked(int region) {
+  if (region < 0 || region >= BPF_MODEL_MAX_REGIONS) return 0;
+  return last_event()->result.ranked_count[region];
 }
 
 int bpf_model_event_cluster(int region, int slot, unsigned int *et, unsigned int *charged,

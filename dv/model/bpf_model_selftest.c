@@ -602,6 +602,20 @@ static void test_registers(void) {
   bpf_model_apb_read(0x400, &pslverr);
   check("core read in reset", pslverr == 1);
   check("resync in reset", bpf_model_apb_write(0x008, 2) == 1);
+  check("commit and resync in reset", bpf_model_apb_write(0x008, 3) == 1);
+  check_value("refused commit", bpf_model_apb_read(0x00C, &pslverr), 4);
+
+  // Out of reset, with the APB side still seeing the reset
+  idle_clocks(3, -1);
+  check("commit seen in reset", bpf_model_apb_write_seen_in_reset(0x008, 1) == 0);
+  check_value("commit seen in reset aborted", bpf_model_apb_read(0x00C, &pslverr), 6);
+  bpf_model_apb_write(0x00C, 2);
+  check("commit and resync seen in reset", bpf_model_apb_write_seen_in_reset(0x008, 3) == 1);
+  check_value("commit and resync seen in reset refused", bpf_model_apb_read(0x00C, &pslverr), 4);
+  bpf_model_apb_read(0x400, &pslverr);
+  check("core out of reset", pslverr == 0);
+  check("commit after the window", bpf_model_apb_write(0x008, 3) == 0);
+  check_value("commit after the window pending", bpf_model_apb_read(0x00C, &pslverr), 5);
 }
 
 // Late bc0: the orbit start 10 clocks before it increments O and the resync on it does not.

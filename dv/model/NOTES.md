@@ -38,6 +38,7 @@ reading below, one per line. A test that depends on one of these points should s
 - The testbench tells the model when a commit copy has completed, and the model flags the case where an orbit start lies between the earliest possible completion and that call.
 - A CTRL write with COMMIT while COMMIT_PENDING is set has no effect at all, so RESYNC and CLEAR in the same write are dropped too.
 - A CTRL write with RESYNC or CLEAR during a core reset has no effect at all, and a COMMIT written while the core is in reset is aborted at once with ABORT_CORE.
+- Inside the window after a core reset the model does not choose between the two outcomes of a CTRL write. The testbench tells it which one the block took, from PSLVERR for a write with RESYNC or CLEAR and from ABORT_CORE for COMMIT alone.
 - An APB reset returns STATUS (with CONFIG_LOST and ABORT_CORE) and the shadow registers to their reset values, and a commit not yet completed counts as aborted with ABORT_APB set.
 - After power-on (both resets) STATUS reads 0, so a testbench that holds the core reset beyond the APB reset calls the core reset of the model as well.
 - A core reset drops every event whose trailer has not left the block.
