@@ -96,6 +96,18 @@ tb_mem_middle                two bits of a rank in the middle of a region's     
                              list at ``W + 280``, at the first rank that has a
                              candidate of another region between it and the
                              rank above it in the error-free output
+tb_mem_below_null            two bits of a rank below a null, in the region     CB corrected 1,
+                             with the fewest candidates, at ``W + 277`` to      uncorrectable 1
+                             ``W + 284``, and one bit of such a rank in a
+                             second event
+tb_mem_unread                two bits of an object of link 0 while it           EB corrected 1,
+                             qualifies (slot 2), of an object of a masked       all others 0
+                             link, and of row 62 or 63 of two links, one bit
+                             of row 62 or 63, and one bit of an object of
+                             link 0 once it is delivered
+tb_large_mem_unplaced        two bits of a candidate that is sorted below       CB uncorrectable 1
+                             output rank 127, in the first crowded event of
+                             the large build from slot 10 on that has one
 ============================ ================================================== =====================
 
 ``tb_mem_single_seed22``, ``tb_mem_double_seed27``, ``tb_mem_banks_seed28`` and
@@ -106,10 +118,22 @@ and the touched output words must be sent as nulls. In ``tb_mem_middle`` the nul
 follow the rank above the lost word, because the lost word is sorted with that rank's pT. Every
 other event must be bit-exact with no memory bit set.
 
+The interface specification has every rank of every region read for every event, so a flip in
+a rank below a null or below output rank 127 counts like any other, and a double-bit error there
+sets the ``ecc`` bit while the output ranks stay those of the error-free event.
+``tb_mem_below_null`` and ``tb_large_mem_unplaced`` check that the touched event's ranks and error
+word equal a model run on the source payload without flips, with only the ``ecc`` bit added. The
+release reads only the buffers of delivered links, and rows 62 and 63 of an event buffer are
+never written, so ``tb_mem_unread`` expects no ``ecc`` bit and no count from any of its flips but
+the last. ``tb_mem_below_null_seed38`` and ``tb_mem_unread_seed40`` run these tests with other
+seeds. The large testbench is built with ``+define+BPF_TB_FLIP`` for ``tb_large_mem_unplaced``.
+
 The model self-test works the placement of lost words by hand on one event with six photons in
 three regions. It loses a rank 0, a rank in the middle of a list, the null word just below a
 region's last candidate, rank 0 and 1 of one region together, and words below a null, which
 leave the output unchanged.
+It also runs empty events with flips in null ranks, in a link that is not delivered and in
+rows 62 and 63, and checks the ``ecc`` bit and the four event and candidate buffer counters.
 
 Tests
 =====
@@ -255,6 +279,14 @@ tb_bc0_late_far       The same with the bc0 19,601 clocks late, the latest that 
 tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
                       region, 72 over links 2 and 3, and a track on every word of links 0
                       and 1. Every event must be bit-exact.
+tb_commit_after_reset Four core resets, each with a new link masked in the shadow set.
+                      ``CTRL.COMMIT`` written in the reset is aborted without ``PSLVERR``,
+                      and with ``RESYNC`` or ``CLEAR`` it is refused with ``PSLVERR``. In
+                      the window after the reset, ``COMMIT`` alone and ``COMMIT`` with
+                      ``RESYNC`` may take either outcome. After the window they start a
+                      commit. STATUS, ``PSLVERR`` and ``CORE_STATUS`` are checked against
+                      the model, and the epoch and missing bits of the first three events
+                      after the restart show which bank they use.
 ===================== ===================================================================
 
 The recovery figures below were measured with ``make test TEST_FILTER='tb_re*'``. Each one is the

@@ -330,6 +330,7 @@ module bpf_tb;
     end
     src_by_start[start]   = s;
     src_by_index[s.index] = s;
+    spec_slot_prepared(s);
     mem_slot_prepared(s);
   endfunction
 
@@ -1040,6 +1041,7 @@ module bpf_tb;
   `include "bpf_tb_large.svh"
   `include "bpf_tb_recovery.svh"
   `include "bpf_tb_mem.svh"
+  `include "bpf_tb_spec.svh"
 
 `ifdef BPF_TB_FLIP
   // Memory errors: flips land through each bpf_ecc_ram's flip_bit, half a clock after the edge
