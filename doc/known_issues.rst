@@ -49,13 +49,14 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
-* No top-level test writes ``CTRL.COMMIT`` while the core is in reset or inside the window after
-  a core reset in which the APB side may still see the core in reset, alone or together with
-  ``RESYNC``. The outcomes are given in the Interface specification (Core reset alone).
-* The top-level memory tests flip only words whose outcome the specification fixes. No test
-  flips two bits in a link that is not delivered, a null candidate rank, a candidate that does not
-  reach the output, or rows 62 and 63 of an event buffer, which no frame writes. The model treats
-  such flips as outside the specification.
+* ``tb_commit_after_reset`` runs with one fixed phase between ``clk_i`` and ``pclk_i``. In every
+  run the block takes the writes that start up to 16 ns after ``rst_ni`` rises as if the core were
+  still in reset, and those that start 35 ns or later as normal. Another phase could move that
+  change-over anywhere in the window of the specification, which the test accepts but does not
+  exercise.
+* The specification does not say whether the lane of a masked link, or of a frame that is
+  abandoned, writes the event buffer. The count of a single-bit flip there is left open, so no test
+  makes one.
 * ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
@@ -87,10 +88,6 @@ Known weaknesses
   within 10 minutes. The commit copy of ``bpf_cfg_ctrl`` is checked only to a depth of 40 clocks,
   which does not reach the end of its flip guard. The global sorter as a whole and separate
   resets of the two clock domains are not proved.
-* The specification says that every rank of every region is read for every event, so a
-  double-bit error in a candidate word sorted below a null sets the ``ecc`` bit and counts in
-  ``CB_UNCORRECTABLE``. The model does not predict that case yet and treats such a flip as outside
-  the specification, and no top-level test makes one.
 * Verilator applies an asynchronous reset on its edge. With some random initial states the reset
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle
