@@ -106,7 +106,7 @@ tb_mem_unread                two bits of an object of link 0 while it           
                              of row 62 or 63, and one bit of an object of
                              link 0 once it is delivered
 tb_large_mem_unplaced        two bits of a candidate that is sorted below       CB uncorrectable 1
-                             output rank 127, in the first crowded event of
+                             output rank 127, in the first full-load event of
                              the large build from slot 10 on that has one
 ============================ ================================================== =====================
 
@@ -125,8 +125,10 @@ sets the ``ecc`` bit while the output ranks stay those of the error-free event.
 word equal a model run on the source payload without flips, with only the ``ecc`` bit added. The
 release reads only the buffers of delivered links, and rows 62 and 63 of an event buffer are
 never written, so ``tb_mem_unread`` expects no ``ecc`` bit and no count from any of its flips but
-the last. ``tb_mem_below_null_seed38`` and ``tb_mem_unread_seed40`` run these tests with other
-seeds. The large testbench is built with ``+define+BPF_TB_FLIP`` for ``tb_large_mem_unplaced``.
+the last. ``tb_mem_below_null_seed38``, ``tb_mem_unread_seed40`` and
+``tb_large_mem_unplaced_seed44`` run these tests with other seeds. The large testbench is now
+built with ``+define+BPF_TB_FLIP`` as well, for ``tb_large_mem_unplaced``, which uses full-load
+events because they rank more than 128 candidates.
 
 The model self-test works the placement of lost words by hand on one event with six photons in
 three regions. It loses a rank 0, a rank in the middle of a list, the null word just below a

@@ -197,17 +197,14 @@ task automatic test_mem_unread();
   expect_no_link_errors(6, 28, "unread words");
 endtask
 
-// Large build: two bits in a candidate that is sorted below output rank 127, in events crowded
-// enough to have one. The ecc bit is set and the output ranks stay as they were.
+// Large build: two bits in a candidate that is sorted below output rank 127, in full-load events,
+// which rank more than 128 candidates. The ecc bit is set and the output ranks stay as they were.
 task automatic test_large_mem_unplaced();
   tb_config cfg;
   int empty[$];
   int touched[$];
   cfg = new();
-  for (int i = 0; i < 24; i++) begin
-    occupancy_plan[i] = 1400;
-    jets_plan[i] = 14;
-  end
+  for (int i = 0; i < 24; i++) mode_plan[i] = GEN_FULL_LOAD;
   spec_plan.push_back(spec_flip_t'{10, SPEC_UNPLACED, 0, 2, $urandom_range(284, 277)});
   mem_start(cfg, 24);
   min_events = 20;
