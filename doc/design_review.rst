@@ -109,10 +109,11 @@ T5  The candidate buffer flip window did not     medium   The schedule gives the
     follow from the schedule table.                       write, by W + 255.
 T6  "After an orbit start without a bc0" did not medium   The text names the most recent orbit  timebase_small
     say which orbit start.                                start.
-T7  CTRL.COMMIT written inside the window after  medium   Open, listed as a known issue.        none
-    a core reset, and a write of COMMIT with
-    RESYNC there, have no stated outcome.
-T8  Whether every rank of every region is read   low      The text says every rank is read for  none directed
+T7  CTRL.COMMIT written inside the window after  medium   The text now gives both outcomes, as  tb_commit_after_reset
+    a core reset, and a write of COMMIT with              the design does: COMMIT alone is
+    RESYNC there, have no stated outcome.                 aborted with ABORT_CORE set, COMMIT
+                                                          with RESYNC gets PSLVERR.
+T8  Whether every rank of every region is read   low      The text says every rank is read for  tb_mem_below_null, tb_large_mem_unplaced
     was not stated, so the ecc bit could differ.          every event.
 T9  The ranges of M and V disagreed at           low      M is 8192 to 16382.                   make weights
     M = 16383, which no d reaches.

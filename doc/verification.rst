@@ -69,9 +69,9 @@ every output word of every event with the model, checks the ``ecc`` and late err
 event against the slots it touched, and reads the six memory counters over APB once they have
 settled. The bits, links and regions are drawn from the seed. Both bits of a double-bit error
 are flipped on one clock, because the scrubber may read the word between two clocks, correct the
-first flip and write it back over the second. The candidate flips go to the region with the most
-candidates, found by running the model on the source payload, because a null rank may never be
-read.
+first flip and write it back over the second. The candidate flips of most tests go to the region
+with the most candidates, found by running the model on the source payload, so that the flipped
+word reaches the output. Flips below a null rank are made on purpose by ``tb_mem_below_null``.
 
 ============================ ================================================== =====================
 test                         flips                                              counters read
