@@ -560,6 +560,7 @@ module bpf_tb;
         fail($sformatf("model: slot %0d word 0 at %0d, deadline %0d", e.slot, e.word0, e.deadline));
       end
       side_checks(e);
+      cover_model_event(e);
       sb.add(e);
     end
   endfunction
@@ -697,6 +698,7 @@ module bpf_tb;
     // The outputs at the first edge can still hold the random initial state, as in the idle check
     if (now > 0) monitor(now);
     sb.check_overdue(now);
+    cover_core_step(now);
     drive_next(now + 1);
     if (now >= max_cycles) begin
       $display("FAIL %s seed %0d: watchdog, run exceeds %0d clocks", test_name, seed, max_cycles);
@@ -1040,6 +1042,9 @@ module bpf_tb;
   `include "bpf_tb_large.svh"
   `include "bpf_tb_recovery.svh"
   `include "bpf_tb_mem.svh"
+  `include "bpf_tb_cover.svh"
+
+  always @(posedge pclk) cover_apb_step();
 
 `ifdef BPF_TB_FLIP
   // Memory errors: flips land through each bpf_ecc_ram's flip_bit, half a clock after the edge

@@ -896,6 +896,7 @@ task automatic run_test();
       end else begin
         run_recovery(found);
         if (!found) mem_run_test(test_name, found);
+        if (!found) cover_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end
