@@ -443,3 +443,102 @@ M28 The fault swaps the two lanes of a merge node on equal keys. The global orde
     region, then rank) leaves no two candidates equal, and all 19 global sorter tests of both
     builds, the tie modes among them, pass with the fault.
 === =========================================================================================
+
+Cover points
+============
+
+The cover points are things a user of the block would want to see happen at least once in the
+regression. They live in ``dv/tb/bpf_tb_cover.svh`` as labelled immediate covers named ``cp_*``,
+which Verilator records with ``--coverage-user``. Each point counts only what the block did and
+the model agreed with, so an idle block or one that diverges from the model reaches none of them.
+
+* An output point counts an event only when every word of both links matched the model and word
+  0 came out on time. The point is then read from the event's own words.
+* A register point counts a read only when ``PSLVERR`` was low and the data equalled the model's
+  value when the transfer completed (``STATUS`` without ``COMMIT_PENDING``, as in the checked
+  read).
+* A ``PSLVERR`` point counts a transfer that completed with ``PSLVERR`` high for exactly the
+  listed reason, found from the address, the write data, ``rst_ni`` during the transfer and the
+  model's ``COMMIT_PENDING`` when the transfer started. A refused read must return zero.
+* The timebase points follow ``bc0_i``, ``ocr_i`` and ``CTRL.RESYNC`` with our own copy of the
+  timebase rules, clock by clock from the ports. A resynchronization counts for its causes once
+  a matched event that starts on or after the clock it was performed carries the resync bit. A
+  bc0 error must also have set the bc0 bit of a matched event that starts on or after it.
+
+Points are sampled at three places. ``event`` is a matched event as it leaves the block,
+``model`` is the model's side information of that event (link verdicts and states, region
+counts), ``APB`` is a completed transfer on the bus and ``ports`` is the timebase follower.
+
+=========================== ============================================================ ============
+point                       meaning                                                      sampled
+=========================== ============================================================ ============
+cp_err_crc                  a crc bit set in the error word                              event
+cp_err_id                   an id bit set in the error word                              event
+cp_err_missing              a missing bit set for a link that was ``ACTIVE`` and whose   event, model
+                            verdict was missing (a lost frame, not a link still
+                            qualifying)
+cp_err_ecc                  the ``ecc`` bit set                                          event
+cp_err_skipped              the skipped bit set                                          event
+cp_late_error_link0         the late error bit set in the trailer of output link 0       event
+cp_late_error_link1         the late error bit set in the trailer of output link 1       event
+cp_epoch_flip               the trailer epoch differs from that of the previous matched  event
+                            event, with no core reset between them
+cp_commit_traffic           a ``CTRL.COMMIT`` accepted while the timebase runs, followed APB, event
+                            by an epoch flip in a later event
+cp_truncate_track           an overflow bit set for a region that truncated a core track event, model
+cp_truncate_hadronic        the same for a hadronic cluster                              event, model
+cp_truncate_em              the same for an EM cluster                                   event, model
+cp_truncate_muon            the same for a muon                                          event, model
+cp_halo_drop                an overflow bit set for a region that dropped a halo copy    event, model
+cp_output_full              all 128 output ranks hold candidates                         event
+cp_output_short             between 1 and 127 output ranks hold candidates               event
+cp_vertex_invalid           a zero vertex word in an event with candidates               event
+cp_resync_first_bc0         the first bc0 after a core reset starts the timebase         ports, event
+cp_resync_missing_bc0       a resynchronization after an orbit start without bc0         ports, event
+cp_resync_misplaced_bc0     a resynchronization after a bc0 off the orbit start          ports, event
+cp_resync_ctrl              a resynchronization requested by ``CTRL.RESYNC``             ports, APB,
+                                                                                         event
+cp_bc0_late                 a resynchronization on the late bc0 of an orbit              ports, event
+cp_ocr                      an orbit ID of 0 in the trailer after an ``ocr_i`` pulse     ports, event
+                            while the timebase runs
+cp_pslverr_unmapped         an access to an unmapped address                             APB
+cp_pslverr_read_only        a write to ``ID``, ``BUILD`` or a core-side register         APB
+cp_pslverr_shadow_locked    a shadow register write while a commit is pending            APB
+cp_pslverr_commit_pending   a ``CTRL.COMMIT`` write while a commit is pending            APB
+cp_pslverr_core_read_reset  a core-side read during a core reset                         APB
+cp_pslverr_ctrl_reset       a ``CTRL.RESYNC`` or ``CTRL.CLEAR`` write during a core      APB
+                            reset
+cp_apb_after_apb_reset      a transfer set up on the first pclk edge after               APB
+                            ``presetn_i`` rises completes normally
+cp_apb_after_core_reset     the first transfer after ``rst_ni`` rises, set up within two APB
+                            pclk cycles of it, completes normally
+cp_abort_core               ``STATUS.ABORT_CORE`` read as 1                              APB
+cp_abort_apb                ``CORE_STATUS.ABORT_APB`` read as 1                          APB
+cp_eb_corrected             ``EB_CORRECTED`` read above zero                             APB
+cp_eb_uncorrectable         ``EB_UNCORRECTABLE`` read above zero                         APB
+cp_cb_corrected             ``CB_CORRECTED`` read above zero                             APB
+cp_cb_uncorrectable         ``CB_UNCORRECTABLE`` read above zero                         APB
+cp_ob_corrected             ``OB_CORRECTED`` read above zero                             APB
+cp_ob_uncorrectable         ``OB_UNCORRECTABLE`` read above zero                         APB
+cp_link_<kind>_<state>      ``LINK_STATE`` shows a link of that kind (track, hadronic,   APB
+                            em, muon) in that state (down, hunting, qualifying, active),
+                            16 points
+=========================== ============================================================ ============
+
+Two tests exist only to reach points that the others leave out.
+
+==================== ==========================================================================
+test                 case and checks
+==================== ==========================================================================
+tb_cover_link_states Links 0, 2, 4 and 5, one of each kind, with ``QUAL_COUNT`` 6 and
+                     ``ERR_LIMIT`` 2. Their frames are dropped over slots 12 to 17, their
+                     ``link_up_i`` is low over slots 28 to 31 and their frames are dropped again
+                     over slots 32 and 33. ``LINK_STATE`` is read while qualifying, active,
+                     hunting, requalifying, down and hunting again, and each of the four links
+                     must show exactly one lock loss.
+tb_cover_apb         A commit written within 640 clocks of the flip at the first bc0 is still
+                     pending when a core reset comes, so ``STATUS`` must show ``ABORT_CORE`` and
+                     ``CONFIG_LOST`` with ``COMMIT_PENDING`` clear. After a new commit and a new
+                     first bc0, reads and writes of unmapped addresses and writes to ``ID`` and
+                     ``EVENTS`` must end with ``PSLVERR``.
+==================== ==========================================================================
