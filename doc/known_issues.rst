@@ -96,3 +96,11 @@ Known weaknesses
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle
   outputs and watches for events from that edge on. In silicon the reset is level sensitive.
+
+Cover holes
+===========
+
+* ``cp_output_full`` (an event with all 128 output ranks filled) is reached by no test. The small
+  build cannot reach it, because its three regions give at most 96 candidates, and none of the
+  large-build tests brings 128 candidates through the region stores and the pile-up cut. A
+  large-build test with a full load in every region would reach it, but was not written.

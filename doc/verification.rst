@@ -490,7 +490,8 @@ cp_truncate_hadronic        the same for a hadronic cluster                     
 cp_truncate_em              the same for an EM cluster                                   event, model
 cp_truncate_muon            the same for a muon                                          event, model
 cp_halo_drop                an overflow bit set for a region that dropped a halo copy    event, model
-cp_output_full              all 128 output ranks hold candidates                         event
+cp_output_full              all 128 output ranks hold candidates, which only the large   event
+                            build can reach (the small build has at most 96)
 cp_output_short             between 1 and 127 output ranks hold candidates               event
 cp_vertex_invalid           a zero vertex word in an event with candidates               event
 cp_resync_first_bc0         the first bc0 after a core reset starts the timebase         ports, event

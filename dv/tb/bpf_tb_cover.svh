@@ -466,7 +466,6 @@ function automatic void cover_apb_step();
     apb_pending_at_start = bpf_model_commit_pending() != 0;
   end
   if (psel && !rst_ni) apb_core_reset_seen = 1;
-  if (!presetn) commit_traffic_clock = -1;
   if (psel && penable && pready) apb_completed_transfer(pslverr, prdata, hits, states);
   presetn_was_low = !presetn;
   cover_apb_points(hits, states);
