@@ -457,15 +457,15 @@ the model agreed with, so an idle block or one that diverges from the model reac
 * A register point counts a read only when ``PSLVERR`` was low and the data equalled the model's
   value when the transfer completed (``STATUS`` without ``COMMIT_PENDING``, as in the checked
   read).
-* A ``PSLVERR`` point counts a transfer that completed with ``PSLVERR`` high for exactly the
-  listed reason, found from the address, the write data, ``rst_ni`` during the transfer and the
+* A ``PSLVERR`` point counts a transfer that completed with ``PSLVERR`` high for the listed
+  reason, found from the address, the write data, ``rst_ni`` during the transfer and the
   model's ``COMMIT_PENDING`` when the transfer started. A refused read must return zero.
 * The timebase points follow ``bc0_i``, ``ocr_i`` and ``CTRL.RESYNC`` with our own copy of the
   timebase rules, clock by clock from the ports. A resynchronization counts for its causes once
   a matched event that starts on or after the clock it was performed carries the resync bit. A
   bc0 error must also have set the bc0 bit of a matched event that starts on or after it.
 
-Points are sampled at three places. ``event`` is a matched event as it leaves the block,
+Points are sampled at four places. ``event`` is a matched event as it leaves the block,
 ``model`` is the model's side information of that event (link verdicts and states, region
 counts), ``APB`` is a completed transfer on the bus and ``ports`` is the timebase follower.
 
@@ -526,7 +526,10 @@ cp_link_<kind>_<state>      ``LINK_STATE`` shows a link of that kind (track, had
                             16 points
 =========================== ============================================================ ============
 
-Two tests exist only to reach points that the others leave out.
+We ran every small-build test on a build of ``tb_small`` with ``--coverage-user`` added, and
+every point but ``cp_output_full`` was reached (see Cover holes in the known issues). The
+large-build tests reach fewer points, because the link, timebase and memory tests run on the
+small build only. Two tests exist only to reach points that the others leave out.
 
 ==================== ==========================================================================
 test                 case and checks
