@@ -897,6 +897,7 @@ task automatic run_test();
         run_recovery(found);
         if (!found) mem_run_test(test_name, found);
         if (!found) spec_run_test(test_name, found);
+        if (!found) cover_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end
