@@ -141,3 +141,21 @@ synth-sta:
 	cp syn/constraints.sdc \
 	  $(SYNTH_DIR)/$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_synth.sdc
 	$(synth_flow) run
+
+# Every test of make test again, built with line, branch and user coverage. Fails when make test
+# would, and when the lines or branches of rtl/ stay below 90 % after the exclusions in
+# dv/coverage/, or a cover point of the top-level testbench is never hit. Builds matching
+# COVERAGE_PLAIN (folder/name globs, such as dv/tb/tb_large) still run their tests, without
+# coverage. Merged data, annotated sources and the missed points go to $(BUILD_DIR)/coverage.
+COVERAGE_DIR ?= $(BUILD_DIR)/coverage
+COVERAGE_PLAIN ?=
+
+.PHONY: coverage
+coverage:
+	@status=0; \
+	$(PYTHON) scripts/run_tests.py --coverage --out $(COVERAGE_DIR)/test --jobs $(JOBS) \
+	  --seed $(SEED) --timeout $(TEST_TIMEOUT) --filter '$(TEST_FILTER)' \
+	  $(addprefix --plain ,$(COVERAGE_PLAIN)) $(TEST_DIRS) || status=1; \
+	$(PYTHON) scripts/coverage.py --runs $(COVERAGE_DIR)/test/coverage_runs.txt \
+	  --out $(COVERAGE_DIR) || status=1; \
+	exit $$status

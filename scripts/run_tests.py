@@ -21,6 +21,7 @@ VERILATOR_FLAGS = [
 ]
 # Compile jobs of a build that does not give its own -j on its build line
 BUILD_JOBS = 2
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 INCDIRS = ["rtl/common", "rtl"]
 C_SUFFIXES = (".c", ".cc", ".cpp")
 
@@ -125,13 +126,20 @@ def run(command, log, cwd, timeout, env=None, usage=None):
     return code == 0, f"exit code {code}"
 
 
-def build_one(key, build, out_dir, timeout, cores):
+def build_label(key):
+    folder, name = key
+    return f"{folder.relative_to(ROOT)}/{name}"
+
+
+def build_one(key, build, out_dir, timeout, cores, coverage):
     folder, name = key
     build_dir = out_dir / folder.relative_to(ROOT) / name
     build_dir.mkdir(parents=True, exist_ok=True)
     jobs = build_jobs(build)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--Mdir", str(build_dir / "obj"),
                "--top-module", build["top"], "-o", "sim"]
+    if coverage:
+        command += COVERAGE_FLAGS
     command += [f"+incdir+{ROOT / path}" for path in INCDIRS + [folder.relative_to(ROOT)]]
     command += sorted(str(path) for path in (ROOT / "lint").glob("*.vlt"))
     for arg in build["args"]:
@@ -150,12 +158,12 @@ def build_one(key, build, out_dir, timeout, cores):
         cores.give(taken)
     wall = time.time() - start
     cpu = usage[0] if usage else 0.0
-    print(f"build {name}: {wall:.0f} s, CPU {cpu:.0f} s (user+sys), {jobs} compile jobs",
-          flush=True)
+    print(f"build {name}: {wall:.0f} s, CPU {cpu:.0f} s (user+sys), {jobs} compile jobs"
+          + (", coverage" if coverage else ""), flush=True)
     binary = build_dir / "obj" / "sim"
     if ok and not binary.exists():
         ok, reason = False, "no simulation binary"
-    return ok, reason, binary, build_dir / "build.log"
+    return ok, reason, binary, build_dir / "build.log", wall, cpu
 
 
 def check_output(log):
@@ -168,23 +176,59 @@ def check_output(log):
     return True, ""
 
 
-def run_one(test, binary, out_dir, seed, timeout, cores):
+def coverage_points(path):
+    """Number of points in a Verilator coverage file, 0 when it is missing or holds none."""
+    if not path.exists():
+        return 0
+    with open(path, errors="replace") as data:
+        return sum(1 for line in data if line.startswith("C '"))
+
+
+def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
     run_dir = out_dir / "run" / test["name"]
     run_dir.mkdir(parents=True, exist_ok=True)
     plusargs = list(test["plusargs"])
     if not any(arg.startswith("+verilator+seed+") for arg in plusargs):
         plusargs.append(f"+verilator+seed+{seed}")
     command = [str(binary), "+verilator+rand+reset+2", *plusargs, f"+run_dir={run_dir}"]
+
+    # Every run writes its own file, because the default name is shared by every simulation
+    # started from the repository root
+    data = run_dir / "coverage.dat"
+    data.unlink(missing_ok=True)
+    if coverage:
+        command.append(f"+verilator+coverage+file+{data}")
+
     env = dict(os.environ, BPF_RUN_DIR=str(run_dir))
     log = run_dir / "sim.log"
     taken = cores.take(1)
+    start = time.time()
+    usage = []
     try:
-        ok, reason = run(command, log, ROOT, timeout, env)
+        ok, reason = run(command, log, ROOT, timeout, env, usage=usage)
     finally:
         cores.give(taken)
+    wall = time.time() - start
+    cpu = usage[0] if usage else 0.0
     if ok:
         ok, reason = check_output(log)
-    return ok, reason, log
+    if ok and coverage and not coverage_points(data):
+        ok, reason = False, f"no coverage data in {os.path.relpath(data, ROOT)}"
+    return ok, reason, log, wall, cpu
+
+
+def write_manifest(path, tests, results, covered, known):
+    """One line per selected test for scripts/coverage.py: test, build, result and data file,
+    or - for a build without coverage."""
+    with open(path, "w") as manifest:
+        for test in sorted(tests, key=lambda test: test["name"]):
+            key = test["build"]
+            ok = test["name"] in results and results[test["name"]][0]
+            result = "pass" if ok else "known" if test["name"] in known else "fail"
+            data = "-"
+            if covered[key]:
+                data = os.path.relpath(path.parent / "run" / test["name"] / "coverage.dat", ROOT)
+            manifest.write(f"{test['name']} {build_label(key)} {result} {data}\n")
 
 
 def main():
@@ -197,6 +241,10 @@ def main():
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--build-timeout", type=int, default=1800)
     parser.add_argument("--known-failures", type=Path, default=Path("dv/known_failures.txt"))
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and user coverage and keep each run's data")
+    parser.add_argument("--plain", action="append", default=[], metavar="BUILD",
+                        help="with --coverage, build these without coverage (folder/name globs)")
     options = parser.parse_args()
     out_dir = options.out.resolve()
 
@@ -214,9 +262,15 @@ def main():
     names = [test["name"] for test in tests]
     problems += [f"test name {name} used twice" for name in set(names) if names.count(name) > 1]
     tests = [test for test in tests if fnmatch.fnmatch(test["name"], options.filter)]
+    tests_by_name = {test["name"]: test for test in tests}
     if not tests:
         problems.append("no tests selected")
+    for pattern in options.plain:
+        if not any(fnmatch.fnmatch(build_label(key), pattern) for key in builds):
+            problems.append(f"--plain {pattern} matches no build")
     known = read_known_failures(ROOT / options.known_failures)
+    manifest = out_dir / "coverage_runs.txt"
+    manifest.unlink(missing_ok=True)
 
     # Builds and runs share the cores. The builds with the most compile jobs start first, and
     # the tests of a build start as soon as it is done.
@@ -226,25 +280,36 @@ def main():
     needed = sorted({test["build"] for test in tests},
                     key=lambda key: (-build_jobs(builds[key]), str(key)))
     workers = max(1, len(needed) + len(tests))
+    covered = {key: options.coverage and not any(fnmatch.fnmatch(build_label(key), pattern)
+                                                 for pattern in options.plain)
+               for key in needed}
+    timing = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout,
-                                  cores)
+                                  cores, covered[key])
                  for key in needed}
         runs = {}
         keys = {future: key for key, future in built.items()}
         for future in concurrent.futures.as_completed(keys):
             key = keys[future]
-            ok, reason, binary, log = future.result()
+            ok, reason, binary, log, wall, cpu = future.result()
+            timing[key] = [wall, cpu, 0, 0.0, 0.0]
             for test in tests:
                 if test["build"] != key:
                     continue
                 if ok:
                     runs[test["name"]] = pool.submit(run_one, test, binary, out_dir,
-                                                     options.seed, options.timeout, cores)
+                                                     options.seed, options.timeout, cores,
+                                                     covered[key])
                 else:
                     results[test["name"]] = (False, f"build failed, {reason}", log)
         for name, future in runs.items():
-            results[name] = future.result()
+            ok, reason, log, wall, cpu = future.result()
+            results[name] = (ok, reason, log)
+            build_timing = timing[tests_by_name[name]["build"]]
+            build_timing[2] += 1
+            build_timing[3] += wall
+            build_timing[4] += cpu
 
     # Report
     passed = failed = known_failed = 0
@@ -266,7 +331,15 @@ def main():
             failed += 1
             unexpected = True
             print(f"FAIL {name} ({reason}, {log})")
+    for key in sorted(timing, key=build_label):
+        wall, cpu, count, test_wall, test_cpu = timing[key]
+        print(f"time {build_label(key)}: build {wall:.0f} s, CPU {cpu:.0f} s, "
+              f"{count} tests {test_wall:.0f} s, CPU {test_cpu:.0f} s")
     print(f"elapsed {time.time() - start:.0f} s, logs in {os.path.relpath(out_dir, ROOT)}")
+
+    if options.coverage:
+        out_dir.mkdir(parents=True, exist_ok=True)
+        write_manifest(manifest, tests, results, covered, known)
     # Known failures are reported on their own line so that the closing count is of the rest
     print(f"known failures: {known_failed} failed as listed in {options.known_failures}")
     print(f"test: {passed} passed, {failed} failed")
