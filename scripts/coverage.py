@@ -60,28 +60,28 @@ def source_path(name):
 
 
 def read_data(path, failures):
-    """Points of one coverage file as (fields, count), or None when it cannot be used."""
+    """Points of one coverage file as (fields, count), or an empty list when it cannot be used.
+    The top-level files are large, so the points are kept only for the file being read."""
     try:
         text = path.read_text(errors="replace")
     except OSError as error:
         failures.add(f"{path}: cannot read ({error.strerror})")
-        return None
+        return []
     rows = text.splitlines()
     if not rows or rows[0] != HEADER:
         failures.add(f"{path}: no '{HEADER}' header")
-        return None
+        return []
     points = []
     for number, row in enumerate(rows[1:], 2):
         match = POINT.match(row)
         fields = parse_key(match.group(1)) if match else None
         if fields is None or "f" not in fields or "t" not in fields:
             failures.add(f"{path}:{number}: cannot parse '{row[:80]}'")
-            return None
+            return []
         fields["f"] = source_path(fields["f"])
         points.append((fields, int(match.group(2))))
     if not points:
         failures.add(f"{path}: holds no coverage points")
-        return None
     return points
 
 
@@ -132,18 +132,15 @@ def read_exclusions(folder, failures):
     return exclusions
 
 
-def code_points(data):
+def add_code_points(points, points_of_run):
     """Sum the line and branch points of rtl/ over instances, builds and runs. A point is its
     file, line, column, type, kind (block, if, else, case) and statement lines."""
-    points = defaultdict(int)
-    for points_of_run in data:
-        for fields, count in points_of_run:
-            if not fields["f"].startswith("rtl/") or fields["t"] not in CODE_TYPES:
-                continue
-            key = (fields["f"], int(fields.get("l", 0)), fields.get("n", ""), fields["t"],
-                   fields.get("o", ""), fields.get("S", ""))
-            points[key] += count
-    return points
+    for fields, count in points_of_run:
+        if not fields["f"].startswith("rtl/") or fields["t"] not in CODE_TYPES:
+            continue
+        key = (fields["f"], int(fields.get("l", 0)), fields.get("n", ""), fields["t"],
+               fields.get("o", ""), fields.get("S", ""))
+        points[key] += count
 
 
 def excluded_by(exclusions, file, lines):
@@ -220,18 +217,19 @@ def holes(file, missed_lines, missed_branches):
     return result
 
 
-def cover_points(runs, data, exclusions):
+def add_cover_points(hits, build, points_of_run):
     """Hits of every user point of the top-level testbench whose name contains cp_, per build."""
-    hits = defaultdict(lambda: defaultdict(int))
-    for run, points_of_run in zip(runs, data):
-        if not run["build"].startswith(COVER_FOLDER + "/"):
+    if not build.startswith(COVER_FOLDER + "/"):
+        return
+    for fields, count in points_of_run:
+        if fields["t"] not in ("user", "covergroup") and "bin" not in fields:
             continue
-        for fields, count in points_of_run:
-            if fields["t"] not in ("user", "covergroup") and "bin" not in fields:
-                continue
-            name = fields.get("h", "")
-            if COVER_TAG in name:
-                hits[name][run["build"]] += count
+        name = fields.get("h", "")
+        if COVER_TAG in name:
+            hits[name][build] += count
+
+
+def cover_points(hits, exclusions):
     rows = []
     for name in sorted(hits):
         total = sum(hits[name].values())
@@ -287,7 +285,9 @@ def main():
     # Runs and their data
     runs = read_manifest(options.runs, failures)
     exclusions = read_exclusions(options.exclusions.resolve(), failures)
-    used_runs, data = [], []
+    used_runs = []
+    points = defaultdict(int)
+    hits = defaultdict(lambda: defaultdict(int))
     for run in runs:
         if run["data"] == "-":
             print(f"no coverage: {run['test']} ({run['build']} built without coverage)")
@@ -295,10 +295,11 @@ def main():
         if run["result"] != "pass":
             print(f"no coverage: {run['test']} (test failed, its data is left out)")
             continue
-        points = read_data(ROOT / run["data"], failures)
-        if points is not None:
+        points_of_run = read_data(ROOT / run["data"], failures)
+        if points_of_run:
             used_runs.append(run)
-            data.append(points)
+            add_code_points(points, points_of_run)
+            add_cover_points(hits, run["build"], points_of_run)
     builds = sorted({run["build"] for run in used_runs})
     print(f"coverage data: {len(used_runs)} runs of {len(builds)} builds")
     if not used_runs:
@@ -316,7 +317,7 @@ def main():
                   str(merged)], out_dir / "annotate.log", failures)
 
     # Lines and branches of rtl/
-    table = measure(code_points(data), exclusions)
+    table = measure(points, exclusions)
     report = []
     header = (f"{'file':48} {'lines':>11} {'%':>6} {'excl':>4}  {'branches':>11} {'%':>6} "
               f"{'excl':>4}")
@@ -361,7 +362,7 @@ def main():
     (out_dir / "missed.txt").write_text("".join(f"{row}\n" for row in missed))
 
     # Cover points of the test plan
-    rows = cover_points(used_runs, data, exclusions)
+    rows = cover_points(hits, exclusions)
     names = " ".join(name for name, _, _, _ in rows)
     print("\ncover points of the top-level testbench:")
     for name, per_build, total, exclusion in rows:
