@@ -270,8 +270,9 @@ def run_tool(command, log, failures):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--runs", type=Path, required=True,
-                        help="coverage_runs.txt written by scripts/run_tests.py --coverage")
+    parser.add_argument("--runs", type=Path, required=True, action="append",
+                        help="coverage_runs.txt written by scripts/run_tests.py --coverage, "
+                        "once for each run to merge")
     parser.add_argument("--out", type=Path, required=True)
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv/coverage")
     parser.add_argument("--line-min", type=float, default=90.0)
@@ -283,7 +284,10 @@ def main():
     failures = Failures()
 
     # Runs and their data
-    runs = read_manifest(options.runs, failures)
+    runs = [run for path in options.runs for run in read_manifest(path, failures)]
+    listed = [run["test"] for run in runs]
+    for name in sorted({name for name in listed if listed.count(name) > 1}):
+        failures.add(f"test {name} is listed by more than one run")
     exclusions = read_exclusions(options.exclusions.resolve(), failures)
     used_runs = []
     points = defaultdict(int)
