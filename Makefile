@@ -149,13 +149,14 @@ synth-sta:
 # coverage. Merged data, annotated sources and the missed points go to $(BUILD_DIR)/coverage.
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
 COVERAGE_PLAIN ?=
+BUILD_TIMEOUT ?= 1800
 
 .PHONY: coverage
 coverage:
 	@status=0; \
 	$(PYTHON) scripts/run_tests.py --coverage --out $(COVERAGE_DIR)/test --jobs $(JOBS) \
-	  --seed $(SEED) --timeout $(TEST_TIMEOUT) --filter '$(TEST_FILTER)' \
-	  $(addprefix --plain ,$(COVERAGE_PLAIN)) $(TEST_DIRS) || status=1; \
+	  --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
+	  --filter '$(TEST_FILTER)' $(addprefix --plain ,$(COVERAGE_PLAIN)) $(TEST_DIRS) || status=1; \
 	$(PYTHON) scripts/coverage.py --runs $(COVERAGE_DIR)/test/coverage_runs.txt \
 	  --out $(COVERAGE_DIR) || status=1; \
 	exit $$status

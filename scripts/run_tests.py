@@ -55,6 +55,14 @@ def parse_folder(folder):
     return builds, tests
 
 
+def selected(name, filter_text):
+    patterns = [pattern.strip() for pattern in filter_text.split(",") if pattern.strip()]
+    wanted = [pattern for pattern in patterns if not pattern.startswith("!")] or ["*"]
+    unwanted = [pattern[1:] for pattern in patterns if pattern.startswith("!")]
+    return (any(fnmatch.fnmatch(name, pattern) for pattern in wanted)
+            and not any(fnmatch.fnmatch(name, pattern) for pattern in unwanted))
+
+
 def read_known_failures(path):
     if not path.exists():
         return set()
@@ -235,7 +243,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("folders", nargs="*", type=Path)
     parser.add_argument("--out", type=Path, required=True)
-    parser.add_argument("--filter", default="*")
+    parser.add_argument("--filter", default="*",
+                        help="comma-separated globs of test names, those after ! leave tests out")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=300)
@@ -261,7 +270,7 @@ def main():
         tests += folder_tests
     names = [test["name"] for test in tests]
     problems += [f"test name {name} used twice" for name in set(names) if names.count(name) > 1]
-    tests = [test for test in tests if fnmatch.fnmatch(test["name"], options.filter)]
+    tests = [test for test in tests if selected(test["name"], options.filter)]
     tests_by_name = {test["name"]: test for test in tests}
     if not tests:
         problems.append("no tests selected")
