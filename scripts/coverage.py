@@ -151,10 +151,10 @@ def excluded_by(exclusions, file, lines):
 
 
 def measure(points, exclusions):
-    """Line and branch figures per file. Branches are the arms of every if and case (Verilator
-    counts case arms as line points). A source line counts once, and is hit when every point
-    whose statements include it is hit. Implicit else arms have no statements, so they count as
-    branches only. Exclusions apply to missed points and lines alone."""
+    """Line and branch figures per file. Branches are the arms of every if, ?: and case
+    (Verilator files case arms as line points). A source line counts once, and is hit when every
+    point whose statements include it is hit. Implicit else arms have no statements, so they
+    count as branches only. Exclusions apply to missed points and lines alone."""
     files = defaultdict(lambda: {"lines": {}, "branches": [0, 0, 0], "missed": []})
     for (file, line, _, kind, comment, statements), count in sorted(points.items()):
         entry = files[file]
