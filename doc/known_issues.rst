@@ -42,7 +42,12 @@ Missed targets
 Features and sign-off steps not built yet
 =========================================
 
-* ``make coverage`` (line, branch and cover-point coverage with exclusions) does not exist yet.
+* ``make coverage`` has not been run over the whole suite in one piece. The figures in the
+  verification plan (section Coverage) merge the small top-level build with part of the unit
+  builds, and the large top-level build has not been built with coverage. Its build time with
+  coverage and what it adds to the figures are therefore unknown.
+* The check of the test plan's cover points (``cp_``) has run only on data from a small trial
+  design, because the top-level testbench has no ``cp_`` cover points yet.
 * ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
   in Icarus have not been set up.
 
@@ -92,6 +97,21 @@ Known weaknesses
   double-bit error in a candidate word sorted below a null sets the ``ecc`` bit and counts in
   ``CB_UNCORRECTABLE``. The model does not predict that case yet and treats such a flip as outside
   the specification, and no top-level test makes one.
+* Lines and branches that no test reaches, from the merged run in the verification plan
+  (section Coverage), by file with the file's line and branch figures. The eta rows of
+  ``bpf_region_member.sv`` exist in the large build alone, whose regionizer and top-level
+  builds were not in that run.
+
+  ===================================== ========= ========= ===================================
+  file                                  lines     branches  missed places (lines)
+  ===================================== ========= ========= ===================================
+  ``control/bpf_apb_regs.sv``           100.0 %   98.1 %    320
+  ``engine/bpf_link_dr2.sv``            83.3 %    70.0 %    41-42, 47-48
+  ``engine/bpf_link_stage.sv``          99.4 %    97.9 %    136
+  ``engine/bpf_pu_weight.sv``           98.7 %    97.6 %    250-251
+  ``regionizer/bpf_region_member.sv``   66.7 %    25.0 %    29-33, 40-46, 51-57
+  ===================================== ========= ========= ===================================
+
 * Verilator applies an asynchronous reset on its edge. With some random initial states the reset
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle

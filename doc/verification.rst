@@ -443,3 +443,92 @@ M28 The fault swaps the two lanes of a merge node on equal keys. The global orde
     region, then rank) leaves no two candidates equal, and all 19 global sorter tests of both
     builds, the tie modes among them, pass with the fault.
 === =========================================================================================
+
+Coverage
+========
+
+``make coverage`` builds every testbench of ``make test`` again with Verilator's line and user
+coverage (``--coverage-line --coverage-user``), runs the same tests with the same seeds and pass
+rules, and fails whenever ``make test`` would. Each run writes its own coverage file. The files
+of the passing runs are then merged with ``verilator_coverage`` and checked over the RTL
+(``rtl/``) by ``scripts/coverage.py``. Every point is summed over instances, builds and tests,
+so a line counts as hit when any test of any build reaches it in any instance.
+
+Two figures are checked, and each must reach 90 % after the exclusions:
+
+* Lines. A source line counts once, and it is hit when every line or branch point whose
+  statements include it is hit, which is the rule of ``verilator_coverage --annotate``.
+* Branches. These are the arms of every ``if`` (an ``if`` without ``else`` has an empty else
+  arm), every ``case`` (the ``default`` arm included) and every ``?:``.
+
+The test plan's cover points are the user coverage points of the top-level builds whose name
+contains ``cp_``: SVA cover statements and covergroup bins in ``dv/tb``. The target lists each
+one with its hits per build and fails on a point with no hits. It also fails when a ``cp_``
+label in the ``dv/tb`` sources has no point in the data, for example because its build ran
+without coverage.
+
+The target fails as well on a missing or empty coverage file of a passing test, an unparsed line
+in one, data without a single RTL point, or an error of ``verilator_coverage``. Tests that fail
+are reported as in ``make test`` and leave their data out, because a simulation that stops on
+``$fatal`` writes none.
+
+Exclusions
+----------
+
+``dv/coverage/*.txt`` holds one exclusion a line: either a place (``rtl/<file>:<line>`` or
+``rtl/<file>:<first>-<last>``) or the name of a cover point (a glob), followed by its reason. An
+exclusion takes only missed points, so a reached line is never hidden. An exclusion without a
+reason, or one that takes no missed point, fails the target. We exclude only what no stimulus
+can reach, such as the default arm of a case that already names every value.
+
+Output
+------
+
+The target writes these into ``build/ci/coverage`` (``COVERAGE_DIR``):
+
+===================== =====================================================================
+file                  contents
+===================== =====================================================================
+``report.txt``        lines and branches per RTL file and in total, the table it prints
+``merged.dat``        the merged coverage data of every passing run
+``annotated/``        the sources annotated by ``verilator_coverage``, missed lines marked
+                      ``%000000``
+``missed.txt``        every missed line and branch arm after the exclusions
+``holes.txt``         the missed places as line ranges, largest first
+===================== =====================================================================
+
+``COVERAGE_PLAIN`` takes globs of builds (``dv/tb/tb_large``) that run their tests without
+coverage. Their tests still count for the pass or fail of the target.
+
+Measured figures
+----------------
+
+The suite has not run under ``make coverage`` in one piece yet, because the machine was shared
+and a top-level build with coverage took close to half an hour. We ran the 40 tests of the small
+top-level build with ``make coverage TEST_DIRS=dv/tb TEST_FILTER='tb_*,!tb_large_*'`` and the
+unit and formal folders with ``make coverage`` and their ``TEST_DIRS``, both at ``JOBS=2``, and
+merged the passing runs with ``scripts/coverage.py`` (one ``--runs`` per test run). The unit run
+was stopped before it had built every testbench (the regionizer, ``ingress_large``,
+``cand_buffer``, ``ecc_ram_d128_l3`` and two RAM tiling builds were missing), and the large
+top-level build was not built with coverage. Over 103 runs of 28 builds, after four exclusions
+(10 lines, 6 arms), 99.1 % of the RTL lines (2,414 of 2,435) and 97.5 % of the branches (710 of
+728) were hit. The files with misses are listed in the known issues.
+
+Coverage costs build time above all. Both targets ran at ``JOBS=2`` on the same machine, which
+other jobs loaded three to five times over, so only the CPU times (user and system) compare.
+
+===================================== ================ ====================
+build                                 ``make test``    ``make coverage``
+===================================== ================ ====================
+``tb_small``, build                   603 s            1,358 s
+``tb_small``, its 40 tests            120 s            162 s
+``formal_cfg_ctrl``, build            22 s             34 s
+``formal_merge_fifo``, build          17 s             29 s
+``ecc_ram_d8_l2``, build              71 s             117 s
+``tb_large``, build                   912 s to 984 s   not measured
+===================================== ================ ====================
+
+The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
+for ``make test`` is the one given under Large build at the top level. With builds taking 1.5 to
+2.3 times as long, ``make coverage`` in place of ``make test`` (746 s in CI) would take very
+roughly 1,200 s to 1,700 s there, which is not measured.
