@@ -33,7 +33,11 @@ foreach port [all_outputs] {
   if { [bpf_apb_port $port] } { lappend apb_outputs $port } else { lappend core_outputs $port }
 }
 
-# External delays, 30 % of the period for setup
+# External delays, a maximum and a minimum on every port. The maximum leaves the neighbouring
+# block 30 % of the period for its clock-to-q and wiring. The minimum on an input is the
+# clock-to-q of a flop right at the port at the fast corner, and on an output it assumes only
+# 20 ps of wire beyond the hold time of the receiving flop, so hold on port paths is really
+# checked. The APB figures scale with its 10 ns period.
 if { [llength $core_inputs] > 0 } {
   set_input_delay -clock clk_i -max 680 $core_inputs
   set_input_delay -clock clk_i -min 50 $core_inputs
