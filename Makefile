@@ -141,3 +141,30 @@ synth-sta:
 	cp syn/constraints.sdc \
 	  $(SYNTH_DIR)/$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_synth.sdc
 	$(synth_flow) run
+
+# Layout of one unit with the stock OpenROAD flow from the synthesis config and constraints, then
+# syn/pnr_check.py, which fails unless every net is routed, the router reports no DRC violation,
+# and setup at WC and hold at BC meet for every clock. make pnr PNR_TOP=bpf_pu_lane, other file
+# lists and parameters as for synth (PNR_LIST, PNR_PARAMS). A second run resumes after the last
+# finished step, so clean PNR_DIR/<top> after a change of RTL, config or constraints.
+PNR_TOP ?=
+PNR_LIST ?= rtl/bpf_small.f
+PNR_EXTRA ?=
+PNR_PARAMS ?=
+PNR_DIR ?= $(BUILD_DIR)/pnr
+PNR_FILES = $(shell grep -v '^\s*\(#\|$$\)' $(PNR_LIST)) $(PNR_EXTRA)
+
+.PHONY: pnr
+pnr_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_TOP)) \
+  SYNTH_TOP=$(PNR_TOP) SYNTH_FILES="$(abspath $(PNR_FILES))" \
+  SYNTH_INCDIRS="$(abspath $(INCDIRS))" SYNTH_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PNR_TOP)" || { echo "pnr: PNR_TOP is not set"; exit 1; }
+	@mkdir -p $(PNR_DIR) && date +%s > $(PNR_DIR)/$(PNR_TOP).start
+	$(pnr_flow) finish
+	$(pnr_flow) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
+	$(PYTHON) syn/pnr_check.py --work $(PNR_DIR)/$(PNR_TOP) --top $(PNR_TOP) \
+	  --start $$(cat $(PNR_DIR)/$(PNR_TOP).start)

@@ -34,3 +34,13 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # No full-adder cell map, ABC maps the adders with the rest of the logic
 export ADDER_MAP_FILE :=
+
+# Floorplan and placement for make pnr. Synthesis ignores these.
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY_LB_ADDON ?= 0.20
+
+# Repair every failing endpoint, not only the worst tenth, and keep a small hold margin at BC
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN = 5
