@@ -163,8 +163,6 @@ pnr_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory \
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_TOP)" || { echo "pnr: PNR_TOP is not set"; exit 1; }
-	@mkdir -p $(PNR_DIR) && date +%s > $(PNR_DIR)/$(PNR_TOP).start
 	$(pnr_flow) finish
 	$(pnr_flow) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
-	$(PYTHON) syn/pnr_check.py --work $(PNR_DIR)/$(PNR_TOP) --top $(PNR_TOP) \
-	  --start $$(cat $(PNR_DIR)/$(PNR_TOP).start)
+	$(PYTHON) syn/pnr_check.py --work $(PNR_DIR)/$(PNR_TOP) --top $(PNR_TOP)

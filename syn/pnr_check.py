@@ -4,7 +4,6 @@
 import argparse
 import re
 import sys
-import time
 from pathlib import Path
 
 PLATFORM = "asap7"
@@ -68,11 +67,29 @@ def route_violations(log_text, log_path, drc_path):
     return violations
 
 
+def flow_seconds(logs):
+    # Sum of the step times, so a run that resumed after a stop still counts every step
+    total = 0.0
+    steps = 0
+    for log in sorted(logs.glob("[0-9]_*.log")):
+        if log.name.endswith(".tmp.log"):
+            continue
+        text = log.read_text(errors="replace")
+        for match in re.finditer(r"Elapsed time: ([\d:.]+)\[h:\]min:sec", text):
+            seconds = 0.0
+            for part in match.group(1).split(":"):
+                seconds = seconds * 60 + float(part)
+            total += seconds
+            steps += 1
+    if steps == 0:
+        raise CheckError(f"{logs}: no step times in the flow logs")
+    return total
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--work", required=True, type=Path)
     parser.add_argument("--top", required=True)
-    parser.add_argument("--start", required=True, type=float)
     args = parser.parse_args()
 
     reports = args.work / "reports" / PLATFORM / args.top / VARIANT
@@ -85,6 +102,7 @@ def main():
         figures, slacks, unrouted = parse_figures(read(report_path), report_path)
         log_path = logs / "5_2_route.log"
         violations = route_violations(read(log_path), log_path, reports / "5_route_drc.rpt")
+        wall = flow_seconds(logs)
     except CheckError as error:
         print(f"pnr {args.top} FAIL {error}")
         return 1
@@ -113,12 +131,11 @@ def main():
         values = [slacks[key] for key in slacks if key[1] == check and slacks[key] is not None]
         return f"{min(values):.1f}" if values else "none"
 
-    wall = f"{time.time() - args.start:.0f}"
     verdict = "FAIL " + "; ".join(failures) if failures else "PASS"
     print(
         f"pnr {args.top} cells {figures['cells']} area_um2 {figures['cell_area_um2']:.1f} "
         f"setup_wc_ps {worst('setup')} hold_bc_ps {worst('hold')} drc {violations} "
-        f"unrouted {len(unrouted)} wall_s {wall} {verdict}"
+        f"unrouted {len(unrouted)} flow_s {wall:.0f} {verdict}"
     )
     return 1 if failures else 0
 
