@@ -8,6 +8,8 @@ from pathlib import Path
 
 PLATFORM = "asap7"
 VARIANT = "base"
+CHECKS = ("setup", "hold")
+CORNERS = ("WC", "BC")
 
 
 class CheckError(Exception):
@@ -35,11 +37,8 @@ def parse_figures(text, path):
             figures[key] = float(words[1])
         elif key == "unrouted_net" and len(words) == 2:
             unrouted.append(words[1])
-        elif key == "slack" and len(words) == 5 and (words[2], words[3]) in (
-            ("setup", "WC"),
-            ("hold", "BC"),
-        ):
-            slacks[(words[1], words[2])] = None if words[4] == "none" else float(words[4])
+        elif key == "slack" and len(words) == 5 and words[2] in CHECKS and words[3] in CORNERS:
+            slacks[tuple(words[1:4])] = None if words[4] == "none" else float(words[4])
         else:
             raise CheckError(f"{path}:{number}: cannot parse '{line}'")
 
@@ -116,25 +115,31 @@ def main():
         failures.append(f"{violations} router DRC violations")
 
     # Timing
-    clocks = sorted({clock for clock, _ in slacks})
+    clocks = sorted({clock for clock, _, _ in slacks})
     if "clk_i" not in clocks:
         failures.append("no slack for clk_i")
     for clock in clocks:
-        for check in ("setup", "hold"):
-            slack = slacks.get((clock, check))
-            if slack is None:
-                failures.append(f"no {check} slack for {clock}")
-            elif slack < 0:
-                failures.append(f"{check} slack {slack} ps on {clock}")
+        for check in CHECKS:
+            for corner in CORNERS:
+                slack = slacks.get((clock, check, corner))
+                if slack is None:
+                    failures.append(f"no {check} slack at {corner} for {clock}")
+                elif slack < 0:
+                    failures.append(f"{check} slack {slack} ps at {corner} on {clock}")
 
-    def worst(check):
-        values = [slacks[key] for key in slacks if key[1] == check and slacks[key] is not None]
+    def worst(check, corner):
+        values = [
+            slack
+            for (_, slack_check, slack_corner), slack in slacks.items()
+            if (slack_check, slack_corner) == (check, corner) and slack is not None
+        ]
         return f"{min(values):.1f}" if values else "none"
 
     verdict = "FAIL " + "; ".join(failures) if failures else "PASS"
     print(
         f"pnr {args.top} cells {figures['cells']} area_um2 {figures['cell_area_um2']:.1f} "
-        f"setup_wc_ps {worst('setup')} hold_bc_ps {worst('hold')} drc {violations} "
+        f"setup_wc_ps {worst('setup', 'WC')} hold_bc_ps {worst('hold', 'BC')} "
+        f"setup_bc_ps {worst('setup', 'BC')} hold_wc_ps {worst('hold', 'WC')} drc {violations} "
         f"unrouted {len(unrouted)} flow_s {wall:.0f} {verdict}"
     )
     return 1 if failures else 0

@@ -54,25 +54,27 @@ foreach net [$block getNets] {
 puts $report "routed_nets $nets"
 puts $report "unrouted_nets $unrouted"
 
-# Slack per clock
-# Setup is taken at the slow corner and hold at the fast one. A clock that captures no
-# constrained path is written as none, which the check treats as a failure.
+# Slack per clock and corner
+# A clock that captures no constrained path is written as none, which the check treats as a
+# failure.
 foreach clock [all_clocks] {
   set name [get_name $clock]
-  foreach {check delay corner} {setup max WC hold min BC} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -to $clock \
-      -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
-    set worst none
-    foreach path $paths {
-      set slack [get_property $path slack]
-      if { $worst == "none" || $slack < $worst } {
-        set worst $slack
+  foreach {check delay} {setup max hold min} {
+    foreach corner {WC BC} {
+      set paths [find_timing_paths -path_delay $delay -corner $corner -to $clock \
+        -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
+      set worst none
+      foreach path $paths {
+        set slack [get_property $path slack]
+        if { $worst == "none" || $slack < $worst } {
+          set worst $slack
+        }
       }
+      if { $worst != "none" } {
+        set worst [format %.1f $worst]
+      }
+      puts $report "slack $name $check $corner $worst"
     }
-    if { $worst != "none" } {
-      set worst [format %.1f $worst]
-    }
-    puts $report "slack $name $check $corner $worst"
   }
 }
 
