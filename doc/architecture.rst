@@ -368,3 +368,49 @@ core read data      ``u_read_bridge.data_q`` (``clk_i``)    ``prdata_o`` (``pclk
 
 The APB clock has no specified frequency. The constraints assume 100 MHz, which sets the bound of
 the read data path, and must follow the real APB clock.
+
+Layout
+======
+
+``make pnr PNR_TOP=<module>`` takes one unit through the stock OpenROAD flow on ASAP7:
+synthesis, floorplan, placement, clock tree, global and detailed routing, and finishing. It reads
+the same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``, so a unit is laid out
+with exactly the port delays and clock crossings that it is synthesized with, and the file list
+and parameters are chosen as for synthesis (``PNR_LIST``, ``PNR_PARAMS``). The target runs
+outside the per-landing CI. A run resumes after its last finished step, so we clean
+``build/ci/pnr/<module>`` after a change of RTL, config or constraints.
+
+Every unit is laid out flat and on its own. A block past 40,000 cells is signed off at reduced
+sizes or unit by unit, because the flow routes about 30,000 cells an hour and needs 18 GB for
+60,000 cells on ASAP7, and the whole block is far beyond that (the region engine of the small
+build alone has 349,788 cells after synthesis).
+
+The floorplan is square with 40 % core utilization and a 2 µm margin, and the register-file
+macros keep a 2 µm halo. Placement density is the flow's lower bound plus 0.20. Timing repair
+after floorplan, placement, clock tree and global routing works on every failing endpoint, and
+hold is repaired with a 5 ps margin. After routing, the clocks are propagated and the parasitics
+are extracted with OpenRCX before the final timing.
+
+``syn/pnr_report.tcl`` writes the figures of the finished layout and ``syn/pnr_check.py`` decides.
+A run passes only if all of the following hold:
+
+* every signal net with two or more pins has a routed wire,
+* the detailed router ends with no DRC violation, in its log and in its DRC report,
+* the worst setup slack and the worst hold slack are zero or more for every clock, at the slow
+  corner (WC) and at the fast corner (BC).
+
+A missing report or log, a clock without a constrained path, or a line that the check cannot
+parse fails the run. The check prints one line per run with the cell count (fillers and tap
+cells left out), the cell area, the worst slacks, the DRC count, the unrouted nets and the flow
+time, which is the sum of the flow's own step times. The table gives setup at WC and hold at both
+corners, and setup at BC is in the printed line.
+
+================== ====== ========== ========= ======== ======== ==== ======== =========
+unit               cells  area (µm²) setup WC  hold WC  hold BC  DRC  unrouted flow time
+================== ====== ========== ========= ======== ======== ==== ======== =========
+``bpf_pu_lane``    3,144  370.2      +275.8 ps +12.9 ps +29.1 ps 0    0        46 min
+RESULTS
+================== ====== ========== ========= ======== ======== ==== ======== =========
+
+The figures come from ``make pnr PNR_TOP=<unit>`` on the small-build file list. The machine was
+shared with other jobs, so the flow times are only a guide.

@@ -43,8 +43,7 @@ Features and sign-off steps not built yet
 =========================================
 
 * ``make coverage`` (line, branch and cover-point coverage with exclusions) does not exist yet.
-* ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
-  in Icarus have not been set up.
+* The gate-level test of the synthesized netlist from X in Icarus has not been set up.
 
 Known weaknesses
 ================
@@ -75,8 +74,9 @@ Known weaknesses
   promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
 * The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
   only on the behavioural RAM model that every test but the tiling test uses.
-* No hold analysis, placement or routing has been run, and the synthesis figures have no wire
-  load or clock uncertainty.
+* Placement, routing and hold analysis have been run only on the units listed in the Layout
+  section of the microarchitecture. The synthesis figures have no wire load, and neither the
+  synthesis nor the layout constraints give any clock uncertainty.
 * Two mutant rows survive their tests and are waived (see the Mutants section of the
   verification plan). M01 is equivalent by elaboration, but the eqy proof of the window maximum
   was stopped unfinished, so it is not proved with eqy. M28 swaps the lanes of a merge node on
@@ -96,3 +96,41 @@ Known weaknesses
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle
   outputs and watches for events from that edge on. In silicon the reset is level sensitive.
+
+Units not laid out
+==================
+
+Only the units in the results table of the Layout section of the microarchitecture have been
+through ``make pnr``. The whole block has not been laid out in either build, and nor has any
+reduced-size build of it. The units below have a synthesis cell count (``make synth``) but no
+layout. Those past 40,000 cells need a reduced-size build or a layout of their parts, and the
+others did not fit in the time, because a routing run of about 3,000 cells took 45 minutes on
+the shared machine.
+
+========================= ====== ========= ======================================================
+unit                      build  cells     reason
+========================= ====== ========= ======================================================
+``bpf_regionizer``        large  512,277   size
+``bpf_region_engine``     small  349,788   size
+``bpf_global_sorter``     small  54,013    size
+``bpf_region_sorter``     small  50,185    size
+``bpf_ingress``           large  48,742    size, and 32 register-file macros
+``bpf_error_ctrl``        large  37,830    time
+``bpf_register_block``    small  26,375    time
+``bpf_tkcalo_linker``     either 13,975    time
+``bpf_pu_alpha``          either 9,639     time
+``bpf_merge_node``        either 9,237     time
+``bpf_output_framer``     either 6,462     time
+========================= ====== ========= ======================================================
+
+Every other unit (the vertex finder with its histogram and window maximum, the linkers other
+than the track-calorimeter one, the buffers, the timebase and the register sub-units) has no
+synthesis count of its own and has not been laid out either.
+
+A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
+of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
+``bpf_ingress`` in the missed targets above, are not timed by any layout so far.
+
+The fast-corner libraries of the ASAP7 platform carry some arcs of the XOR, XNOR and half-adder
+cells that the slow-corner ones lack (OpenSTA warning STA-1111 at every load), so the timing
+through those arcs is less exact at one of the corners.
