@@ -144,9 +144,10 @@ synth-sta:
 
 # Layout of one unit with the stock OpenROAD flow from the synthesis config and constraints, then
 # syn/pnr_check.py, which fails unless every net is routed, the router reports no DRC violation,
-# and setup at WC and hold at BC meet for every clock. make pnr PNR_TOP=bpf_pu_lane, other file
-# lists and parameters as for synth (PNR_LIST, PNR_PARAMS). A second run resumes after the last
-# finished step, so clean PNR_DIR/<top> after a change of RTL, config or constraints.
+# and setup and hold meet for every clock at WC and at BC. Example: make pnr PNR_TOP=bpf_pu_lane.
+# File lists and parameters are given as for synth (PNR_LIST, PNR_PARAMS). A second run resumes
+# after the last finished step, so clean PNR_DIR/<top> after a change of RTL, config or
+# constraints.
 PNR_TOP ?=
 PNR_LIST ?= rtl/bpf_small.f
 PNR_EXTRA ?=

@@ -41,6 +41,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
-# Repair every failing endpoint, not only the worst tenth, and keep a small hold margin at BC
+# Repair every failing endpoint, with a small hold margin
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 5
