@@ -104,7 +104,7 @@ Only the units in the results table of the Layout section of the microarchitectu
 through ``make pnr``. The whole block has not been laid out in either build, and nor has any
 reduced-size build of it. The units below have a synthesis cell count (``make synth``) but no
 layout. Those past 40,000 cells need a reduced-size build or a layout of their parts, and the
-others did not fit in the time, because a routing run of about 3,000 cells took 45 minutes on
+others did not fit in the time, because a layout of about 3,000 cells took 46 minutes on
 the shared machine.
 
 ========================= ====== ========= ======================================================
@@ -129,7 +129,9 @@ synthesis count of its own and has not been laid out either.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
-``bpf_ingress`` in the missed targets above, are not timed by any layout so far.
+``bpf_ingress`` in the missed targets above, are not timed by any layout so far. The register
+block holds every crossing between ``pclk_i`` and ``clk_i``, so the bounds on the crossing buses
+have not been checked with propagated clocks yet.
 
 The fast-corner libraries of the ASAP7 platform carry some arcs of the XOR, XNOR and half-adder
 cells that the slow-corner ones lack (OpenSTA warning STA-1111 at every load), so the timing
