@@ -405,12 +405,15 @@ cells left out), the cell area, the worst slacks, the DRC count, the unrouted ne
 time, which is the sum of the flow's own step times. The table gives setup at WC and hold at both
 corners, and setup at BC is in the printed line.
 
-================== ====== ========== ========= ======== ======== ==== ======== =========
-unit               cells  area (µm²) setup WC  hold WC  hold BC  DRC  unrouted flow time
-================== ====== ========== ========= ======== ======== ==== ======== =========
-``bpf_pu_lane``    3,144  370.2      +275.8 ps +12.9 ps +29.1 ps 0    0        46 min
-RESULTS
-================== ====== ========== ========= ======== ======== ==== ======== =========
+====================== ====== ========== ========= ======== ======== ==== ======== =========
+unit                   cells  area (µm²) setup WC  hold WC  hold BC  DRC  unrouted flow time
+====================== ====== ========== ========= ======== ======== ==== ======== =========
+``bpf_pu_lane``        3,144  370.2      +275.8 ps +12.9 ps +29.1 ps 0    0        46 min
+``bpf_vertex_divider`` 3,450  539.2      +795.4 ps +20.1 ps +29.3 ps 0    0        33 min
+====================== ====== ========== ========= ======== ======== ==== ======== =========
 
-The figures come from ``make pnr PNR_TOP=<unit>`` on the small-build file list. The machine was
-shared with other jobs, so the flow times are only a guide.
+The figures come from ``make pnr PNR_TOP=<unit>`` on the small-build file list, and both units
+pass. The cell counts include the buffers that placement, clock tree and hold repair add. In
+the pile-up lane the worst setup path still runs from ``track_mantissa_i`` into the ``term_o``
+register, as after synthesis, and in both units the worst hold path at BC starts at an input
+port. The machine was shared with other jobs, so the flow times are only a guide.
