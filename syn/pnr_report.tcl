@@ -9,7 +9,7 @@ set block [ord::get_db_block]
 set report [open $::env(REPORTS_DIR)/7_pnr_report.txt w]
 
 # Cells and area
-# Fillers, tap cells and decaps are left out, so the count compares with the synthesis count.
+# Fillers, tap cells and decaps are left out because they carry no logic.
 set cells 0
 set area 0.0
 set microns [$block getDbUnitsPerMicron]
