@@ -120,8 +120,13 @@ unit                      build  cells     reason
 ``bpf_tkcalo_linker``     either 13,975    time
 ``bpf_pu_alpha``          either 9,639     time
 ``bpf_merge_node``        either 9,237     time
-``bpf_output_framer``     either 6,462     time
+``bpf_output_framer``     either 6,462     time, stopped in detailed routing
 ========================= ====== ========= ======================================================
+
+The output framer was stopped in its first pass of detailed routing. Up to then it had 7,905
+cells after synthesis with the current RTL, and after global routing +692 ps of setup slack and
++11 ps of hold slack (flow estimates, not sign-off). Hold repair after the clock tree added 1,669
+buffers for 452 endpoints, which we have not traced yet.
 
 Every other unit (the vertex finder with its histogram and window maximum, the linkers other
 than the track-calorimeter one, the buffers, the timebase and the register sub-units) has no
