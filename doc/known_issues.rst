@@ -49,8 +49,7 @@ Features and sign-off steps not built yet
   coverage and what it adds to the figures are therefore unknown.
 * The check of the test plan's cover points (``cp_``) has run only on data from a small trial
   design, because the top-level testbench has no ``cp_`` cover points yet.
-* ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
-  in Icarus have not been set up.
+* The gate-level test of the synthesized netlist from X in Icarus has not been set up.
 
 Known weaknesses
 ================
@@ -81,8 +80,9 @@ Known weaknesses
   promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
 * The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
   only on the behavioural RAM model that every test but the tiling test uses.
-* No hold analysis, placement or routing has been run, and the synthesis figures have no wire
-  load or clock uncertainty.
+* Placement, routing and hold analysis have been run only on the units listed in the Layout
+  section of the microarchitecture. The synthesis figures have no wire load, and neither the
+  synthesis nor the layout constraints give any clock uncertainty.
 * One mutant row survives its test and is waived (see the Mutants section of the verification
   plan). M28 swaps the lanes of a merge node on equal keys, which no test reaches. The node alone
   is not equal to its mutant, and its eqy proof over the small build's global sorter was stopped
@@ -125,3 +125,48 @@ Cover holes
   build cannot reach it, because its three regions give at most 96 candidates, and none of the
   large-build tests brings 128 candidates through the region stores and the pile-up cut. A
   large-build test with a full load in every region would reach it, but was not written.
+
+Units not laid out
+==================
+
+Only the units in the results table of the Layout section of the microarchitecture have been
+through ``make pnr``. The whole block has not been laid out in either build, and nor has any
+reduced-size build of it. The units below have a synthesis cell count (``make synth``) but no
+layout. Those past 40,000 cells need a reduced-size build or a layout of their parts, and the
+others did not fit in the time, because a layout of about 3,000 cells took 46 minutes on
+the shared machine.
+
+========================= ====== ========= ======================================================
+unit                      build  cells     reason
+========================= ====== ========= ======================================================
+``bpf_regionizer``        large  512,277   size
+``bpf_region_engine``     small  349,788   size
+``bpf_global_sorter``     small  54,013    size
+``bpf_region_sorter``     small  50,185    size
+``bpf_ingress``           large  48,742    size, and 32 register-file macros
+``bpf_error_ctrl``        large  37,830    time
+``bpf_register_block``    small  26,375    time
+``bpf_tkcalo_linker``     either 13,975    time
+``bpf_pu_alpha``          either 9,639     time
+``bpf_merge_node``        either 9,237     time
+``bpf_output_framer``     either 6,462     time, stopped in detailed routing
+========================= ====== ========= ======================================================
+
+The output framer was stopped in its first pass of detailed routing. Up to then it had 7,905
+cells after synthesis with the current RTL, and after global routing +692 ps of setup slack and
++11 ps of hold slack (flow estimates, not sign-off). Hold repair after the clock tree added 1,669
+buffers for 452 endpoints, which we have not traced yet.
+
+Every other unit (the vertex finder with its histogram and window maximum, the linkers other
+than the track-calorimeter one, the buffers, the timebase and the register sub-units) has no
+synthesis count of its own and has not been laid out either.
+
+A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
+of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
+``bpf_ingress`` in the missed targets above, are not timed by any layout so far. The register
+block holds every crossing between ``pclk_i`` and ``clk_i``, so the bounds on the crossing buses
+have not been checked with propagated clocks yet.
+
+The fast-corner libraries of the ASAP7 platform carry some arcs of the XOR, XNOR and half-adder
+cells that the slow-corner ones lack (OpenSTA warning STA-1111 at every load), so the timing
+through those arcs is less exact at one of the corners.
