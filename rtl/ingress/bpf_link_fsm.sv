@@ -1,8 +1,9 @@
 // Link state machine, moved by the PHY lock, the slot verdicts and resynchronization.
 // One counter serves both states that count: good frames while qualifying and consecutive bad
 // verdicts while active. The targets are compared with >= so that a commit lowering them
-// mid-count cannot strand a link. The lane runs one clock behind the pins, so we take one more
-// step on the pins' own inputs to give the timebase the state on the pins' clock.
+// mid-count cannot strand a link. The lane runs one clock behind the pins, so we also keep the
+// state at the start of the pins' clock in a register and take one step from it, which gives the
+// timebase the state on the pins' clock without two steps in series.
 
 `include "bpf_assert.svh"
 
@@ -36,18 +37,16 @@ module bpf_link_fsm
   } step_t;
 
   // One clock of the link rules
-  function automatic step_t step(input bpf_link_state_e state, input logic [7:0] count,
-                                 input logic up, input logic requalify, input logic verdict_valid,
-                                 input logic verdict_good, input logic [7:0] qual_count,
-                                 input logic [7:0] err_limit);
+  function automatic step_t step(
+      input bpf_link_state_e state, input logic [7:0] count, input logic [7:0] count_next,
+      input logic up, input logic requalify, input logic verdict_valid, input logic verdict_good,
+      input logic [7:0] qual_count, input logic [7:0] err_limit);
     step_t next;
     logic [7:0] qual_target;
     logic [7:0] err_target;
-    logic [7:0] count_next;
 
     qual_target = (qual_count == '0) ? 8'd1 : qual_count;
     err_target = (err_limit == '0) ? 8'd1 : err_limit;
-    count_next = count + 8'd1;
     next = '{state: state, count: count, lock_lost: 1'b0};
 
     if (!up) begin
@@ -102,12 +101,17 @@ module bpf_link_fsm
 
   bpf_link_state_e state_q;
   logic [7:0] count_q;
+  bpf_link_state_e pins_state_q;
+  logic [7:0] pins_count_q;
+  logic [7:0] pins_count_next_q;
   step_t current;
+  step_t pins_start;
   step_t ahead;
 
   assign current = step(
       state_q,
       count_q,
+      count_q + 8'd1,
       link_up_i,
       requalify_i,
       verdict_valid_i,
@@ -116,10 +120,25 @@ module bpf_link_fsm
       err_limit_i
   );
 
-  // State on the pins' clock
-  assign ahead = step(
+  // State at the start of the next pins' clock, two steps into a register. It equals the
+  // lane-side step of the next clock because the lane inputs are the pins' inputs one clock late.
+  assign pins_start = step(
       current.state,
       current.count,
+      current.count + 8'd1,
+      link_up_ahead_i,
+      requalify_ahead_i,
+      verdict_valid_ahead_i,
+      verdict_good_ahead_i,
+      qual_count_ahead_i,
+      err_limit_ahead_i
+  );
+
+  // State on the pins' clock
+  assign ahead = step(
+      pins_state_q,
+      pins_count_q,
+      pins_count_next_q,
       link_up_ahead_i,
       requalify_ahead_i,
       verdict_valid_ahead_i,
@@ -132,9 +151,15 @@ module bpf_link_fsm
     if (!rst_ni) begin
       state_q <= LINK_DOWN;
       count_q <= '0;
+      pins_state_q <= LINK_DOWN;
+      pins_count_q <= '0;
+      pins_count_next_q <= 8'd1;
     end else begin
       state_q <= current.state;
       count_q <= current.count;
+      pins_state_q <= pins_start.state;
+      pins_count_q <= pins_start.count;
+      pins_count_next_q <= pins_start.count + 8'd1;
     end
   end
 
@@ -143,10 +168,10 @@ module bpf_link_fsm
   assign active_o = link_up_i && state_q == LINK_ACTIVE;
   assign lock_lost_o = current.lock_lost;
 
-  // The look-ahead count and lock loss are not needed
+  // The look-ahead counts and lock losses are not needed
   logic unused_ahead;
 
-  assign unused_ahead = ^{ahead.count, ahead.lock_lost};
+  assign unused_ahead = ^{ahead.count, ahead.lock_lost, pins_start.lock_lost};
 
   // Checks
   `BPF_ASSERT_KNOWN(StateKnown, state_q, clk_i, rst_ni)
@@ -155,6 +180,9 @@ module bpf_link_fsm
               clk_i, rst_ni)
   `BPF_ASSERT(LockLostFromActive, lock_lost_o |-> state_q == LINK_ACTIVE, clk_i, rst_ni)
   `BPF_ASSERT(StateAhead, $past(rst_ni) && $past(rst_ni, 2) |-> state_q == $past(state_ahead_o, 2),
+              clk_i, rst_ni)
+  `BPF_ASSERT(PinsStartInStep, $past(rst_ni)
+                               |-> pins_state_q == current.state && pins_count_q == current.count,
               clk_i, rst_ni)
 
 endmodule
