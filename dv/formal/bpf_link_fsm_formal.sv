@@ -37,6 +37,20 @@ module bpf_link_fsm_formal
     end
   end
 
+  // The verdict's bank holds the targets and the other bank their complement
+  logic            epoch_ahead;
+  logic [1:0][7:0] qual_banks;
+  logic [1:0][7:0] err_banks;
+
+  assign epoch_ahead = stim_i[30];
+
+  always_comb begin
+    qual_banks = {2{~ahead.qual_count}};
+    err_banks = {2{~ahead.err_limit}};
+    qual_banks[epoch_ahead] = ahead.qual_count;
+    err_banks[epoch_ahead] = ahead.err_limit;
+  end
+
   bpf_link_state_e state;
   bpf_link_state_e state_ahead;
   logic            active;
@@ -55,8 +69,9 @@ module bpf_link_fsm_formal
       .requalify_ahead_i    (ahead.requalify),
       .verdict_valid_ahead_i(ahead.verdict_valid),
       .verdict_good_ahead_i (ahead.verdict_good),
-      .qual_count_ahead_i   (ahead.qual_count),
-      .err_limit_ahead_i    (ahead.err_limit),
+      .verdict_epoch_ahead_i(epoch_ahead),
+      .qual_count_ahead_i   (qual_banks),
+      .err_limit_ahead_i    (err_banks),
       .state_o              (state),
       .state_ahead_o        (state_ahead),
       .active_o             (active),

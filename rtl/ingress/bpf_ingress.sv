@@ -97,12 +97,14 @@ module bpf_ingress
   assign verdict_qual_count = cfg_i[deadline_q.tag.epoch].qual_count;
   assign verdict_err_limit = cfg_i[deadline_q.tag.epoch].err_limit;
 
-  // The same on the pins' clock, for the link states the timebase sees
-  logic [7:0] now_qual_count;
-  logic [7:0] now_err_limit;
+  // Both banks on the pins' clock, for the link states the timebase sees
+  logic [1:0][7:0] now_qual_count;
+  logic [1:0][7:0] now_err_limit;
 
-  assign now_qual_count = cfg_i[sched_i.deadline.tag.epoch].qual_count;
-  assign now_err_limit  = cfg_i[sched_i.deadline.tag.epoch].err_limit;
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assign now_qual_count[bank] = cfg_i[bank].qual_count;
+    assign now_err_limit[bank]  = cfg_i[bank].err_limit;
+  end
 
   // Release read control
   logic           release_q;

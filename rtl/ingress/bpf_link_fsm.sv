@@ -10,24 +10,25 @@
 module bpf_link_fsm
   import bpf_pkg::*;
 (
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
-    input  logic                  link_up_i,
-    input  logic                  requalify_i,
-    input  logic                  verdict_valid_i,
-    input  logic                  verdict_good_i,
-    input  logic            [7:0] qual_count_i,
-    input  logic            [7:0] err_limit_i,
-    input  logic                  link_up_ahead_i,
-    input  logic                  requalify_ahead_i,
-    input  logic                  verdict_valid_ahead_i,
-    input  logic                  verdict_good_ahead_i,
-    input  logic            [7:0] qual_count_ahead_i,
-    input  logic            [7:0] err_limit_ahead_i,
-    output bpf_link_state_e       state_o,
-    output bpf_link_state_e       state_ahead_o,
-    output logic                  active_o,
-    output logic                  lock_lost_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       link_up_i,
+    input  logic                       requalify_i,
+    input  logic                       verdict_valid_i,
+    input  logic                       verdict_good_i,
+    input  logic            [7:0]      qual_count_i,
+    input  logic            [7:0]      err_limit_i,
+    input  logic                       link_up_ahead_i,
+    input  logic                       requalify_ahead_i,
+    input  logic                       verdict_valid_ahead_i,
+    input  logic                       verdict_good_ahead_i,
+    input  logic                       verdict_epoch_ahead_i,
+    input  logic            [1:0][7:0] qual_count_ahead_i,
+    input  logic            [1:0][7:0] err_limit_ahead_i,
+    output bpf_link_state_e            state_o,
+    output bpf_link_state_e            state_ahead_o,
+    output logic                       active_o,
+    output logic                       lock_lost_o
 );
 
   typedef struct packed {
@@ -36,17 +37,36 @@ module bpf_link_fsm
     logic            lock_lost;
   } step_t;
 
-  // One clock of the link rules
-  function automatic step_t step(
-      input bpf_link_state_e state, input logic [7:0] count, input logic [7:0] count_next,
-      input logic up, input logic requalify, input logic verdict_valid, input logic verdict_good,
-      input logic [7:0] qual_count, input logic [7:0] err_limit);
-    step_t next;
+  typedef struct packed {
+    logic single;
+    logic qualified;
+    logic lost;
+  } limits_t;
+
+  // Count against the targets of one bank
+  function automatic limits_t limits(input logic [7:0] count_next, input logic [7:0] qual_count,
+                                     input logic [7:0] err_limit);
     logic [7:0] qual_target;
     logic [7:0] err_target;
 
     qual_target = (qual_count == '0) ? 8'd1 : qual_count;
-    err_target = (err_limit == '0) ? 8'd1 : err_limit;
+    err_target  = (err_limit == '0) ? 8'd1 : err_limit;
+    return
+    '{
+        single: qual_target == 8'd1,
+        qualified: count_next >= qual_target,
+        lost: count_next >= err_target
+    }
+    ;
+  endfunction
+
+  // One clock of the link rules
+  function automatic step_t step(input bpf_link_state_e state, input logic [7:0] count,
+                                 input logic [7:0] count_next, input logic up,
+                                 input logic requalify, input logic verdict_valid,
+                                 input logic verdict_good, input limits_t limit);
+    step_t next;
+
     next = '{state: state, count: count, lock_lost: 1'b0};
 
     if (!up) begin
@@ -60,15 +80,15 @@ module bpf_link_fsm
         case (state)
           LINK_HUNTING: begin
             if (verdict_good) begin
-              next.state = (qual_target == 8'd1) ? LINK_ACTIVE : LINK_QUALIFYING;
-              next.count = (qual_target == 8'd1) ? 8'd0 : 8'd1;
+              next.state = limit.single ? LINK_ACTIVE : LINK_QUALIFYING;
+              next.count = limit.single ? 8'd0 : 8'd1;
             end
           end
           LINK_QUALIFYING: begin
             if (!verdict_good) begin
               next.state = LINK_HUNTING;
               next.count = '0;
-            end else if (count_next >= qual_target) begin
+            end else if (limit.qualified) begin
               next.state = LINK_ACTIVE;
               next.count = '0;
             end else begin
@@ -78,7 +98,7 @@ module bpf_link_fsm
           LINK_ACTIVE: begin
             if (verdict_good) begin
               next.count = '0;
-            end else if (count_next >= err_target) begin
+            end else if (limit.lost) begin
               next.state = LINK_HUNTING;
               next.count = '0;
               next.lock_lost = 1'b1;
@@ -99,15 +119,20 @@ module bpf_link_fsm
     return next;
   endfunction
 
-  bpf_link_state_e state_q;
-  logic [7:0] count_q;
-  bpf_link_state_e pins_state_q;
-  logic [7:0] pins_count_q;
-  logic [7:0] pins_count_next_q;
-  step_t current;
-  step_t pins_start;
-  step_t ahead;
+  bpf_link_state_e       state_q;
+  logic            [7:0] count_q;
+  bpf_link_state_e       pins_state_q;
+  logic            [7:0] pins_count_q;
+  logic            [7:0] pins_count_next_q;
+  limits_t               current_limits;
+  limits_t         [1:0] start_limits;
+  limits_t         [1:0] ahead_limits;
+  step_t                 current;
+  step_t                 pins_start;
+  step_t                 ahead;
 
+  // Lane clock
+  assign current_limits = limits(count_q + 8'd1, qual_count_i, err_limit_i);
   assign current = step(
       state_q,
       count_q,
@@ -116,9 +141,19 @@ module bpf_link_fsm
       requalify_i,
       verdict_valid_i,
       verdict_good_i,
-      qual_count_i,
-      err_limit_i
+      current_limits
   );
+
+  // Both banks are compared before the verdict's epoch picks one, which keeps the epoch
+  // fanout out of the compare
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assign start_limits[bank] = limits(
+        current.count + 8'd1, qual_count_ahead_i[bank], err_limit_ahead_i[bank]
+    );
+    assign ahead_limits[bank] = limits(
+        pins_count_next_q, qual_count_ahead_i[bank], err_limit_ahead_i[bank]
+    );
+  end
 
   // State at the start of the next pins' clock, two steps into a register. It equals the
   // lane-side step of the next clock because the lane inputs are the pins' inputs one clock late.
@@ -130,8 +165,7 @@ module bpf_link_fsm
       requalify_ahead_i,
       verdict_valid_ahead_i,
       verdict_good_ahead_i,
-      qual_count_ahead_i,
-      err_limit_ahead_i
+      start_limits[verdict_epoch_ahead_i]
   );
 
   // State on the pins' clock
@@ -143,8 +177,7 @@ module bpf_link_fsm
       requalify_ahead_i,
       verdict_valid_ahead_i,
       verdict_good_ahead_i,
-      qual_count_ahead_i,
-      err_limit_ahead_i
+      ahead_limits[verdict_epoch_ahead_i]
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
