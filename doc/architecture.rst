@@ -106,6 +106,12 @@ row. Only the buffers of delivered links are read, so the scrubber of an undeliv
 the whole slot, and a delivered link's scrubber uses the four read cycles per slot that the
 release leaves idle.
 
+The lane works one clock behind the pins, but the timebase needs every link's state on the pins'
+own clock, after that clock's verdict and requalify, to end a resynchronization on time. The
+link state machine therefore keeps a second register with the state at the start of the pins'
+clock, computed from its own state in two steps, and takes one step from it with the pins'
+inputs. An assertion checks that this register matches the lane's own step on every clock.
+
 Regionizer (``bpf_regionizer``)
 -------------------------------
 

@@ -28,12 +28,6 @@ Missed targets
   Yosys time, so the whole block has no cell count or slack yet. The region engine of the small
   build (``make synth SYNTH_TOP=bpf_region_engine``) gives 349,788 cells and +447 ps. The global
   sorter and the vertex finder with the large-build parameters have no synthesis result.
-* In the large-build synthesis of ``bpf_ingress`` alone
-  (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
-  combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
-  misses by 0.32 ns. The timebase reads that output in the same clock, so the real path runs from
-  the configuration bank through the lane into the timebase's resynchronization flag, and only a
-  top-level run can say whether it closes. Every register-to-register path of the unit passes.
 * CI aims at ten minutes for lint, elaboration and tests, and at half an hour once coverage,
   formal and mutants join. ``make test`` took 746 s and the whole ``.ci/run`` 30 min 11 s on a
   clean clone. Most of the time goes into compiling the two top-level testbenches and the unit
@@ -75,6 +69,14 @@ Known weaknesses
   promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
 * The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
   only on the behavioural RAM model that every test but the tiling test uses.
+* The timebase reads each link's state on the pins' clock from ``link_state_now_o`` of
+  ``bpf_ingress``, one step of the link state machine from registers. In the large-build
+  synthesis of the ingress alone (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f
+  SYNTH_PARAMS="LARGE 1"``) this step meets timing with +104.1 ps from ``cfg_i`` to
+  ``link_state_now_o``, and the worst path of the unit, from ``cfg_i`` into the link state
+  machine's look-ahead count, has +81.6 ps, both with 680 ps of external delay at the ports. The
+  whole path on through the timebase's resynchronization flag into the error controller is timed
+  only in a run of the whole top.
 * No hold analysis, placement or routing has been run, and the synthesis figures have no wire
   load or clock uncertainty.
 * Two mutant rows survive their tests and are waived (see the Mutants section of the
