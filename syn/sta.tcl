@@ -84,10 +84,12 @@ foreach path $paths {
 foreach path $paths {
   puts $report [unit_line $path]
 }
+
+# Cell area, in um^2
+puts $report "design_area_um2 [format %.1f [expr { [rsz::design_area] * 1e12 }]]"
 close $report
 
 report_checks -path_delay max -corner WC -group_path_count 10 -endpoint_path_count 1 \
   -fields {fanout slew cap} -digits 1 > $::env(REPORTS_DIR)/sta_wc_paths.txt
-report_design_area >> $::env(REPORTS_DIR)/sta_wc.txt
 
 puts [exec cat $::env(REPORTS_DIR)/sta_wc.txt]
