@@ -113,8 +113,9 @@ mutants:
 # Synthesis of one top with the OpenROAD flow scripts (ASAP7) and setup timing at the slow corner.
 # Single units: make synth SYNTH_TOP=bpf_merge_node. Large build: SYNTH_LIST=rtl/bpf_large.f
 # SYNTH_PARAMS="LARGE 1". Files outside the list go in SYNTH_EXTRA. SYNTH_HIERARCHICAL=1 keeps
-# every module above about 1000 NAND2 equivalents as a netlist of its own, so each distinct module
-# is mapped once, which shortens a run of the whole top. Timing is flat in both cases.
+# every module above about 1000 NAND2 equivalents as a netlist of its own and maps them one ABC
+# run each. The slang front end gives every instance a module of its own, so every copy of a
+# module is mapped again. Timing is flat in both cases.
 SYNTH_TOP ?= bpf_top
 SYNTH_LIST ?= rtl/bpf_small.f
 SYNTH_EXTRA ?=
