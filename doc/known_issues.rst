@@ -27,7 +27,10 @@ Missed targets
   started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
   Yosys time, so the whole block has no cell count or slack yet. The region engine of the small
   build (``make synth SYNTH_TOP=bpf_region_engine``) gives 349,788 cells and +447 ps. The global
-  sorter and the vertex finder with the large-build parameters have no synthesis result.
+  sorter with the large-build parameters (``make synth SYNTH_TOP=bpf_global_sorter
+  SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) gives 174,198 cells and +732.4 ps. The
+  same run of the vertex finder was still in technology mapping by ABC after about 85 minutes on
+  a loaded machine, so it has no result.
 * CI aims at ten minutes for lint, elaboration and tests, and at half an hour once coverage,
   formal and mutants join. ``make test`` took 746 s and the whole ``.ci/run`` 30 min 11 s on a
   clean clone. Most of the time goes into compiling the two top-level testbenches and the unit
