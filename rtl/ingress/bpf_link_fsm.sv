@@ -46,18 +46,16 @@ module bpf_link_fsm
   // Count against the targets of one bank
   function automatic limits_t limits(input logic [7:0] count_next, input logic [7:0] qual_count,
                                      input logic [7:0] err_limit);
+    limits_t result;
     logic [7:0] qual_target;
     logic [7:0] err_target;
 
     qual_target = (qual_count == '0) ? 8'd1 : qual_count;
-    err_target  = (err_limit == '0) ? 8'd1 : err_limit;
-    return
-    '{
-        single: qual_target == 8'd1,
-        qualified: count_next >= qual_target,
-        lost: count_next >= err_target
-    }
-    ;
+    err_target = (err_limit == '0) ? 8'd1 : err_limit;
+    result.single = qual_target == 8'd1;
+    result.qualified = count_next >= qual_target;
+    result.lost = count_next >= err_target;
+    return result;
   endfunction
 
   // One clock of the link rules
