@@ -27,13 +27,10 @@ Missed targets
   started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
   Yosys time, so the whole block has no cell count or slack yet. The region engine of the small
   build (``make synth SYNTH_TOP=bpf_region_engine``) gives 349,788 cells and +447 ps. The global
-  sorter and the vertex finder with the large-build parameters have no synthesis result.
-* In the large-build synthesis of ``bpf_ingress`` alone
-  (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) the
-  combinational path from ``cfg_i`` through a lane's link state machine to ``link_state_now_o``
-  misses by 0.32 ns. The timebase reads that output in the same clock, so the real path runs from
-  the configuration bank through the lane into the timebase's resynchronization flag, and only a
-  top-level run can say whether it closes. Every register-to-register path of the unit passes.
+  sorter with the large-build parameters (``make synth SYNTH_TOP=bpf_global_sorter
+  SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) gives 174,198 cells and +732.4 ps. The
+  same run of the vertex finder was still in technology mapping by ABC after about 85 minutes on
+  a loaded machine, so it has no result.
 * CI aims at ten minutes for lint, elaboration and tests, and at half an hour once coverage,
   formal and mutants join. ``make test`` took 746 s and the whole ``.ci/run`` 30 min 11 s on a
   clean clone. Most of the time goes into compiling the two top-level testbenches and the unit
@@ -80,6 +77,14 @@ Known weaknesses
   promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
 * The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
   only on the behavioural RAM model that every test but the tiling test uses.
+* The timebase reads each link's state on the pins' clock from ``link_state_now_o`` of
+  ``bpf_ingress``, one step of the link state machine from registers. In the large-build
+  synthesis of the ingress alone (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f
+  SYNTH_PARAMS="LARGE 1"``) this step meets timing with +104.1 ps from ``cfg_i`` to
+  ``link_state_now_o``, and the worst path of the unit, from ``cfg_i`` into the link state
+  machine's look-ahead count, has +81.6 ps, both with 680 ps of external delay at the ports. The
+  whole path on through the timebase's resynchronization flag into the error controller is timed
+  only in a run of the whole top.
 * Placement, routing and hold analysis have been run only on the units listed in the Layout
   section of the microarchitecture. The synthesis figures have no wire load, and neither the
   synthesis nor the layout constraints give any clock uncertainty.
