@@ -40,7 +40,7 @@ The CI command, which `.ci/run` calls after installing what it needs, is
 
 ```
 make -j 4 -O lint elab
-make test weights formal mutants
+make coverage weights formal mutants
 ```
 
 | target | what it does |
