@@ -1,0 +1,157 @@
+// Register-file macro models for gate-level simulation in Icarus
+
+// Same ports and timing as the behavioural model of the unit tests, but every word and the read
+// register start at X, as a real macro does at power-on. An unknown write enable turns into X
+// every bit it might change, in one word or, with an unknown address, in all of them. The first
+// few unknown enables and addresses of each instance are printed, because a scrubber that reads
+// a word still at X will decide its write-back on X.
+module bpf_gate_regfile #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 128,
+    parameter ADDR_WIDTH = 7
+) (
+    input                   wclk,
+    input                   wen_in,
+    input  [ADDR_WIDTH-1:0] waddr_in,
+    input  [     WIDTH-1:0] wdata_in,
+    input  [     WIDTH-1:0] wmask_in,
+    input                   rclk,
+    input                   ren_in,
+    input  [ADDR_WIDTH-1:0] raddr_in,
+    output [     WIDTH-1:0] rdata_out
+);
+
+  reg [WIDTH-1:0] mem_q[0:DEPTH-1];
+  reg [WIDTH-1:0] rdata_q;
+  reg [WIDTH-1:0] merged;
+  integer unknown_ports = 0;
+  integer word;
+
+  task automatic report(input [8*16-1:0] port);
+    begin
+      unknown_ports = unknown_ports + 1;
+      if (unknown_ports <= 3) $display("gate: %m: unknown %0s at %0t", port, $time);
+    end
+  endtask
+
+  // Write port
+  always @(posedge wclk) begin
+    if (wen_in !== 1'b0) begin
+      if (wen_in !== 1'b1) report("wen_in");
+      if (^waddr_in === 1'bx) begin
+        report("waddr_in");
+        for (word = 0; word < DEPTH; word = word + 1) mem_q[word] <= {WIDTH{1'bx}};
+      end else begin
+        merged = (wdata_in & wmask_in) | (mem_q[waddr_in] & ~wmask_in);
+        if (wen_in === 1'b1) mem_q[waddr_in] <= merged;
+        else begin
+          merged = merged ^ mem_q[waddr_in];
+          mem_q[waddr_in] <= (mem_q[waddr_in] & ~merged) | ({WIDTH{1'bx}} & merged);
+        end
+      end
+    end
+  end
+
+  // Read port
+  always @(posedge rclk) begin
+    if (ren_in !== 1'b0) begin
+      if (ren_in !== 1'b1) report("ren_in");
+      if (^raddr_in === 1'bx) report("raddr_in");
+      if (ren_in !== 1'b1 || ^raddr_in === 1'bx) rdata_q <= {WIDTH{1'bx}};
+      else rdata_q <= mem_q[raddr_in];
+    end
+  end
+
+  assign rdata_out = rdata_q;
+
+endmodule
+
+module fakeregfile_32x46 (
+    input         wclk,
+    input         wen_in,
+    input  [ 4:0] waddr_in,
+    input  [45:0] wdata_in,
+    input  [45:0] wmask_in,
+    input         rclk,
+    input         ren_in,
+    input  [ 4:0] raddr_in,
+    output [45:0] rdata_out
+);
+
+  bpf_gate_regfile #(
+      .WIDTH(46),
+      .DEPTH(32),
+      .ADDR_WIDTH(5)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
+
+module fakeregfile_64x64 (
+    input         wclk,
+    input         wen_in,
+    input  [ 5:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in,
+    input         rclk,
+    input         ren_in,
+    input  [ 5:0] raddr_in,
+    output [63:0] rdata_out
+);
+
+  bpf_gate_regfile #(
+      .WIDTH(64),
+      .DEPTH(64),
+      .ADDR_WIDTH(6)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
+
+module fakeregfile_128x64 (
+    input         wclk,
+    input         wen_in,
+    input  [ 6:0] waddr_in,
+    input  [63:0] wdata_in,
+    input  [63:0] wmask_in,
+    input         rclk,
+    input         ren_in,
+    input  [ 6:0] raddr_in,
+    output [63:0] rdata_out
+);
+
+  bpf_gate_regfile #(
+      .WIDTH(64),
+      .DEPTH(128),
+      .ADDR_WIDTH(7)
+  ) u_model (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
