@@ -1040,6 +1040,7 @@ module bpf_tb;
   `include "bpf_tb_large.svh"
   `include "bpf_tb_recovery.svh"
   `include "bpf_tb_mem.svh"
+  `include "bpf_tb_dump.svh"
 
 `ifdef BPF_TB_FLIP
   // Memory errors: flips land through each bpf_ecc_ram's flip_bit, half a clock after the edge
