@@ -2,9 +2,9 @@
 
 // Same ports and timing as the behavioural model of the unit tests, but every word and the read
 // register start at X, as a real macro does at power-on. An unknown write enable turns into X
-// every bit it might change, in one word or, with an unknown address, in all of them. The first
-// few unknown enables and addresses of each instance are printed, because a scrubber that reads
-// a word still at X will decide its write-back on X.
+// every bit it might change, and an unknown address does so in every word that its known bits
+// can select. The first few unknown enables and addresses of each instance are printed, because
+// a scrubber that reads a word still at X decides its write-back on X.
 module bpf_gate_regfile #(
     parameter WIDTH = 64,
     parameter DEPTH = 128,
@@ -26,27 +26,39 @@ module bpf_gate_regfile #(
   reg [WIDTH-1:0] merged;
   integer unknown_ports = 0;
   integer word;
+  integer bit_index;
+  reg selectable;
 
-  task automatic report(input [8*16-1:0] port);
+  task automatic write_word(input integer index, input exact);
     begin
-      unknown_ports = unknown_ports + 1;
-      if (unknown_ports <= 3) $display("gate: %m: unknown %0s at %0t", port, $time);
+      merged = (wdata_in & wmask_in) | (mem_q[index] & ~wmask_in);
+      if (exact) mem_q[index] <= merged;
+      else begin
+        merged = merged ^ mem_q[index];
+        mem_q[index] <= (mem_q[index] & ~merged) | ({WIDTH{1'bx}} & merged);
+      end
     end
   endtask
 
   // Write port
   always @(posedge wclk) begin
     if (wen_in !== 1'b0) begin
-      if (wen_in !== 1'b1) report("wen_in");
-      if (^waddr_in === 1'bx) begin
-        report("waddr_in");
-        for (word = 0; word < DEPTH; word = word + 1) mem_q[word] <= {WIDTH{1'bx}};
-      end else begin
-        merged = (wdata_in & wmask_in) | (mem_q[waddr_in] & ~wmask_in);
-        if (wen_in === 1'b1) mem_q[waddr_in] <= merged;
-        else begin
-          merged = merged ^ mem_q[waddr_in];
-          mem_q[waddr_in] <= (mem_q[waddr_in] & ~merged) | ({WIDTH{1'bx}} & merged);
+      if (wen_in !== 1'b1 || ^waddr_in === 1'bx) begin
+        unknown_ports = unknown_ports + 1;
+        if (unknown_ports <= 3) begin
+          $display("gate: %m: write with wen_in %b waddr_in %b at %0t", wen_in, waddr_in, $time);
+        end
+      end
+      if (^waddr_in !== 1'bx) write_word(waddr_in, wen_in === 1'b1);
+      else begin
+        for (word = 0; word < DEPTH; word = word + 1) begin
+          selectable = 1'b1;
+          for (bit_index = 0; bit_index < ADDR_WIDTH; bit_index = bit_index + 1) begin
+            if (waddr_in[bit_index] !== 1'bx && waddr_in[bit_index] !== word[bit_index]) begin
+              selectable = 1'b0;
+            end
+          end
+          if (selectable) write_word(word, 1'b0);
         end
       end
     end
@@ -55,10 +67,13 @@ module bpf_gate_regfile #(
   // Read port
   always @(posedge rclk) begin
     if (ren_in !== 1'b0) begin
-      if (ren_in !== 1'b1) report("ren_in");
-      if (^raddr_in === 1'bx) report("raddr_in");
-      if (ren_in !== 1'b1 || ^raddr_in === 1'bx) rdata_q <= {WIDTH{1'bx}};
-      else rdata_q <= mem_q[raddr_in];
+      if (ren_in !== 1'b1 || ^raddr_in === 1'bx) begin
+        unknown_ports = unknown_ports + 1;
+        if (unknown_ports <= 3) begin
+          $display("gate: %m: read with ren_in %b raddr_in %b at %0t", ren_in, raddr_in, $time);
+        end
+        rdata_q <= {WIDTH{1'bx}};
+      end else rdata_q <= mem_q[raddr_in];
     end
   end
 

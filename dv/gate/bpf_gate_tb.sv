@@ -95,11 +95,14 @@ module bpf_gate_tb;
   endtask
 
   // Control outputs must be 0 or 1 once the resets have reached them
+  integer valid_clocks = 0;
+
   always @(negedge clk) begin
     if (!finished && core_edges >= KNOWN_FROM) begin
       if (^{out_valid, out_ctrl} === 1'bx) begin
         fail($sformatf("clock %0d: out_valid_o %b out_ctrl_o %b", core_edges, out_valid, out_ctrl));
       end
+      if (out_valid === 2'b11) valid_clocks = valid_clocks + 1;
     end
   end
 
@@ -165,7 +168,8 @@ module bpf_gate_tb;
       while (core_edges < horizon) @(posedge clk);
       @(negedge clk);
       finished = 1'b1;
-      $display("reset check: control outputs checked from clock %0d to %0d", KNOWN_FROM, horizon);
+      $display("reset check: control outputs checked from clock %0d to %0d, valid on %0d clocks",
+               KNOWN_FROM, horizon, valid_clocks);
     end
   endtask
 
