@@ -443,3 +443,66 @@ M28 The fault swaps the two lanes of a merge node on equal keys. The global orde
     region, then rank) leaves no two candidates equal, and all 19 global sorter tests of both
     builds, the tie modes among them, pass with the fault.
 === =========================================================================================
+
+Gate-level check
+================
+
+``make gate`` simulates a synthesized ``bpf_top`` netlist of the small build in Icarus Verilog
+with the ASAP7 RVT cell models and ``empty.v`` from ``platforms/asap7/verilog/stdcell`` under
+``FLOW_HOME``. The netlist is the ``make synth`` result of ``bpf_top`` unless ``NETLIST`` names
+another. The register-file macros are simulated by ``dv/gate/bpf_gate_regfile.v``, which behaves
+like the macro model of the unit tests except that every word and the read register start at X.
+Icarus leaves every flop at X too, so both checks start from an unknown state. The testbench
+(``dv/gate/bpf_gate_tb.sv``) uses the clock phases of the top-level testbench, a core half period
+of 1,134 ps from time 0 and an APB half period of 4,885 ps from 3.3 ns. A missing netlist, cell
+model, Verilator binary or replay file, a compile error, a time-out and an unparsed line all fail
+the target. The run script ``dv/gate/run_gate.py`` writes the compile and run times and the peak
+memory to ``build/ci/gate/summary.txt``.
+
+Check 1 starts from X with every input low and the links down:
+
+================================ =============================================================
+step                             when
+================================ =============================================================
+both resets fall                 200 ps
+``rst_ni`` released              core edge 16
+``presetn_i`` released           APB edge 8, about 36 core clocks in
+``bc0_i`` high for one clock     core clock 100, so that the event schedule runs
+``out_valid_o``, ``out_ctrl_o``  0 or 1 at every core edge from edge 4 to ``GATE_HORIZON``
+                                 (default 1,024)
+``pready_o``, ``pslverr_o``      0 or 1 at every APB edge from edge 4 to the end
+================================ =============================================================
+
+An X or Z fails with the signal and the clock. The outputs are sampled half a clock before each
+edge.
+
+Check 2 replays one top-level test (``GATE_TEST``, default ``tb_ties``, 5,767 core clocks and 75
+events). ``make gate`` runs the test through ``make test`` first, then runs its Verilator binary
+again with ``+gate_dump=<folder>``, which must pass as well. The hook in
+``dv/tb/bpf_tb_dump.svh`` then writes two files, 2 ps after every rising edge. ``core.txt`` has one
+line per core clock with the inputs driven after that edge and the model's output for that edge.
+``apb.txt`` has one line per APB edge with the APB inputs, the number of core edges so far and,
+where a transfer completed, the model's value at its setup and completion edges. The gate-level
+testbench drives the same inputs on the same edges and compares the outputs with the same rules
+as the top-level scoreboard:
+
+=============== ======================================== =========================================
+output          compared                                 expected
+=============== ======================================== =========================================
+``out_valid_o`` every clock but the first                model, low during the core reset
+``out_ctrl_o``  while the model's output is valid        model
+``out_data_o``  while valid, and from 2 clocks after the model, zero when idle
+                reset release
+``prdata_o``    every completed read                     model at setup or completion, for
+                                                         counters (``0x500`` to ``0x7FF``) any
+                                                         value in between, STATUS bit 0 masked
+``pslverr_o``   every completed read                     model at setup or completion
+``pready_o``    every APB edge of a recorded transfer    high where the transfer completed, low
+                                                         in its wait states
+=============== ======================================== =========================================
+
+We compare ``pready_o`` with the recorded handshake because a replay cannot wait for it. A netlist
+that answers on another edge fails there instead of running out of step with the file. Each APB
+line also carries the core edge count of the Verilator run, which must match, so the two clocks
+keep their phases. ``GATE_CLOCKS=N`` stops the replay after N core clocks for a partial run, which
+is reported as a failure because it did not reach the end of the test.

@@ -120,7 +120,10 @@ module bpf_gate_tb;
   integer progress = 0;
 
   always @(negedge clk) begin
-    if (progress > 0 && core_edges % progress == 0) $display("progress: clock %0d", core_edges);
+    if (progress > 0 && core_edges % progress == 0) begin
+      $display("progress: clock %0d", core_edges);
+      $fflush;
+    end
   end
 
   always @(posedge pclk) apb_edges <= apb_edges + 1;
