@@ -145,7 +145,8 @@ synth-sta:
 # Gate-level check of a bpf_top netlist in Icarus with the ASAP7 RVT cell models: reset from X,
 # then a replay of GATE_TEST with the model's expected outputs, dumped from its Verilator run.
 # NETLIST defaults to the make synth result of bpf_top. GATE_CHECKS=reset runs the first check
-# only, and GATE_CLOCKS=N stops the replay after N core clocks, which counts as a failure.
+# only, and GATE_CLOCKS=N stops the replay after N core clocks, which counts as a failure. The
+# replay starts the register-file macros at zero unless GATE_RAM_ZERO is empty.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_ties
@@ -154,6 +155,7 @@ GATE_HORIZON ?= 1024
 GATE_CLOCKS ?= -1
 GATE_TIMEOUT ?= 2700
 GATE_MEMORY_GB ?= 12
+GATE_RAM_ZERO ?= 1
 
 .PHONY: gate
 gate:
@@ -161,4 +163,4 @@ gate:
 	$(PYTHON) dv/gate/run_gate.py --netlist $(NETLIST) --out $(BUILD_DIR)/gate \
 	  --checks $(GATE_CHECKS) --test $(GATE_TEST) --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim \
 	  --horizon $(GATE_HORIZON) --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) \
-	  --memory-gb $(GATE_MEMORY_GB)
+	  --memory-gb $(GATE_MEMORY_GB) $(if $(GATE_RAM_ZERO),--ram-zero)

@@ -1,10 +1,11 @@
 // Register-file macro models for gate-level simulation in Icarus
 
 // Same ports and timing as the behavioural model of the unit tests, but every word and the read
-// register start at X, as a real macro does at power-on. An unknown write enable turns into X
-// every bit it might change, and an unknown address does so in every word that its known bits
-// can select. The first few unknown enables and addresses of each instance are printed, because
-// a scrubber that reads a word still at X decides its write-back on X.
+// register start at X, as a real macro does at power-on, or at zero with +gate_ram_zero. An
+// unknown write enable turns into X every bit it might change, and an unknown address does so in
+// every word that its known bits can select. The first few unknown enables and addresses of each
+// instance are printed, because a scrubber that reads a word still at X decides its write-back
+// on X.
 module bpf_gate_regfile #(
     parameter WIDTH = 64,
     parameter DEPTH = 128,
@@ -39,6 +40,12 @@ module bpf_gate_regfile #(
       end
     end
   endtask
+
+  initial begin
+    if ($test$plusargs("gate_ram_zero")) begin
+      for (word = 0; word < DEPTH; word = word + 1) mem_q[word] = {WIDTH{1'b0}};
+    end
+  end
 
   // Write port
   always @(posedge wclk) begin

@@ -84,6 +84,8 @@ def main():
     parser.add_argument("--clocks", type=int, default=-1)
     parser.add_argument("--timeout", type=int, default=2700)
     parser.add_argument("--memory-gb", type=float, default=12.0)
+    parser.add_argument("--ram-zero", action="store_true",
+                        help="start the macro words of the replay at zero instead of X")
     options = parser.parse_args()
 
     out = options.out.resolve()
@@ -155,6 +157,8 @@ def main():
                    "+progress=256"]
         if check == "replay":
             command += [f"+dump={dump}", f"+clocks={options.clocks}"]
+            if options.ram_zero:
+                command.append("+gate_ram_zero")
         log = out / f"{check}.log"
         code, wall, memory = run(command, log, options.timeout, options.memory_gb)
         passed, failures, summary = result_of(log, check)
