@@ -164,3 +164,12 @@ gate:
 	  --checks $(GATE_CHECKS) --test $(GATE_TEST) --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim \
 	  --horizon $(GATE_HORIZON) --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) \
 	  --memory-gb $(GATE_MEMORY_GB) $(if $(GATE_RAM_ZERO),--ram-zero)
+
+# Word-level Yosys netlist of the small-build top for bringing up make gate without a synthesis:
+# make gate-word-netlist, then make gate NETLIST=$(BUILD_DIR)/gate/bpf_top_word.v
+.PHONY: gate-word-netlist
+GATE_WORD_PASSES = hierarchy -check -top bpf_top; proc; opt_clean; flatten; bwmuxmap; opt_clean; \
+  write_verilog -noattr $(BUILD_DIR)/gate/bpf_top_word.v
+gate-word-netlist:
+	@mkdir -p $(BUILD_DIR)/gate
+	$(YOSYS) -q -l $(BUILD_DIR)/gate/word_netlist.log -p '$(call yosys_read,small); $(GATE_WORD_PASSES)'
