@@ -43,8 +43,13 @@ Features and sign-off steps not built yet
 =========================================
 
 * ``make coverage`` (line, branch and cover-point coverage with exclusions) does not exist yet.
-* ``make pnr`` (layout at both corners) and the gate-level test of the synthesized netlist from X
-  in Icarus have not been set up.
+* ``make pnr`` (layout at both corners) has not been set up.
+* ``make gate`` has not been run on a synthesized netlist of ``bpf_top``, because the whole-top
+  synthesis had not written one in time. Both checks ran on a word-level Yosys netlist of the top
+  instead (Verification, section Gate-level check), and the ASAP7 cell models were compiled and
+  run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth``. The replay on the
+  word-level netlist was stopped near clock 4,000 of 5,767 with one alignment failure from a dump
+  written before its APB clock count was fixed, and no replay has passed yet.
 
 Known weaknesses
 ================
@@ -92,6 +97,17 @@ Known weaknesses
   double-bit error in a candidate word sorted below a null sets the ``ecc`` bit and counts in
   ``CB_UNCORRECTABLE``. The model does not predict that case yet and treats such a flip as outside
   the specification, and no top-level test makes one.
+* In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
+  the expected error of a write only when the testbench applies it, so the dump has no value for
+  it. Reads are checked against the model.
+* The protected RAMs' scrubbers start reading about four clocks after the core reset is released
+  and decide the write-back of a word still at X on X. In ``make gate`` from X, the write enable
+  of every macro and, in the output buffers, the write address go X from clock 20 on, and words
+  of the buffers turn X. The reset check passes because the control outputs stay known. A replay
+  with the macro words at X was run only with a stricter macro model, which turned every word X
+  on an unknown write address, and it showed X on ``out_data_o`` from the first event on (clock
+  809). The replay therefore starts the macro words at zero, a valid codeword. Buffers built from
+  flops still start at X.
 * Verilator applies an asynchronous reset on its edge. With some random initial states the reset
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle

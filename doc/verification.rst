@@ -476,8 +476,8 @@ both resets fall                 200 ps
 An X or Z fails with the signal and the clock. The outputs are sampled half a clock before each
 edge.
 
-Check 2 replays one top-level test (``GATE_TEST``, default ``tb_ties``, 5,767 core clocks and 75
-events). ``make gate`` runs the test through ``make test`` first, then runs its Verilator binary
+Check 2 replays one top-level test (``GATE_TEST``, default ``tb_ties``, 5,767 core clocks with 75
+whole events). ``make gate`` runs the test through ``make test`` first, then runs its Verilator binary
 again with ``+gate_dump=<folder>``, which must pass as well. The hook in
 ``dv/tb/bpf_tb_dump.svh`` then writes two files, 2 ps after every rising edge. ``core.txt`` has one
 line per core clock with the inputs driven after that edge and the model's output for that edge.
@@ -506,3 +506,34 @@ that answers on another edge fails there instead of running out of step with the
 line also carries the core edge count of the Verilator run, which must match, so the two clocks
 keep their phases. ``GATE_CLOCKS=N`` stops the replay after N core clocks for a partial run, which
 is reported as a failure because it did not reach the end of the test.
+
+The replay starts the register-file macros at zero (``GATE_RAM_ZERO``, on by default), a valid
+SECDED codeword, while every flop still starts at X. From X words the scrubbers of the protected
+RAMs decide their write-backs on X, which spreads X through the buffers (see Known issues).
+
+Gate-level results
+------------------
+
+No synthesized netlist of ``bpf_top`` was available, so the checks ran on the word-level netlist
+of ``make gate-word-netlist`` (Yosys after ``proc`` and ``flatten``, the macros as instances).
+That netlist has the behaviour of the RTL, so these runs show that the bench, the dump and the
+replay work, not that a synthesized netlist is correct. The ASAP7 cell models were compiled and
+run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth`` (676 + 537 flops,
+about 9,000 cells), where 10,000 idle core clocks took 104 s. The figures below come from
+``dv/gate/run_gate.py`` on a machine shared with other jobs. The replay ran on a dump whose APB
+lines took the core clock count 2 ps after the APB edge, so one line (APB edge 656) carried a count
+one too high and failed the alignment check. The dump now takes the count on the APB edge itself.
+That change was linted with Verilator but no dump was written with it.
+
+============================== ================================================================
+run                            result
+============================== ================================================================
+Icarus compile, word netlist   930 s, 1.1 GB
+check 1, ``GATE_HORIZON=1024`` passed in 118 s, ``out_valid_o`` high on 453 clocks
+check 2, ``tb_ties``           stopped at the hard stop near clock 4,000 of 5,767 after about
+                               45 min (1.4 clocks per second), with one failure, the APB edge
+                               656 line, see below
+check 2 with one expected word fails at clock 808 with that word, and the stop after
+changed, ``GATE_CLOCKS=812``   812 clocks is reported as a failure
+============================== ================================================================
+

@@ -1,11 +1,13 @@
 // Replay files for the gate-level check, written only with +gate_dump=<folder>
 
 // Both files are sampled 2 ps after a rising edge, once the testbench has driven its inputs and
-// the model has taken the clock. Core edges fall on even and APB edges on odd picoseconds, so no
-// edge of the other domain can slip in between.
+// the model has taken the clock. A core edge can fall inside those 2 ps after an APB edge, so the
+// core clock count of an APB line is taken on the APB edge itself, which never meets a core edge
+// (odd and even picoseconds).
 int dump_core = 0;
 int dump_apb = 0;
 longint dump_apb_edge = 0;
+longint dump_apb_cycle = 0;
 bit dump_access = 0;
 bit dump_read = 0;
 int unsigned dump_addr = 0;
@@ -61,6 +63,7 @@ end
 // between the model values at the setup and the completion edge, as in the checked reads.
 always @(posedge pclk) begin
   if (dump_apb != 0) begin
+    dump_apb_cycle = cycle;
     #2ps;
     begin
       bit access;
@@ -86,7 +89,7 @@ always @(posedge pclk) begin
         end
       end
       $fdisplay(dump_apb, "%0d %0d %b %b %b %b %03h %08h %0d %08h %08h %08h %0d%0d", dump_apb_edge,
-                cycle, presetn, psel, penable, pwrite, paddr, pwdata, kind,
+                dump_apb_cycle, presetn, psel, penable, pwrite, paddr, pwdata, kind,
                 kind == 1 || kind == 2 ? dump_first : 0, last, mask,
                 kind == 1 || kind == 2 ? dump_first_error : 0, last_error);
       dump_access = access;
