@@ -48,7 +48,7 @@ Features and sign-off steps not built yet
   synthesis had not written one in time. Both checks ran on a word-level Yosys netlist of the top
   instead (Verification, section Gate-level check), and the ASAP7 cell models were compiled and
   run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth``. The replay on the
-  word-level netlist was stopped near clock 4,000 of 5,767 with one alignment failure from a dump
+  word-level netlist was stopped after clock 3,328 of 5,767 with one alignment failure from a dump
   written before its APB clock count was fixed, and no replay has passed yet.
 
 Known weaknesses

@@ -530,8 +530,8 @@ run                            result
 ============================== ================================================================
 Icarus compile, word netlist   930 s, 1.1 GB
 check 1, ``GATE_HORIZON=1024`` passed in 118 s, ``out_valid_o`` high on 453 clocks
-check 2, ``tb_ties``           stopped at the hard stop near clock 4,000 of 5,767 after about
-                               45 min (1.4 clocks per second), with one failure, the APB edge
+check 2, ``tb_ties``           stopped at the hard stop after clock 3,328 of 5,767 and about
+                               55 min (1.4 clocks per second), with one failure, the APB edge
                                656 line, see below
 check 2 with one expected word fails at clock 808 with that word, and the stop after
 changed, ``GATE_CLOCKS=812``   812 clocks is reported as a failure
