@@ -192,3 +192,35 @@ pnr:
 	$(pnr_flow) finish
 	$(pnr_flow) RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=7_pnr_report run
 	$(PYTHON) syn/pnr_check.py --work $(PNR_DIR)/$(PNR_TOP) --top $(PNR_TOP)
+
+# Gate-level check of a bpf_top netlist in Icarus with the ASAP7 RVT cell models: reset from X,
+# then a replay of GATE_TEST with the model's expected outputs, dumped from its Verilator run.
+# NETLIST defaults to the make synth result of bpf_top. GATE_CHECKS=reset runs the first check
+# only, and GATE_CLOCKS=N stops the replay after N core clocks, which counts as a failure. The
+# replay starts the register-file macros at zero unless GATE_RAM_ZERO is empty.
+GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
+NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
+GATE_TEST ?= tb_ties
+GATE_CHECKS ?= reset,replay
+GATE_HORIZON ?= 1024
+GATE_CLOCKS ?= -1
+GATE_TIMEOUT ?= 2700
+GATE_MEMORY_GB ?= 12
+GATE_RAM_ZERO ?= 1
+
+.PHONY: gate
+gate:
+	$(if $(findstring replay,$(GATE_CHECKS)),$(MAKE) test TEST_FILTER=$(GATE_TEST))
+	$(PYTHON) dv/gate/run_gate.py --netlist $(NETLIST) --out $(BUILD_DIR)/gate \
+	  --checks $(GATE_CHECKS) --test $(GATE_TEST) --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim \
+	  --horizon $(GATE_HORIZON) --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) \
+	  --memory-gb $(GATE_MEMORY_GB) $(if $(GATE_RAM_ZERO),--ram-zero)
+
+# Word-level Yosys netlist of the small-build top for bringing up make gate without a synthesis:
+# make gate-word-netlist, then make gate NETLIST=$(BUILD_DIR)/gate/bpf_top_word.v
+.PHONY: gate-word-netlist
+GATE_WORD_PASSES = hierarchy -check -top bpf_top; proc; opt_clean; flatten; bwmuxmap; opt_clean; \
+  write_verilog -noattr $(BUILD_DIR)/gate/bpf_top_word.v
+gate-word-netlist:
+	@mkdir -p $(BUILD_DIR)/gate
+	$(YOSYS) -q -l $(BUILD_DIR)/gate/word_netlist.log -p '$(call yosys_read,small); $(GATE_WORD_PASSES)'

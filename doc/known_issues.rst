@@ -46,7 +46,12 @@ Features and sign-off steps not built yet
   coverage and what it adds to the figures are therefore unknown.
 * The check of the test plan's cover points (``cp_``) has run only on data from a small trial
   design, because the top-level testbench has no ``cp_`` cover points yet.
-* The gate-level test of the synthesized netlist from X in Icarus has not been set up.
+* ``make gate`` has not been run on a synthesized netlist of ``bpf_top``, because the whole-top
+  synthesis had not written one in time. Both checks ran on a word-level Yosys netlist of the top
+  instead (Verification, section Gate-level check), and the ASAP7 cell models were compiled and
+  run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth``. The replay on the
+  word-level netlist was stopped after clock 3,328 of 5,767 with one alignment failure from a dump
+  written before its APB clock count was fixed, and no replay has passed yet.
 
 Known weaknesses
 ================
@@ -118,6 +123,17 @@ Known weaknesses
   ``regionizer/bpf_region_member.sv``   66.7 %    25.0 %    29-33, 40-46, 51-57
   ===================================== ========= ========= ===================================
 
+* In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
+  the expected error of a write only when the testbench applies it, so the dump has no value for
+  it. Reads are checked against the model.
+* The protected RAMs' scrubbers start reading about four clocks after the core reset is released
+  and decide the write-back of a word still at X on X. In ``make gate`` from X, the write enable
+  of every macro and, in the output buffers, the write address go X from clock 20 on, and words
+  of the buffers turn X. The reset check passes because the control outputs stay known. A replay
+  with the macro words at X was run only with a stricter macro model, which turned every word X
+  on an unknown write address, and it showed X on ``out_data_o`` from the first event on (clock
+  809). The replay therefore starts the macro words at zero, a valid codeword. Buffers built from
+  flops still start at X.
 * Verilator applies an asynchronous reset on its edge. With some random initial states the reset
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle

@@ -1045,6 +1045,7 @@ module bpf_tb;
   `include "bpf_tb_mem.svh"
   `include "bpf_tb_spec.svh"
   `include "bpf_tb_cover.svh"
+  `include "bpf_tb_dump.svh"
 
   always @(posedge pclk) cover_apb_step();
 
