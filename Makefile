@@ -151,10 +151,10 @@ synth-sta:
 # COVERAGE_PLAIN (folder/name globs, such as dv/tb/tb_large) still run their tests, without
 # coverage. Merged data, annotated sources and the missed points go to $(BUILD_DIR)/coverage.
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
-# The large top-level build runs plain, because coverage would about double its 15-minute compile
-# and its RTL differs from the small build's only in the eta rows of the region members, which
-# the large regionizer's unit test reaches
-COVERAGE_PLAIN ?= dv/tb/tb_large
+# The large top-level and regionizer builds run plain, because coverage would more than double
+# their compile times, which already set the length of the run. Their RTL differs from the small
+# builds' only in the eta rows of the region members, which stay missed.
+COVERAGE_PLAIN ?= dv/tb/tb_large dv/unit/regionizer/regionizer_large
 BUILD_TIMEOUT ?= 1800
 
 .PHONY: coverage

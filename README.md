@@ -48,13 +48,17 @@ make coverage weights formal mutants
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
 | `make elab` | Yosys (read_slang) on both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit, formal-harness and top-level test (Verilator, assertions on, fixed seeds), builds and tests sharing the cores |
+| `make coverage` | the tests of `make test` built with line, branch and user coverage (the large top-level build without it); fails as `make test` does, below 90 % of the RTL's lines or branches after the exclusions in `dv/coverage/`, or on a test plan cover point (`cp_*`) never hit |
 | `make weights` | the pile-up term and weights of the reference model against double precision with NumPy |
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator and commit copy |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
+| `make pnr` | layout of one unit with the stock OpenROAD flow, then a check of routing, DRC, and setup and hold slack at both corners (outside CI) |
+| `make gate` | a `bpf_top` netlist in Icarus: reset from X with every control output known, and a replay of a top-level test against the model's outputs (outside CI) |
 
 Tools: Verilator 5, slang, Verible, Yosys with read_slang, SymbiYosys and eqy, Python 3 with
-NumPy, and for `make synth` the OpenROAD flow scripts with the ASAP7 platform.
+NumPy, for `make synth` and `make pnr` the OpenROAD flow scripts with the ASAP7 platform, and for
+`make gate` Icarus Verilog.
 
 ## Measured results
 
