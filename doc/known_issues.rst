@@ -10,7 +10,8 @@ without failing it.
 Failing tests
 =============
 
-None. The last complete run of ``make test`` passed all 151 tests.
+None. The last complete run of ``make coverage``, which runs every test of ``make test``, passed all
+161 tests.
 
 Missed targets
 ==============
@@ -21,31 +22,32 @@ Missed targets
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
-* Synthesis and slow-corner timing have been run on single units only. A hierarchical synthesis
-  of the whole small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) with the
-  reworked pile-up lane was stopped after 48 minutes, before technology mapping by ABC had
-  started, and a flat synthesis of the large-build regionizer alone takes about 45 minutes of
-  Yosys time, so the whole block has no cell count or slack yet. The region engine of the small
-  build (``make synth SYNTH_TOP=bpf_region_engine``) gives 349,788 cells and +447 ps. The global
-  sorter with the large-build parameters (``make synth SYNTH_TOP=bpf_global_sorter
-  SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) gives 174,198 cells and +732.4 ps. The
-  same run of the vertex finder was still in technology mapping by ABC after about 85 minutes on
-  a loaded machine, so it has no result.
-* CI aims at ten minutes for lint, elaboration and tests, and at half an hour once coverage,
-  formal and mutants join. ``make test`` took 746 s and the whole ``.ci/run`` 30 min 11 s on a
-  clean clone. Most of the time goes into compiling the two top-level testbenches and the unit
-  testbenches, and ``make mutants`` (842 s) compiled one unit testbench per row. Its rows now
-  copy the objects that their fault leaves unchanged (Verification, section Mutants).
+* The whole small-build top fails setup at the slow corner. Its hierarchical synthesis
+  (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``, on the design before the link state
+  machine change) gives 1,684,442 cells and a worst slack of -2,267.6 ps (total -61.6 ns). Every
+  one of the ten worst paths runs from the APB reset synchronizer (``u_apb_reset``) through its
+  reset net, which is unbuffered before placement and loads every flop of the APB domain, into
+  the combinational ``pready_o``, ``pslverr_o`` and ``prdata_o``. The worst input path,
+  ``bc0_i`` through the timebase into the error word register of ``u_error_ctrl``, fails by
+  34.9 ps with the 30 % input delay of the constraints, and the worst register-to-register path
+  has +507.4 ps. Neither failing path has been fixed in the RTL yet. The run took 3 h 42 min on a
+  shared machine, 72 % of it in ABC, because the slang front end gives every instance a module of
+  its own, so each of the 96 pile-up lanes is mapped again. The large build has no whole-block
+  result, and its vertex finder alone (``make synth SYNTH_TOP=bpf_vertex_finder
+  SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) was stopped after 1 h 35 min in technology
+  mapping. The global sorter with the large-build parameters gives 174,198 cells and +732.4 ps.
+* CI aims at half an hour with coverage, formal and mutants. A clean-clone run took about
+  46 minutes beside a whole-block synthesis: lint, elaboration and ``make coverage`` 35 min 36 s,
+  and ``make weights formal mutants`` 10 min 42 s in a second clone. The coverage builds of the
+  small top-level testbench and of the units take about twice the CPU time of plain builds.
 
 Features and sign-off steps not built yet
 =========================================
 
-* ``make coverage`` has not been run over the whole suite in one piece. The figures in the
-  verification plan (section Coverage) merge the small top-level build with part of the unit
-  builds, and the large top-level build has not been built with coverage. Its build time with
-  coverage and what it adds to the figures are therefore unknown.
-* The check of the test plan's cover points (``cp_``) has run only on data from a small trial
-  design, because the top-level testbench has no ``cp_`` cover points yet.
+* ``make coverage`` builds the large top-level testbench and the large regionizer's unit test
+  without coverage, to keep CI near its aim, so the eta rows of ``bpf_region_member.sv`` that only
+  the large build has stay missed, and the cover point ``cp_output_full`` (128 output ranks
+  filled), which only the large build can reach, is excluded.
 * ``make gate`` has not been run on a synthesized netlist of ``bpf_top``, because the whole-top
   synthesis had not written one in time. Both checks ran on a word-level Yosys netlist of the top
   instead (Verification, section Gate-level check), and the ASAP7 cell models were compiled and

@@ -71,42 +71,65 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 151 passed, 0 failed: unit tests of every unit, 14 formal-harness runs, 40 top-level tests on the small build and 15 on the large build; 746 s | `make test` |
-| formal proofs | all pass | 8 of 8 pass, 6 unbounded proofs, one bounded check to depth 40 and its cover run; 48 s | `make formal` |
-| mutants | killed, proved equal, or at most two waived | 27 killed, 1 proved equal with eqy, 2 waived, 0 survived; 842 s | `make mutants` |
-| CI time | under 60 minutes | 30 min 11 s on a clean clone with an empty HOME | `.ci/run` |
+| tests | all pass | 161 passed, 0 failed: unit tests of every unit, formal-harness runs, the small and large top-level builds | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.2 %, branches 97.7 % after 5 exclusions; 54 of 55 cover points hit, `cp_output_full` excluded with its reason | `make coverage` |
+| formal proofs | all pass | 8 of 8 pass, 6 unbounded proofs, one bounded check to depth 40 and its cover run | `make formal` |
+| mutants | killed, proved equal, or at most two waived | 27 killed, 2 proved equal with eqy (M01, M31), 1 waived (M28), 0 survived | `make mutants` |
+| CI time | aim of half an hour | about 46 min on a clean clone with an empty HOME: lint, elaboration and `make coverage` 35 min 36 s, then weights, formal and mutants 10 min 42 s in a second clean clone, both beside a synthesis run | `.ci/run` |
 
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
-usual optimisation. In the CI run above its build took 515 s of wall time and 989 s of CPU time,
-against an aim of 15 minutes, and the small testbench took 342 s.
+usual optimisation. In the CI run above its build took 1,017 s of wall time and 1,325 s of CPU
+time, against an aim of 15 minutes, and the small testbench with coverage took 828 s.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
-(WC) against the 2.268 ns clock, before placement. These are synthesis-only figures of single
-units, flat (`make synth SYNTH_TOP=<module>`, with `SYNTH_LIST=rtl/bpf_large.f
-SYNTH_PARAMS="LARGE 1"` for the large build). No placement, routing or hold analysis has been
-run. The whole top level has no result: a hierarchical synthesis of the small build was stopped
-after 48 minutes, before technology mapping (see `doc/known_issues.rst`).
+(WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
+units (`make synth SYNTH_TOP=<module>`, with `SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"`
+for the large build). No placement-aware timing or hold analysis is in these figures. The whole
+small-build top, synthesized hierarchically and timed flat (`make synth SYNTH_TOP=bpf_top
+SYNTH_HIERARCHICAL=1`, 3 h 42 min on a shared machine, on the design before the link state
+machine change), has 1,684,442 cells (220,028 um2, 29 % of it sequential) and fails setup at WC:
+
+| path group | worst setup slack at WC | path |
+|---|---|---|
+| register to output | -2,268 ps | the APB reset synchronizer (`u_apb_reset`) through its unbuffered reset net into `pslverr_o`, `prdata_o` and `pready_o`; all ten worst paths of the block are of this kind |
+| input to register | -35 ps | `bc0_i` through the timebase into the error word register of `u_error_ctrl` |
+| register to register | +507 ps | `u_timebase` to `u_error_ctrl` |
+| input to output | +3,566 ps | `paddr_i` to `prdata_o` |
+| clock crossings | +2,070 ps | APB read address into the core read bridge, bounded by the constraints |
+
+The failing paths are listed in `doc/known_issues.rst` and have not been fixed yet.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
 | bpf_regionizer | large | 512,277 | +1,124 ps |
 | bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | small | 349,788 | +447 ps, the ten worst paths inside pile-up lanes |
-| bpf_ingress | large | 48,742 (32 register-file macros) | -321 ps, a combinational path from `cfg_i` to `link_state_now_o`; every register-to-register path +620 ps |
-| bpf_error_ctrl | large | 37,830 | +862 ps |
-| bpf_output_framer | either | 6,462 (4 register-file macros) | +971 ps |
-| bpf_register_block | small | 26,375 | +839 ps, clock crossings bounded and met |
+| bpf_global_sorter | large | 174,198 | +732 ps |
+| bpf_ingress | large | 63,492 (32 register-file macros) | +82 ps, from `cfg_i` into a link state machine's look-ahead count; `cfg_i` to `link_state_now_o` +104 ps |
 | bpf_region_sorter | small | 50,185 | +947 ps |
-| bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +342 ps |
-| bpf_merge_node (global sorter node) | either | 9,237 | +971 ps |
-| bpf_global_sorter | small | 54,013 | +732 ps |
+| bpf_error_ctrl | large | 37,830 | +862 ps |
+| bpf_register_block | small | 26,375 | +839 ps, clock crossings bounded and met |
+| bpf_tkcalo_linker | either | 14,018 | +982 ps |
+| bpf_timebase | small | 10,280 | +351 ps, from `bc0_i` to `sched_o` |
 | bpf_pu_alpha | either | 9,639 | +803 ps |
+| bpf_merge_node (global sorter node) | either | 9,237 | +971 ps |
+| bpf_output_framer | either | 6,462 (4 register-file macros) | +971 ps |
+| bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +342 ps |
 | bpf_vertex_divider | either | 3,080 | +857 ps |
-| bpf_tkcalo_linker | either | 13,975 | +959 ps |
+| bpf_vertex_finder | large | no result, stopped after 1 h 35 min in technology mapping | |
 
 In the large regionizer the region store flops take 72,792 cells (14 %) and the write
 multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout buffers, counted
-on the synthesized netlist. The last five rows come from an earlier run. Of those units, the
-global sorter (wider per-event counts) and the track-calorimeter linker (shared closest-match
-lanes) have changed since and have not been synthesized again.
+on the synthesized netlist. The output framer gives 7,905 cells in the synthesis step of its
+layout (`make pnr PNR_TOP=bpf_output_framer`) with the current RTL, against 6,462 in the earlier
+run of the table.
+
+Layout with the stock OpenROAD flow (`make pnr PNR_TOP=<module>`, small-build file list), signed
+off at both corners. Only these two units have been laid out. The others are listed with their
+reasons in `doc/known_issues.rst`.
+
+| module | cells after layout | worst setup slack, WC | worst hold slack, WC / BC | DRC | unrouted nets |
+|---|---|---|---|---|---|
+| bpf_pu_lane | 3,144 | +275.8 ps | +12.9 ps / +29.1 ps | 0 | 0 |
+| bpf_vertex_divider | 3,450 | +795.4 ps | +20.1 ps / +29.3 ps | 0 | 0 |
 
 What is not built yet, and every failing test, is listed in `doc/known_issues.rst`.
