@@ -49,7 +49,7 @@ Features and sign-off steps not built yet
   the large build has stay missed, and the cover point ``cp_output_full`` (128 output ranks
   filled), which only the large build can reach, is excluded.
 * ``make gate`` has not been run on a synthesized netlist of ``bpf_top``, because the whole-top
-  synthesis had not written one in time. Both checks ran on a word-level Yosys netlist of the top
+  synthesis wrote its netlist only after the gate-level bench had been brought up. Both checks ran on a word-level Yosys netlist of the top
   instead (Verification, section Gate-level check), and the ASAP7 cell models were compiled and
   run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth``. The replay on the
   word-level netlist was stopped after clock 3,328 of 5,767 with one alignment failure from a dump

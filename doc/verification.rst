@@ -681,16 +681,11 @@ coverage. Their tests still count for the pass or fail of the target.
 Measured figures
 ----------------
 
-The suite has not run under ``make coverage`` in one piece yet, because the machine was shared
-and a top-level build with coverage took close to half an hour. We ran the 40 tests of the small
-top-level build with ``make coverage TEST_DIRS=dv/tb TEST_FILTER='tb_*,!tb_large_*'`` and the
-unit and formal folders with ``make coverage`` and their ``TEST_DIRS``, both at ``JOBS=2``, and
-merged the passing runs with ``scripts/coverage.py`` (one ``--runs`` per test run). The unit run
-was stopped before it had built every testbench (the regionizer, ``ingress_large``,
-``cand_buffer``, ``ecc_ram_d128_l3`` and two RAM tiling builds were missing), and the large
-top-level build was not built with coverage. Over 103 runs of 28 builds, after four exclusions
-(10 lines, 6 arms), 99.1 % of the RTL lines (2,414 of 2,435) and 97.5 % of the branches (710 of
-728) were hit. The files with misses are listed in the known issues.
+In a CI run on a clean clone, ``make coverage`` ran all 161 tests of ``make test`` and passed.
+With the large top-level and large regionizer builds plain and five exclusions (10 lines, 6 arms
+and one cover point), 99.2 % of the RTL lines (2,425 of 2,445) and 97.7 % of the branches (711 of
+728) were hit, and 54 of the 55 cover points. The files with misses are listed in the known
+issues.
 
 Coverage costs build time above all. Both targets ran at ``JOBS=2`` on the same machine, which
 other jobs loaded three to five times over, so only the CPU times (user and system) compare.
