@@ -71,7 +71,7 @@ that window is the first access after the core reset.
 APB reset alone
 ---------------
 
-While the APB domain is in reset, including the two ``pclk_i`` cycles after ``presetn_i``
+While the APB domain is in reset, including the three ``pclk_i`` cycles after ``presetn_i``
 deasserts, ``PREADY`` is low. A transfer that starts in that window is held with wait states and
 completes normally once the domain is out of reset, so an access in the first cycle after reset
 works. The shadow registers return to their reset values. The core keeps running on its active

@@ -103,8 +103,21 @@ module bpf_apb_regs
   logic locked;
   bpf_data_t local_rdata;
 
+  // Response enable, a flop of its own that rises on the first pclk_i edge after reset. The
+  // outputs and the access decode hang on it rather than on the reset net, which fans out to
+  // every register of the domain.
+  logic resp_en_q;
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      resp_en_q <= 1'b0;
+    end else begin
+      resp_en_q <= 1'b1;
+    end
+  end
+
   assign word_addr = {paddr_i[ADDR_W-1:2], 2'b00};
-  assign access = psel_i && penable_i;
+  assign access = psel_i && penable_i && resp_en_q;
   assign core_space = word_addr >= CORE_BASE;
   assign locked = commit_state_q != COMMIT_IDLE;
 
@@ -205,7 +218,7 @@ module bpf_apb_regs
     pslverr_o = 1'b0;
     prdata_o  = '0;
     if (!access) begin
-      pready_o = presetn_i;
+      pready_o = resp_en_q;
     end else if (pwrite_i) begin
       pslverr_o = write_error;
     end else if (!core_space) begin
@@ -217,11 +230,6 @@ module bpf_apb_regs
       prdata_o = read_data_i;
     end else begin
       pready_o = 1'b0;
-    end
-    if (!presetn_i) begin
-      pready_o  = 1'b0;
-      pslverr_o = 1'b0;
-      prdata_o  = '0;
     end
   end
 

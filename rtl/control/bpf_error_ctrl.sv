@@ -1,6 +1,7 @@
 // Error and recovery controller: per-event error words, saturating counters and core register
 // reads. A ring of eight error words is indexed by the sequence number of the event tag; an
-// entry is reloaded with the timebase flags at the slot start of its sequence number, the unit
+// entry is reloaded with the timebase flags on the clock after the slot start of its sequence
+// number, from a register that keeps the bc0 input off the path into the ring, the unit
 // reports OR their bits into the entry of their tag, and the framer gets the entry on the clock
 // after its frame strobe. Counter increments are registered once and then added, and CTRL.CLEAR
 // zeroes both the counters and the registered increments, so an increment on the clear clock is
@@ -97,14 +98,35 @@ module bpf_error_ctrl
     end
   end
 
+  // Slot start and its flags, registered. No report of an event comes on its slot start clock
+  // (IngressNotOnReuse, SorterNotOnReuse), and a report on the clock after it is ORed into the
+  // entry after the reload, so the reload a clock late changes no error word.
+  logic start_q;
+  bpf_tag_t start_tag_q;
+  bpf_tb_flags_t start_flags_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_q <= 1'b0;
+      start_tag_q <= '0;
+      start_flags_q <= '0;
+    end else begin
+      start_q <= sched_i.slot_start.pulse;
+      if (sched_i.slot_start.pulse) begin
+        start_tag_q   <= sched_i.slot_start.tag;
+        start_flags_q <= tb_flags_i;
+      end
+    end
+  end
+
   always_comb begin
     ring_d = ring_q;
 
-    if (sched_i.slot_start.pulse) begin
-      ring_d[sched_i.slot_start.tag.seq] = '0;
-      ring_d[sched_i.slot_start.tag.seq].skipped = tb_flags_i.skipped;
-      ring_d[sched_i.slot_start.tag.seq].resync = tb_flags_i.resync;
-      ring_d[sched_i.slot_start.tag.seq].bc0_error = tb_flags_i.bc0_error;
+    if (start_q) begin
+      ring_d[start_tag_q.seq] = '0;
+      ring_d[start_tag_q.seq].skipped = start_flags_q.skipped;
+      ring_d[start_tag_q.seq].resync = start_flags_q.resync;
+      ring_d[start_tag_q.seq].bc0_error = start_flags_q.bc0_error;
     end
 
     if (ingress_valid_i) begin

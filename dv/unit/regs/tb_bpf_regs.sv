@@ -736,8 +736,10 @@ module tb_bpf_regs;
     end
     presetn_in = 1'b1;
     model_apb_reset();
-    @(negedge pclk);
-    check("PREADY low in the two clocks after reset", pready == 1'b0);
+    repeat (2) begin
+      @(negedge pclk);
+      check("PREADY low in the three clocks after reset", pready == 1'b0);
+    end
     @(negedge pclk);
     check("held access completes in the first clock after reset",
           pready == 1'b1 && prdata == ID_VALUE && !pslverr);
