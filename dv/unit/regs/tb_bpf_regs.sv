@@ -150,6 +150,16 @@ module tb_bpf_regs;
     end
   endtask
 
+  // Clocks in which a commit request waits for the last acknowledge to fall
+  int unsigned ack_waits = 0;
+
+  always @(posedge pclk) begin
+    if (prst_n && dut.u_apb_regs.locked && !dut.u_apb_regs.commit_req_q &&
+        dut.u_apb_regs.commit_ack) begin
+      ack_waits++;
+    end
+  end
+
   // Core clock monitor: flips, bank writes and control pulses
   longint unsigned clocks = 0;
   longint unsigned last_flip = 0;
@@ -500,6 +510,7 @@ module tb_bpf_regs;
     int start_flips;
     int start_writes;
     int start_pulses;
+    int unsigned start_waits;
     static
     bpf_addr_t
     unmapped_core[7] = '{12'h408, 12'h4FC, 12'h738, 12'h73C, 12'h750, 12'h800, 12'hFFC};
@@ -874,6 +885,37 @@ module tb_bpf_regs;
       repeat (12) @(posedge pclk);
       read_local_expect(REG_STATUS);
       wait_core_up();
+    end
+
+    // Each commit written as soon as the last one's request drops, with an orbit start in
+    // between. With pclk faster than the core clock the acknowledge is then still high, and the
+    // second copy only lands if the request waits for it to fall.
+    phase = "commit after commit";
+    start_waits = ack_waits;
+    for (int n = 0; n < 4; n++) begin
+      randomize_shadows(10);
+      write_model(REG_PU_ZCUT, ~m_reg[REG_PU_ZCUT/4]);
+      expected = model_cfg();
+      start_flips = flips;
+      start_writes = bank_writes;
+      commit();
+      @(negedge dut.u_apb_regs.commit_req_q);
+      fork
+        write_expect(REG_CTRL, 32'h1, 1'b0);
+        pulse_orbit_start();
+      join
+      m_pending = 1'b1;
+      wait_commit();
+      wait_clocks(4);
+      check("flip between the two commits", flips == start_flips + 1);
+      check("both banks hold the commit", cfg[0] == expected && cfg[1] == expected);
+      check("one copy into each bank", bank_writes == start_writes + 2);
+      read_local_expect(REG_STATUS);
+    end
+    $display("commit requests waited %0d pclk cycles for the last acknowledge to fall",
+             ack_waits - start_waits);
+    if (pclk_period < ClkPeriod) begin
+      check("a commit request waited for the acknowledge", ack_waits > start_waits);
     end
 
     // Both resets together leave STATUS clear
