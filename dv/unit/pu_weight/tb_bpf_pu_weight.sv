@@ -99,6 +99,7 @@ module tb_bpf_pu_weight;
   // Event generation, one object for the whole run
   class pu_factory;
     logic [2:0] next_seq = '0;
+    int unsigned lone_lane_flat = 0;
 
     function int rand_range(int low, int high);
       return low + int'($urandom_range(high - low));
@@ -420,6 +421,21 @@ module tb_bpf_pu_weight;
       return ev;
     endfunction
 
+    // A single neighbour in one track slot, so that its lane's term alone makes the sum. The
+    // median sits one RMS below alpha to keep the weight near 0.68, away from both limits.
+    function pu_event lone_lane_event(int lane);
+      pu_event ev;
+      ev = empty_event($sformatf("lane %0d alone", lane));
+      set_track(ev, lane, rand_range(20, 3000), 40, 60, vertex_z(ev));
+      set_neutral(ev, 0, 900, 50, 70);
+      model_run(ev);
+      ev.cfg.pu_median[0] = ALPHA_W'(pum_alpha(0) - 65536);
+      ev.cfg.pu_invrms[0] = 16'd16384;
+      model_run(ev);
+      if (ev.expected[CAP_TRACK].weight inside {0, 256}) lone_lane_flat++;
+      return ev;
+    endfunction
+
     function pu_event saturated_event();
       pu_event ev;
       ev = random_event(1'b0);
@@ -679,6 +695,17 @@ module tb_bpf_pu_weight;
     run_until_room();
     schedule(factory.pt_min_event(1), SLOT_CLOCKS);
     drain();
+
+    // Every lane on its own
+    for (int lane = 0; lane < CAP_TRACK; lane++) begin
+      run_until_room();
+      schedule(factory.lone_lane_event(lane), SLOT_CLOCKS);
+    end
+    drain();
+    if (factory.lone_lane_flat != 0) begin
+      board.errors++;
+      $display("error: %0d lone lane events expect weight 0 or 256", factory.lone_lane_flat);
+    end
 
     // Random regions, back to back and spaced
     for (int unsigned k = 0; k < random_events; k++) begin
