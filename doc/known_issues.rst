@@ -110,20 +110,31 @@ Known weaknesses
   within 10 minutes. The commit copy of ``bpf_cfg_ctrl`` is checked only to a depth of 40 clocks,
   which does not reach the end of its flip guard. The global sorter as a whole and separate
   resets of the two clock domains are not proved.
-* Lines and branches that no test reaches, from the merged run in the verification plan
-  (section Coverage), by file with the file's line and branch figures. The eta rows of
-  ``bpf_region_member.sv`` exist in the large build alone, whose regionizer and top-level
-  builds were not in that run.
+* Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
+  ``return``, although the arm runs, so ``make coverage`` reports the arm and its lines as missed.
+  Every miss left in the unit runs below is of this kind. The call counts show that the tests
+  take these arms. In the link stage tests about 3.4 million of the 4.1 million calls of
+  ``clamp_mag`` take its clamp, and a coverage compile of ``bpf_region_member`` alone in the
+  large build, run outside the test list, counted none of its eta rows although objects reached
+  all three. ``link_stage_dr2``, ``pu_weight`` and ``regionizer_large`` check the results of these
+  arms. We do not exclude them, because the exclusions hold only what no stimulus reaches, and
+  coverage of the large regionizer build would not lift them either. Written with a result
+  variable and ``if``/``else``, these functions would be counted.
 
   ===================================== ========= ========= ===================================
   file                                  lines     branches  missed places (lines)
   ===================================== ========= ========= ===================================
-  ``control/bpf_apb_regs.sv``           100.0 %   98.1 %    320
   ``engine/bpf_link_dr2.sv``            83.3 %    70.0 %    41-42, 47-48
-  ``engine/bpf_link_stage.sv``          99.4 %    97.9 %    136
   ``engine/bpf_pu_weight.sv``           98.7 %    97.6 %    250-251
   ``regionizer/bpf_region_member.sv``   66.7 %    25.0 %    29-33, 40-46, 51-57
   ===================================== ========= ========= ===================================
+
+  The figures come from ``make coverage TEST_FILTER='link_stage*,pu_weight*,regs*,engine*'
+  JOBS=2`` and, for ``bpf_region_member.sv``, ``make coverage TEST_FILTER='regionizer_small*'
+  JOBS=2``. In the same runs ``bpf_apb_regs.sv`` and ``bpf_link_stage.sv`` had no miss. The
+  clean-clone run had reported line 136 of ``bpf_link_stage.sv`` missed, which the link stage
+  tests take with limits above 30, and the top-level build gives that line the same coverage
+  points, so the cause of that miss is not known.
 
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for

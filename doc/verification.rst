@@ -659,6 +659,13 @@ exclusion takes only missed points, so a reached line is never hidden. An exclus
 reason, or one that takes no missed point, fails the target. We exclude only what no stimulus
 can reach, such as the default arm of a case that already names every value.
 
+Verilator 5.052 does not count an ``if`` or ``case`` arm of a function that ends in ``return``.
+In ``if (value > PHI_MAX) return value - PHI_PERIOD;`` the ``if`` arm reads zero however often
+it is taken, while the same test written with a result variable and ``else`` is counted. Such
+arms are reached, so we leave them missed rather than excluded, and the known issues list them.
+To see whether one is taken, compare its function's call count with the count of the opposite
+arm in ``annotated/``.
+
 Output
 ------
 
@@ -686,6 +693,19 @@ With the large top-level and large regionizer builds plain and five exclusions (
 and one cover point), 99.2 % of the RTL lines (2,425 of 2,445) and 97.7 % of the branches (711 of
 728) were hit, and 54 of the 55 cover points. The files with misses are listed in the known
 issues.
+
+Three unit cases were added after that run for the misses it showed. ``link_stage_dr2`` drives
+``bpf_link_dr2`` alone with every phi and eta difference, every pair of differences from -33 to
+33 and 60,000 random pairs, and checks each distance against the linking model's ``distance2``
+with each coordinate above 30 counted as 31. The register test writes ``CTRL.COMMIT`` again as
+soon as the last request drops, with an orbit start in between, and checks that both banks
+then hold the commit. ``regs_large_faster_apb`` (pclk period 1.37 ns) is the test in which the
+request waits for the last acknowledge to fall. ``pu_weight`` weighs one neutral against a
+single neighbour in each of the 32 track slots in turn. Only the selected tests were run
+again, with ``make coverage TEST_FILTER='link_stage*,pu_weight*,regs*,engine*' JOBS=2``, and
+every one passed. A run filtered like this fails the target as a whole, because the exclusions
+of files outside it take no missed point and the top-level cover points have no data. The
+per-file figures are in the known issues.
 
 Coverage costs build time above all. Both targets ran at ``JOBS=2`` on the same machine, which
 other jobs loaded three to five times over, so only the CPU times (user and system) compare.
