@@ -102,18 +102,18 @@ module bpf_error_ctrl
   // (IngressNotOnReuse, SorterNotOnReuse), and a report on the clock after it is ORed into the
   // entry after the reload, so the reload a clock late changes no error word.
   logic start_q;
-  bpf_tag_t start_tag_q;
+  logic [$bits(sched_i.slot_start.tag.seq)-1:0] start_seq_q;
   bpf_tb_flags_t start_flags_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= 1'b0;
-      start_tag_q <= '0;
+      start_seq_q <= '0;
       start_flags_q <= '0;
     end else begin
       start_q <= sched_i.slot_start.pulse;
       if (sched_i.slot_start.pulse) begin
-        start_tag_q   <= sched_i.slot_start.tag;
+        start_seq_q   <= sched_i.slot_start.tag.seq;
         start_flags_q <= tb_flags_i;
       end
     end
@@ -123,10 +123,10 @@ module bpf_error_ctrl
     ring_d = ring_q;
 
     if (start_q) begin
-      ring_d[start_tag_q.seq] = '0;
-      ring_d[start_tag_q.seq].skipped = start_flags_q.skipped;
-      ring_d[start_tag_q.seq].resync = start_flags_q.resync;
-      ring_d[start_tag_q.seq].bc0_error = start_flags_q.bc0_error;
+      ring_d[start_seq_q] = '0;
+      ring_d[start_seq_q].skipped = start_flags_q.skipped;
+      ring_d[start_seq_q].resync = start_flags_q.resync;
+      ring_d[start_seq_q].bc0_error = start_flags_q.bc0_error;
     end
 
     if (ingress_valid_i) begin

@@ -37,17 +37,30 @@ module bpf_link_dr2
   logic  [SquareW-1:0] square_phi;
   logic  [        2:0] valid_q;
 
+  // The functions set a result rather than return early, because Verilator's coverage does not
+  // count an arm that ends in a return.
   function automatic diff_t wrap_phi(diff_t value);
-    if (value > diff_t'(PHI_MAX)) return value - diff_t'(PHI_PERIOD);
-    if (value < diff_t'(PHI_MIN)) return value + diff_t'(PHI_PERIOD);
-    return value;
+    diff_t wrapped;
+    if (value > diff_t'(PHI_MAX)) begin
+      wrapped = value - diff_t'(PHI_PERIOD);
+    end else if (value < diff_t'(PHI_MIN)) begin
+      wrapped = value + diff_t'(PHI_PERIOD);
+    end else begin
+      wrapped = value;
+    end
+    return wrapped;
   endfunction
 
   function automatic mag_t clamp_mag(diff_t value);
+    mag_t magnitude;
     if (value > diff_t'(LINK_LIMIT_MAX) || value < -diff_t'(LINK_LIMIT_MAX)) begin
-      return mag_t'(MagOut);
+      magnitude = mag_t'(MagOut);
+    end else if (value < 0) begin
+      magnitude = mag_t'(-value);
+    end else begin
+      magnitude = mag_t'(value);
     end
-    return value < 0 ? mag_t'(-value) : mag_t'(value);
+    return magnitude;
   endfunction
 
   // Differences

@@ -247,10 +247,13 @@ module bpf_pu_weight
   function automatic logic [PU_SUM_W-1:0] tree_input(input logic [NumNodes-1:0][PU_SUM_W-1:0] nodes,
                                                      input logic [NumLanes-1:0][TermW-1:0] leaves,
                                                      input int unsigned position);
+    logic [PU_SUM_W-1:0] value;
     if (position >= NumNodes) begin
-      return PU_SUM_W'(leaves[position-NumNodes]);
+      value = PU_SUM_W'(leaves[position-NumNodes]);
+    end else begin
+      value = nodes[position];
     end
-    return nodes[position];
+    return value;
   endfunction
 
   always_ff @(posedge clk_i) begin

@@ -25,37 +25,47 @@ module bpf_region_member
   localparam int signed SectorWidth = 2 * PHI_SECTOR_HALF;
 
   // Wrap once by a full turn
+  // The functions set a result rather than return early, because Verilator's coverage does not
+  // count an arm that ends in a return.
   function automatic int wrap(input int value);
+    int wrapped;
     if (value < PHI_MIN) begin
-      return value + PHI_PERIOD;
+      wrapped = value + PHI_PERIOD;
+    end else if (value > PHI_MAX) begin
+      wrapped = value - PHI_PERIOD;
+    end else begin
+      wrapped = value;
     end
-    if (value > PHI_MAX) begin
-      return value - PHI_PERIOD;
-    end
-    return value;
+    return wrapped;
   endfunction
 
   // Eta bands of a region row
   function automatic logic eta_core(input int row, input int eta);
+    logic in_band;
     if (NumRows == 1) begin
-      return 1'b1;
+      in_band = 1'b1;
+    end else begin
+      case (row)
+        0: in_band = eta < -ETA_EDGE;
+        1: in_band = eta >= -ETA_EDGE && eta < ETA_EDGE;
+        default: in_band = eta >= ETA_EDGE;
+      endcase
     end
-    case (row)
-      0: return eta < -ETA_EDGE;
-      1: return eta >= -ETA_EDGE && eta < ETA_EDGE;
-      default: return eta >= ETA_EDGE;
-    endcase
+    return in_band;
   endfunction
 
   function automatic logic eta_extended(input int row, input int eta);
+    logic in_band;
     if (NumRows == 1) begin
-      return 1'b1;
+      in_band = 1'b1;
+    end else begin
+      case (row)
+        0: in_band = eta < -ETA_EDGE + HALO;
+        1: in_band = eta >= -ETA_EDGE - HALO && eta < ETA_EDGE + HALO;
+        default: in_band = eta >= ETA_EDGE - HALO;
+      endcase
     end
-    case (row)
-      0: return eta < -ETA_EDGE + HALO;
-      1: return eta >= -ETA_EDGE - HALO && eta < ETA_EDGE + HALO;
-      default: return eta >= ETA_EDGE - HALO;
-    endcase
+    return in_band;
   endfunction
 
   int phi_wrapped;
