@@ -88,6 +88,11 @@ module bpf_ingress
   assign window_open = slot_start_q.pulse || window_left_q != '0;
   assign window_tag  = slot_start_q.pulse ? slot_start_q.tag : window_tag_q;
 
+  // Link mask of the slot whose window is open
+  logic [MAX_LINKS-1:0] window_mask;
+
+  assign window_mask = cfg_i[window_tag.epoch].link_mask;
+
   // Configuration of the event at its verdict
   logic [MAX_LINKS-1:0] verdict_mask;
   logic [          7:0] verdict_qual_count;
@@ -175,6 +180,7 @@ module bpf_ingress
     logic      [6:0] write_addr;
     bpf_word_t       write_data;
     logic            link_read;
+    logic      [1:0] delivered_half;
 
     // Undelivered links are not read, so their clocks go to the scrubber
     assign link_read = sched_i.row_release.pulse ? deliver[l] : release_q && event_deliver_q[l];
@@ -190,6 +196,7 @@ module bpf_ingress
         .up_i            (up_q[l]),
         .window_open_i   (window_open),
         .window_tag_i    (window_tag),
+        .window_masked_i (window_mask[l]),
         .slot_start_i    (slot_start_q),
         .deadline_i      (deadline_q),
         .requalify_i     (requalify_q),
@@ -211,6 +218,7 @@ module bpf_ingress
         .id_error_o      (id_error[l]),
         .missing_o       (missing[l]),
         .lock_lost_o     (lock_lost[l]),
+        .delivered_half_o(delivered_half),
         .state_o         (link_state_o[l]),
         .state_now_o     (link_state_now_o[l])
     );
@@ -223,6 +231,7 @@ module bpf_ingress
         .write_data_i        (write_data),
         .read_i              (link_read),
         .read_addr_i         (read_addr),
+        .delivered_half_i    (delivered_half),
         .read_data_o         (decoded[l]),
         .read_corrected_o    (read_corrected[l]),
         .read_uncorrectable_o(read_uncorrectable[l]),
@@ -341,7 +350,8 @@ module bpf_ingress
           sched_i.merge,
           sched_i.frame,
           sched_i.out,
-          verdict_mask
+          verdict_mask,
+          window_mask
       };
 
   // Checks

@@ -19,6 +19,7 @@ module bpf_link_lane
     input  logic                       up_i,
     input  logic                       window_open_i,
     input  bpf_tag_t                   window_tag_i,
+    input  logic                       window_masked_i,
     input  bpf_strobe_t                slot_start_i,
     input  bpf_strobe_t                deadline_i,
     input  logic                       requalify_i,
@@ -40,6 +41,7 @@ module bpf_link_lane
     output logic                       id_error_o,
     output logic                       missing_o,
     output logic                       lock_lost_o,
+    output logic            [1:0]      delivered_half_o,
     output bpf_link_state_e            state_o,
     output bpf_link_state_e            state_now_o
 );
@@ -63,6 +65,7 @@ module bpf_link_lane
 
   // Frame in progress
   logic        frame_q;
+  logic        frame_masked_q;
   logic [ 2:0] frame_seq_q;
   logic [ 5:0] count_q;
   logic [31:0] crc_q;
@@ -106,6 +109,7 @@ module bpf_link_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       frame_q <= 1'b0;
+      frame_masked_q <= 1'b0;
       frame_seq_q <= '0;
       count_q <= '0;
       crc_q <= '0;
@@ -113,6 +117,7 @@ module bpf_link_lane
     end else begin
       if (open_frame) begin
         frame_q <= 1'b1;
+        frame_masked_q <= window_masked_i;
         frame_seq_q <= window_tag_i.seq;
         count_q <= '0;
         crc_q <= crc_out;
@@ -151,13 +156,14 @@ module bpf_link_lane
     end
   end
 
-  // Payload writes
+  // Payload writes. A masked link's frames are still checked for its state machine, but their
+  // words stay out of the buffer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_o <= 1'b0;
       write_addr_o <= '0;
     end else begin
-      write_o <= store_word;
+      write_o <= store_word && !frame_masked_q;
       write_addr_o <= {frame_seq_q[0], count_q};
     end
   end
@@ -172,6 +178,7 @@ module bpf_link_lane
   logic verdict_crc;
   logic verdict_id;
   logic verdict_good;
+  logic verdict_deliver;
   logic active;
   logic lock_lost;
 
@@ -180,6 +187,7 @@ module bpf_link_lane
   assign verdict_crc = !verdict_missing && !crc_ok_q[verdict_parity];
   assign verdict_id = !verdict_missing && !verdict_crc && !ids_ok_q[verdict_parity];
   assign verdict_good = !verdict_missing && !verdict_crc && !verdict_id;
+  assign verdict_deliver = !masked_i && active && verdict_good;
 
   // Verdict on the pins' clock, from the trailer the lane takes on this clock
   logic now_parity;
@@ -226,11 +234,27 @@ module bpf_link_lane
       verdict_valid_o <= deadline_i.pulse;
       if (deadline_i.pulse) begin
         verdict_tag_o <= deadline_i.tag;
-        deliver_o <= !masked_i && active && verdict_good;
+        deliver_o <= verdict_deliver;
         crc_error_o <= !masked_i && active && verdict_crc;
         id_error_o <= !masked_i && active && verdict_id;
         missing_o <= !masked_i && (!active || verdict_missing);
         lock_lost_o <= lock_lost;
+      end
+    end
+  end
+
+  // Buffer halves that hold a delivered frame. Any header in the window gives up the half of
+  // its slot, because the frame that follows overwrites it or is abandoned. A masked verdict
+  // gives it up as well, so words left from before the mask stop counting.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      delivered_half_o <= '0;
+    end else begin
+      if (deadline_i.pulse && (masked_i || verdict_deliver)) begin
+        delivered_half_o[verdict_parity] <= verdict_deliver;
+      end
+      if (is_header && window_open_i) begin
+        delivered_half_o[window_tag_i.seq[0]] <= 1'b0;
       end
     end
   end
@@ -245,6 +269,10 @@ module bpf_link_lane
   `BPF_ASSERT(WriteInFrame, store_word |-> frame_q, clk_i, rst_ni)
   `BPF_ASSERT(OneVerdict, $onehot({verdict_good, verdict_missing, verdict_crc, verdict_id}), clk_i,
               rst_ni)
+  `BPF_ASSERT(
+      HalvesApart,
+      deadline_i.pulse && is_header && window_open_i |-> window_tag_i.seq[0] != verdict_parity,
+      clk_i, rst_ni)
   `BPF_ASSERT(FrameTagIsWindow, open_frame |-> window_open_i, clk_i, rst_ni)
   `BPF_ASSERT(NoSlotClearOnCompletion,
               complete && slot_start_i.pulse |-> slot_start_i.tag.seq[0] != frame_seq_q[0], clk_i,

@@ -374,6 +374,8 @@ module tb_bpf_ingress #(
   bpf_link_state_e state_hist        [NumLinks] [      4];
   longint          model_since;
   bit              m_resync;
+  bit              m_half            [NumLinks] [      2];
+  bit              half_hist         [NumLinks] [      2] [2];
   int              resync_first_flag;
   bit              resync_seen;
 
@@ -449,7 +451,26 @@ module tb_bpf_ingress #(
     events.delete();
     model_since = now;
     m_resync = 0;
+    foreach (m_half[l, h]) begin
+      m_half[l][h] = 0;
+      half_hist[l][h] = '{0, 0};
+    end
   endfunction
+
+  // Buffer halves that hold a delivered frame: a header in a slot's window gives up the half of
+  // its sequence parity, a masked verdict gives it up too, and a delivering verdict takes it
+  task automatic model_headers();
+    event_c open;
+    open = null;
+    foreach (events[e])
+      if (now >= events[e].n && now <= events[e].n + DESKEW_WORDS) open = events[e];
+    if (open == null) return;
+    for (int l = 0; l < NumLinks; l++) begin
+      if (link_valid[l] && link_ctrl[l] && link_data[l][63:48] == SYNC_HEADER) begin
+        m_half[l][open.tag.seq[0]] = 0;
+      end
+    end
+  endtask
 
   // Link states and verdicts of one clock
   task automatic model_clock();
@@ -543,6 +564,7 @@ module tb_bpf_ingress #(
 
       if (due != null) begin
         due.deliver[l] = !masked && active_before && v == VERDICT_GOOD;
+        if (masked || due.deliver[l]) m_half[l][due.tag.seq[0]] = due.deliver[l];
         due.missing[l] = !masked && (!active_before || v == VERDICT_MISSING);
         due.crc[l] = !masked && active_before && v == VERDICT_CRC;
         due.id[l] = !masked && active_before && v == VERDICT_ID;
@@ -568,7 +590,11 @@ module tb_bpf_ingress #(
   int unsigned scrub_flips;
   int unsigned scrub_pulses;
 
+  logic [1:0] dut_half[NumLinks];
+
   for (genvar g = 0; g < NumLinks; g++) begin : g_flip
+    assign dut_half[g] = u_dut.g_link[g].delivered_half;
+
     always @(flip_go) begin
       while (flips[g].size() > 0) begin
         flip_t f;
@@ -596,7 +622,7 @@ module tb_bpf_ingress #(
             double_flips++;
           end else begin
             e.flip[l][r] = 1;
-            outstanding_singles[l]++;
+            if (!e.deliver[l] && m_half[l][e.tag.seq[0]]) outstanding_singles[l]++;
             single_flips++;
           end
         end
@@ -610,6 +636,7 @@ module tb_bpf_ingress #(
   bit scrub_test;
   longint scrub_pulse_by;
   int unsigned scrub_pulses_link0;
+  int unsigned scrub_pulses_by_link[NumLinks];
   int unsigned scrub_pulses_at_flip;
 
   task automatic scrub_probe();
@@ -617,6 +644,12 @@ module tb_bpf_ingress #(
     if (!scrub_test || scrub_flips >= 4) return;
     if (!u_dut.g_link[0].u_buffer.u_ecc_ram.scrub_read) return;
     addr = u_dut.g_link[0].u_buffer.u_ecc_ram.scrub_addr_q;
+    // A word the lane is about to replace is the previous frame's, and the race probe covers it
+    if (u_dut.g_link[0].write && u_dut.g_link[0].write_addr == addr) return;
+    if (u_dut.g_link[0].u_lane.store_word &&
+        {u_dut.g_link[0].u_lane.frame_seq_q[0], u_dut.g_link[0].u_lane.count_q} == addr) begin
+      return;
+    end
     for (int i = 0; i + 1 < events.size(); i++) begin
       event_c e;
       e = events[i];
@@ -650,9 +683,8 @@ module tb_bpf_ingress #(
       hit = 1;
     end
     if (!hit) return;
-    // The scrub read finds the flip in the old word and may count it
+    // The old word is not part of a delivered frame, so the scrub read must not count it
     flips[1].push_back('{addr: addr, bit_index: $urandom_range(ECC_WORD_W - 1)});
-    outstanding_singles[1]++;
     race_flips++;
     ->flip_go;
   endtask
@@ -760,10 +792,21 @@ module tb_bpf_ingress #(
     end
     check_resync();
 
+    // The lane's halves run two clocks behind the pins
+    for (int l = 0; l < NumLinks; l++) begin
+      for (int h = 0; h < 2; h++) begin
+        expect_true(
+            $sformatf(
+            "link %0d half %0d delivered %b want %b", l, h, dut_half[l][h], half_hist[l][h][1]),
+            dut_half[l][h] == half_hist[l][h][1]);
+      end
+    end
+
     for (int l = 0; l < NumLinks; l++) begin
       if (scrub_corrected[l]) begin
         scrub_pulses++;
         if (l == 0) scrub_pulses_link0++;
+        scrub_pulses_by_link[l]++;
         outstanding_singles[l]--;
         expect_true($sformatf("scrub correction on link %0d without a flipped word", l),
                     outstanding_singles[l] >= 0);
@@ -859,8 +902,13 @@ module tb_bpf_ingress #(
     #0.1;
 
     if (rst_n) begin
+      model_headers();
       model_clock();
       check_outputs();
+      foreach (m_half[l, h]) begin
+        half_hist[l][h][1] = half_hist[l][h][0];
+        half_hist[l][h][0] = m_half[l][h];
+      end
       foreach (events[i]) if (events[i].w + T_RELEASE == now) inject_flips(events[i]);
       scrub_probe();
       race_probe();
@@ -899,6 +947,7 @@ module tb_bpf_ingress #(
   endtask
 
   `include "tb_bpf_ingress_cut.svh"
+  `include "tb_bpf_ingress_unread.svh"
 
   // Watchdog
   initial begin
@@ -946,6 +995,7 @@ module tb_bpf_ingress #(
       phase_kind[l] = KIND_GOOD;
       only_parity[l] = -1;
       outstanding_singles[l] = 0;
+      scrub_pulses_by_link[l] = 0;
     end
     max_skew = DESKEW_WORDS;
     max_bubbles = 0;
@@ -965,6 +1015,7 @@ module tb_bpf_ingress #(
     next_bc0 = now + 100;
     started  = 1;
     if ($test$plusargs("cut_frame")) cut_frame_scrub();
+    if ($test$plusargs("unread_words")) unread_flips();
 
     // Hunting, qualifying, active: skew 0 to 8 on every link
     run_slots(1);
@@ -1025,18 +1076,25 @@ module tb_bpf_ingress #(
     expect_true("link 3 down", link_state[3] == LINK_DOWN);
     run_slots(6);
 
-    // Masked links get no error bits and no data, and their state machine keeps running
-    cfg_want[0].link_mask[0] = 1'b1;
+    // Masked links get no error bits and no data, and their state machine keeps running. The
+    // mask comes and goes with an epoch, because a bank never changes under its own events.
+    cfg_want[1] = cfg_want[0];
+    cfg_want[1].link_mask[0] = 1'b1;
+    epoch_want = 1'b1;
     phase_kind[0] = KIND_RANDOM;
     error_percent = 50;
     run_slots(10);
     phase_kind[0] = KIND_GOOD;
     error_percent = 0;
     run_slots(4);
-    cfg_want[0].link_mask[0] = 1'b0;
+    epoch_want = 1'b0;
     run_slots(4);
 
     // Epoch 1: QUAL_COUNT and ERR_LIMIT of 0 act as 1, last link masked
+    cfg_want[1] = cfg_want[0];
+    cfg_want[1].qual_count = 8'd0;
+    cfg_want[1].err_limit = 8'd0;
+    cfg_want[1].link_mask[NumLinks-1] = 1'b1;
     epoch_want = 1'b1;
     phase_kind[1] = KIND_RANDOM;
     error_percent = 30;
