@@ -274,6 +274,11 @@ ACTIVE, verdict good                     none
 A link that recovers is ``ACTIVE`` again after ``QUAL_COUNT`` good frames, well within one
 orbit.
 
+The lane of a masked link still checks its frames for the state machine, but stores none of their
+words. The mask that applies to a frame is the one in the bank of its slot's epoch. Every other
+lane stores each payload word as it arrives, so its event buffer also holds the words of frames
+that are later abandoned or get a crc or id verdict. Only delivered payload is read for an event.
+
 Object formats
 ==============
 
@@ -607,6 +612,31 @@ one to its buffer's ``CORRECTED`` counter, at the first read that corrects it, l
 however often it is read before it is written again. Two corrections found on the same clock
 count two. A word counts only once it has been written after the last core reset, so the random
 contents at power-up are never counted.
+
+In the event buffers only the words of delivered frames count. A link's buffer has one half for
+each sequence parity of the slots. A half holds a delivered frame from the verdict at ``W(k)`` that
+delivers the link's payload of a slot ``k`` of its parity. It stops holding one on any of these
+clocks:
+
+* the clock a header arrives in the window of a later slot of that parity, whether or not its
+  frame completes,
+* the verdict ``W(k)`` of a later slot of that parity for which the link is masked,
+* a core reset.
+
+A single-bit error in an event buffer counts only when the read that finds it is on a clock where
+its half holds a delivered frame. A word that the lane is still writing on that clock is not yet
+part of the frame. So the words of abandoned frames, of frames with a crc or id verdict, of frames
+received while the link is not ``ACTIVE`` and of masked links never count, by the release or by
+the scrubber, although the scrubber still corrects them. A masked link's buffer keeps the words of
+its last delivered frames, and they stop counting at the first masked verdict of their parity.
+A word of a delivered frame goes on counting while its link sends no header in the windows of
+that parity and is not masked, for example while the link is down. The scrubber then counts an
+error in it once, unless a header of that parity arrives first.
+
+For example, when link 3 is masked from slot ``k`` on and a bit of row 5 of the frame it delivered
+in slot ``k - 2`` flips on clock ``W(k)``, the scrubber corrects the word within 128 slots and
+``EB_CORRECTED`` does not change. The same flip counts one when link 3 is not masked but is down
+from slot ``k`` on, as long as it stays down until the scrubber has read the word.
 
 Registers
 =========

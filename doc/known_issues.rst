@@ -63,9 +63,19 @@ Known weaknesses
   still in reset, and those that start 35 ns or later as normal. Another phase could move that
   change-over anywhere in the window of the specification, which the test accepts but does not
   exercise.
-* The specification does not say whether the lane of a masked link, or of a frame that is
-  abandoned, writes the event buffer. The count of a single-bit flip there is left open, so no test
-  makes one.
+* A single-bit error in a word of a delivered frame, on a link that then sends no header of that
+  sequence parity, counts only if the scrubber reads the word before the next such header, as the
+  interface specification says. The count depends on where the scrubber is, which an event-level
+  model cannot follow, so the tests flip such a word only where the link stays silent for a whole
+  sweep.
+* The reference model in ``dv/model`` counts every single-bit flip in rows 0 to 61 of an event
+  buffer. The interface specification now leaves out the words of masked links and of abandoned
+  or rejected frames, which the RTL does not count. No top-level test flips a single bit in such a
+  word, so none fails, but the model must follow the rule before one does.
+* The flip window of the event buffer in the microarchitecture starts at ``W + 0``. A frame whose
+  last payload word arrives at ``W - 2`` has that row written on the clock edge after ``W + 0``,
+  so a flip of the row at ``W + 0`` is overwritten. This was found by reasoning about the lane's
+  pipeline and has not been reproduced in a test.
 * ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its

@@ -154,7 +154,8 @@ dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, 
                       without ocr and at half an orbit
 dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID errors, bad control
                       words, link down, the link state machine, masks, ECC flips and scrubbing,
-                      a cut frame alone in its buffer slot
+                      a cut frame alone in its buffer slot, flips that must not count (masked
+                      links, abandoned and rejected frames) and one that must (a silent slot)
 dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overflow, accounting
 dv/unit/vertex        histogram, window ties, floor and fraction, cuts, saturation, no tracks
 dv/unit/link_stage    linking, identities, residuals, ties by input position, the clamp and the

@@ -48,6 +48,7 @@ module bpf_event_buffer
   logic [6:0] scrub_read_addr_q;
   logic [1:0] scrub_half_q;
   logic [2:0] scrub_stale_q;
+  logic [1:0] delivered_half_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -57,15 +58,18 @@ module bpf_event_buffer
     end
   end
 
-  // The lane's last writes of a frame can land on a word the scrubber has just read, while the
+  // The lane's last write of a frame can land on a word the scrubber has just read, while the
   // verdict that takes the half is on its way. The word read was the previous frame's, so it
-  // must not count once the half turns delivered.
+  // must not count once the half turns delivered. The halves are taken one clock late, so that
+  // a read decides on the half as it was on the pins' clock of the read.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_read_addr_q <= '0;
       scrub_half_q <= '0;
       scrub_stale_q <= '0;
+      delivered_half_q <= '0;
     end else begin
+      delivered_half_q <= delivered_half_i;
       scrub_read_addr_q <= scrub_addr_q;
       scrub_half_q <= {scrub_half_q[0], scrub_read_addr_q[6]};
       scrub_stale_q[0] <= write_i && write_addr_i == scrub_addr_q;
@@ -74,7 +78,7 @@ module bpf_event_buffer
     end
   end
 
-  assign scrub_corrected_o = scrub_corrected && delivered_half_i[scrub_half_q[1]] &&
+  assign scrub_corrected_o = scrub_corrected && delivered_half_q[scrub_half_q[1]] &&
       !scrub_stale_q[2];
 
   // Checks
