@@ -106,20 +106,22 @@ row. Only the buffers of delivered links are read, so the scrubber of an undeliv
 the whole slot, and a delivered link's scrubber uses the four read cycles per slot that the
 release leaves idle.
 
-The lane latches the mask bit of the window's epoch with every header and writes nothing while it
-is set, so a masked link's frames are checked but not stored. It also keeps one flag per buffer
-half (``delivered_half``) for the counting rule of the interface specification. A delivering
-verdict sets the flag of its parity, and a masked verdict or any header in the window of a slot of
-that parity clears it. The event buffer gates the scrubber's correction pulse with these flags.
-Because ``bpf_ecc_ram`` does not report the address of a scrub read, the buffer keeps its own copy
-of the scrub address, which steps on every clock without a live read, and an assertion checks it
-against the RAM's. The flags are taken one clock late, so that a read is judged by the flags of the
-pins' clock it was issued on. A scrub read whose word a live write replaces on the same or the next
-clock is never counted, because the word it read belonged to the previous frame. This happens when
-the lane's last write of a frame lands at ``W`` on a word the scrubber has just read.
+When a header opens a frame, the lane latches the link's mask bit from the bank of the window's
+epoch, and a masked frame is checked as usual but none of its words is written. The lane also
+keeps one flag per buffer half (``delivered_half``) for the counting rule of the interface
+specification. A delivering verdict sets the flag of its parity, and a masked verdict or any
+header in the window of a slot of that parity clears it. The event buffer passes a scrub
+correction on only when the flag of the half it was found in is set.
 
-Live reads are not gated. The release reads only delivered halves, and its last rows are still
-being read when the header of the next frame of that parity clears the flag.
+``bpf_ecc_ram`` does not say which address a scrub read used, so the event buffer keeps its own
+copy of the scrub address. It steps on every clock without a live read, and an assertion checks it
+against the RAM's. We take the flags one clock late, so that a read is judged by the flags of the
+pins' clock on which it was issued. A scrub read whose word a live write replaces on the same or
+the next clock never counts, because the word it read belonged to the previous frame. This happens
+when the lane's last write of a frame lands at ``W`` on a word the scrubber has just read, while
+the verdict is about to set the flag. Live reads are not gated at all. The release reads only
+delivered halves, and its last rows are still being read when the header of the next frame of that
+parity clears the flag.
 
 The lane works one clock behind the pins, but the timebase needs every link's state on the pins'
 own clock, after that clock's verdict and requalify, to end a resynchronization on time. The
