@@ -74,8 +74,9 @@ Known weaknesses
   word, so none fails, but the model must follow the rule before one does.
 * The flip window of the event buffer in the microarchitecture starts at ``W + 0``. A frame whose
   last payload word arrives at ``W - 2`` has that row written on the clock edge after ``W + 0``,
-  so a flip of the row at ``W + 0`` is overwritten. This was found by reasoning about the lane's
-  pipeline and has not been reproduced in a test.
+  so a flip of the row at ``W + 0`` is overwritten. A probe in the ingress unit testbench saw the
+  lane write row 61 on clock ``W`` in about 1,150 of 2,570 events of ``ingress_small``, whose
+  frames often use all eight spare clocks. No test checks a flip of that row at ``W + 0`` yet.
 * ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
