@@ -71,9 +71,12 @@ module bpf_tb;
     forever #(CLK_HALF) clk = ~clk;
   end
 
+  // APB clock phase: pclk stays low for +pclk_start_ps=N ps before it starts (3,300 by default)
   initial begin
+    int start_ps;
+    if (!$value$plusargs("pclk_start_ps=%d", start_ps)) start_ps = 3300;
     pclk = 1'b0;
-    #(3.3ns);
+    #(start_ps * 1ps);
     forever #(PCLK_HALF) pclk = ~pclk;
   end
 
@@ -1046,6 +1049,7 @@ module bpf_tb;
   `include "bpf_tb_spec.svh"
   `include "bpf_tb_cover.svh"
   `include "bpf_tb_dump.svh"
+  `include "bpf_tb_soak.svh"
 
   always @(posedge pclk) cover_apb_step();
 
@@ -1099,7 +1103,8 @@ module bpf_tb;
     foreach (phy[l]) phy[l] = new(l);
     bpf_model_init(int'(LARGE));
     bpf_gen_init(int'(LARGE), seed);
-    run_test();
+    if (soak_test_known(test_name)) run_soak_test(test_name);
+    else run_test();
   end
 
 endmodule
