@@ -75,11 +75,12 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
-* ``tb_commit_after_reset`` runs with one fixed phase between ``clk_i`` and ``pclk_i``. In every
-  run the block takes the writes that start up to 16 ns after ``rst_ni`` rises as if the core were
-  still in reset, and those that start 35 ns or later as normal. Another phase could move that
-  change-over anywhere in the window of the specification, which the test accepts but does not
-  exercise.
+* ``tb_commit_after_reset`` and ``tb_commit_window_sweep`` run at five phases of ``pclk_i`` but at
+  its one period of 9.77 ns. The reset window of the commit tests and some cover points are
+  computed from that constant, so another period needs them changed first.
+* ``tb_apb_reset_window`` releases ``presetn_i`` on a ``pclk_i`` edge only. The specification
+  counts the three cycles of the window from the release and does not say how a release between
+  two edges counts.
 * The specification does not say whether the lane of a masked link, or of a frame that is
   abandoned, writes the event buffer. The count of a single-bit flip there is left open, so no test
   makes one.

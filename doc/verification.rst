@@ -308,6 +308,114 @@ tb_resync_ctrl        all links after ``CTRL.RESYNC``            5
 tb_resync_bc0_error   all links after the misplaced bc0          5
 ===================== ========================================== =======
 
+Resets, clock phases and seeds
+==============================
+
+APB reset window
+----------------
+
+``tb_apb_reset_window`` drives APB transfers edge by edge over an APB reset while traffic runs on
+the small build. We number the ``pclk_i`` edges from the one on which ``presetn_i`` is released
+(edge 0). ``PREADY`` must be low on every edge from the assertion of the reset up to edge 3,
+whether or not a transfer is in progress. An access to an APB-domain register that is set up by
+edge 3 completes at edge 4, and one set up later completes without wait states. For example, a
+read set up at edge 1 waits on edges 2 and 3 and completes at edge 4, and a read set up at edge 4
+completes at edge 5. Read data and ``PSLVERR`` come from the model after its own APB reset.
+
+======================================= ================ ===========================================
+transfer                                reset, setup     checks
+======================================= ================ ===========================================
+read of ``LINK_QUAL``, written with a   3 cycles, edges  reset value from the model
+new value before each reset             -1 to 5
+write of ``NEUTRAL_PT_MIN``             3 cycles, edges  ``PSLVERR`` from the model, the value read
+                                        -1 to 5          back once the domain is out of reset
+read of ``STATUS``                      1 cycle, edge 1  model value
+read and write of ``LINK_QUAL``         6 cycles, edges  model value, the write read back
+                                        -4 and 3
+read of ``ID``                          2 cycles, edge 0 ``0x42504601``
+reads of ``CORE_STATUS`` and ``EVENTS`` 2 and 3 cycles,  low to edge 3, then the wait states of the
+                                        edges 1 and 4    core handshake, and the model value at the
+                                                         setup or at the completion
+======================================= ================ ===========================================
+
+``presetn_i`` is released on a ``pclk_i`` edge in every case, because the specification counts the
+window in cycles from the release. Built against the register block of the previous revision,
+whose window ended after two cycles, the test reports ``PREADY`` high at edge 3 in every transfer
+but the ``CORE_STATUS`` read, which still waits for the core handshake there.
+
+Clock phases
+------------
+
+The testbench takes ``+pclk_start_ps=N``, the time in ps for which ``pclk_i`` stays low before it
+starts (3,300 by default). The period stays at 9.77 ns, because the reset window of the commit
+tests and some cover points are computed from it. Note that a phase alone hardly moves the
+change-over in ``tb_commit_after_reset``. Every case of that test starts on the ``pclk_i`` edge
+that ends an APB transfer, so the release of ``rst_ni`` always falls at nearly the same point of a
+``pclk_i`` period, and a phase moves that point by less than one core clock.
+``tb_commit_window_sweep`` therefore starts each case 0 to 4 core clocks later, which walks the
+release over a whole ``pclk_i`` period, and writes ``CTRL`` at every core clock from 0 to 11 after
+the release (``COMMIT`` alone at even delays, with ``RESYNC`` at odd ones). The outcomes allowed
+are those of ``tb_commit_after_reset``. Both tests also run at ``+pclk_start_ps`` 4,300, 6,800,
+9,500 and 12,100, as tests named with ``_pclk`` and the value.
+
+The figures below were measured with ``make test TEST_FILTER='tb_commit_*'``. The starts are
+counted from the release of ``rst_ni``. In the sweep every write that started up to 21.0 ns after
+the release was taken as in reset and every one from 21.3 ns on as normal, at all five phases. The
+change-over thus lies well inside the window of the specification, which is 57.2 ns at these
+clocks.
+
+================================ ========== ======== ======== =========== ===========
+test                             phase (ps) writes   taken as latest as   earliest
+                                            in the   in reset in reset    normal
+                                            window            (ns)        (ns)
+================================ ========== ======== ======== =========== ===========
+tb_commit_after_reset            3,300      6        2        16.3        34.7
+tb_commit_after_reset_pclk4300   4,300      6        2        16.4        35.7
+tb_commit_after_reset_pclk6800   6,800      6        2        16.6        35.9
+tb_commit_after_reset_pclk9500   9,500      6        2        17.3        35.6
+tb_commit_after_reset_pclk12100  12,100     6        2        16.7        35.9
+tb_commit_window_sweep           3,300      60       16       20.6        21.3
+tb_commit_window_sweep_pclk4300  4,300      60       17       21.0        21.5
+tb_commit_window_sweep_pclk6800  6,800      60       17       20.6        21.3
+tb_commit_window_sweep_pclk9500  9,500      60       17       21.0        21.5
+tb_commit_window_sweep_pclk12100 12,100     60       17       20.7        21.3
+================================ ========== ======== ======== =========== ===========
+
+Within one sweep the change-over does move with the release. At the default phase, for example,
+the latest start taken as in reset is 14.5 ns with the case start moved by one core clock and
+20.6 ns with it moved by two.
+
+Seeds
+-----
+
+We ran 22 small-build tests at the 20 new seeds 1001 to 1020, 440 runs on one build of
+``tb_small``, with the simulator's random initial state drawn from the same seed
+(``+verilator+seed+N``). The runs called the simulation of ``make test`` directly and applied the
+pass rule of ``scripts/run_tests.py``. The tests were those with generated events (``tb_occupancy``,
+``tb_no_tracks``, ``tb_noise``), the directed modes (``tb_full_region``, ``tb_edges``,
+``tb_largest_last``, ``tb_ties``, ``tb_alpha``), the link tests (``tb_crc_error``,
+``tb_frame_errors``, ``tb_skew_sweep``, ``tb_skew_high``, ``tb_link_down``), the memory tests
+(``tb_mem_single``, ``tb_mem_double``, ``tb_mem_scrub``, ``tb_mem_banks``, ``tb_mem_middle``,
+``tb_mem_below_null``, ``tb_mem_unread``), ``tb_commit_after_reset`` and ``tb_apb_reset_window``.
+426 runs passed. The 14 failures stay in as tests and are listed in the known issues.
+
+============================ ======================== ==============================================
+test                         failing seeds            seen
+============================ ======================== ==============================================
+tb_mem_unread                1003, 1005, 1007, 1012,  ``EB_CORRECTED`` 2 where the model counts 1
+                             1016 to 1020
+tb_mem_single                1011                     no region with 8 candidates in the event
+                                                      chosen for the candidate flip (testbench)
+tb_mem_double                1011                     the same
+tb_mem_middle                1011                     the same
+tb_mem_banks                 1010, 1020               the same
+============================ ======================== ==============================================
+
+Four passing seeds stay as tests, each the heaviest run of its test in the batch:
+``tb_occupancy_seed1008`` (96 candidates in one event), and ``tb_noise_seed1018``,
+``tb_edges_seed1015`` and ``tb_skew_high_seed1013`` (7,032, 3,333 and 9,226 input objects
+checked).
+
 Formal proofs
 =============
 
