@@ -1,8 +1,8 @@
 // Vertex finder: weighted z0 histogram of the event's tracks and the window with the largest sum.
 // Accepted tracks of every row go into bpf_vertex_histogram. After the last row the window sums
-// are formed, bpf_vertex_window_max finds the winning centre c, and the numerator
-// SZ + 512 x SW = 8 x (c x SW + H[c+1] - H[c-1]) + (fine sums of the three bins) is divided by SW
-// in bpf_vertex_divider. The vertex is held from W + T_VERTEX until the next event's vertex.
+// are scanned, 16 centres per clock, bpf_vertex_window_max finds the winning centre c, and the
+// numerator SZ + 512 x SW = 8 x (c x SW + H[c+1] - H[c-1]) + (fine sums of the three bins) is
+// divided by SW in bpf_vertex_divider. The vertex is held from W + T_VERTEX until the next event.
 
 `include "bpf_assert.svh"
 
@@ -37,10 +37,17 @@ module bpf_vertex_finder
   localparam int unsigned CentreW = $clog2(VTX_BINS);
   localparam int unsigned ProductW = SumW + CentreW;
   localparam int unsigned NumW = SumW + Z0_W;
+  localparam int unsigned ScanLeaves = 16;
+  localparam int unsigned ScanSteps = VTX_BINS / ScanLeaves;
+  localparam int unsigned StepW = $clog2(ScanSteps);
+  localparam int unsigned LeafW = $clog2(ScanLeaves);
   // Clocks from the last row at the input to the vertex strobe
   localparam int unsigned VertexDelay = T_VERTEX - T_ROW0 - LastRow;
-  // Input, accept, histogram (4), window, tree, gather, three numerator stages, divider, result
-  localparam int unsigned PipeDepth = 2 + 4 + 1 + CentreW + 1 + 3 + Z0_W + 1;
+  // Input, accept, histogram (4), scan start, scan, window, tree, best, gather, three numerator
+  // stages, divider, result
+  localparam int unsigned PipeDepth = 2 + 4 + 1 + ScanSteps + 1 + $clog2(
+      ScanLeaves
+  ) + 1 + 1 + 3 + Z0_W + 1;
 
   if (PipeDepth >= VertexDelay) begin : g_schedule_check
     $error("bpf_vertex_finder: the vertex strobe comes before the result");
@@ -54,7 +61,6 @@ module bpf_vertex_finder
   logic                             in_valid_q;
   logic                             in_first_q;
   logic                             in_last_q;
-  logic                             in_bank_q;
   bpf_track_word_t [TrackLanes-1:0] in_track_q;
   logic            [           2:0] qual_min_q;
   bpf_pt_t                          pt_min_q;
@@ -65,7 +71,6 @@ module bpf_vertex_finder
       in_valid_q <= 1'b0;
       in_first_q <= 1'b0;
       in_last_q  <= 1'b0;
-      in_bank_q  <= 1'b0;
       qual_min_q <= CFG_RESET.vtx_qual_min;
       pt_min_q   <= CFG_RESET.vtx_pt_min;
       pt_sat_q   <= CFG_RESET.vtx_pt_sat;
@@ -73,7 +78,6 @@ module bpf_vertex_finder
       in_valid_q <= row_valid_i;
       in_first_q <= row_valid_i && row_index_i == '0;
       in_last_q  <= row_valid_i && row_index_i == 6'(LastRow);
-      in_bank_q  <= row_tag_i.seq[0];
       if (row_valid_i && row_index_i == '0) begin
         qual_min_q <= cfg_i[row_tag_i.epoch].vtx_qual_min;
         pt_min_q   <= cfg_i[row_tag_i.epoch].vtx_pt_min;
@@ -90,7 +94,6 @@ module bpf_vertex_finder
   logic                               take_valid_q;
   logic                               take_first_q;
   logic                               take_last_q;
-  logic                               take_bank_q;
   logic    [TrackLanes-1:0]           take_accept_q;
   logic    [TrackLanes-1:0][     6:0] take_bin_q;
   bpf_pt_t [TrackLanes-1:0]           take_weight_q;
@@ -101,13 +104,11 @@ module bpf_vertex_finder
       take_valid_q  <= 1'b0;
       take_first_q  <= 1'b0;
       take_last_q   <= 1'b0;
-      take_bank_q   <= 1'b0;
       take_accept_q <= '0;
     end else begin
       take_valid_q <= in_valid_q;
       take_first_q <= in_first_q;
       take_last_q  <= in_last_q;
-      take_bank_q  <= in_bank_q;
       for (int lane = 0; lane < TrackLanes; lane++) begin
         take_accept_q[lane] <= in_valid_q && in_track_q[lane].valid
             && in_track_q[lane].quality >= qual_min_q && in_track_q[lane].pt >= pt_min_q;
@@ -144,7 +145,6 @@ module bpf_vertex_finder
       .row_valid_i(take_valid_q),
       .row_first_i(take_first_q),
       .row_last_i (take_last_q),
-      .bank_i     (take_bank_q),
       .accept_i   (take_accept_q),
       .bin_i      (take_bin_q),
       .weight_i   (take_weight_q),
@@ -154,23 +154,71 @@ module bpf_vertex_finder
       .fine_o     (hist_fine)
   );
 
-  // Window sums for centres 1 to 126
-  logic                          window_valid_q;
-  logic [VTX_BINS-3:0][SumW-1:0] window_sum_q;
+  // Window scan, leaf i is centre i + 1
+  //
+  // The held histogram stays until the next event's last row, so we read it in ScanSteps clocks
+  // rather than form all 126 sums at once. Leaves 126 and 127 are forced to zero, and a zero sum
+  // never beats an earlier leaf.
+  logic             scan_valid_q;
+  logic             scan_first_q;
+  logic [StepW-1:0] scan_step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_valid_q <= 1'b0;
+      scan_first_q <= 1'b0;
+      scan_step_q  <= '0;
+    end else begin
+      scan_first_q <= hist_done;
+      if (hist_done) begin
+        scan_valid_q <= 1'b1;
+        scan_step_q  <= '0;
+      end else if (scan_valid_q) begin
+        scan_valid_q <= scan_step_q != StepW'(ScanSteps - 1);
+        scan_step_q  <= scan_step_q + 1'b1;
+      end
+    end
+  end
+
+  // Bins of one step, ScanLeaves + 2 of them
+  logic [ScanLeaves+1:0][ScanSteps-1:0][HistW-1:0] scan_table;
+  logic [ScanLeaves+1:0][    HistW-1:0]            scan_bin;
+
+  for (genvar offset = 0; offset < ScanLeaves + 2; offset++) begin : g_scan_bin
+    for (genvar step = 0; step < ScanSteps; step++) begin : g_step
+      if (ScanLeaves * step + offset < VTX_BINS) begin : g_bin
+        assign scan_table[offset][step] = hist_weight[ScanLeaves*step+offset];
+      end else begin : g_past_end
+        assign scan_table[offset][step] = '0;
+      end
+    end
+
+    assign scan_bin[offset] = scan_table[offset][scan_step_q];
+  end
+
+  logic                            window_valid_q;
+  logic                            window_first_q;
+  logic [ScanLeaves-1:0][SumW-1:0] window_sum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_valid_q <= 1'b0;
+      window_first_q <= 1'b0;
     end else begin
-      window_valid_q <= hist_done;
+      window_valid_q <= scan_valid_q;
+      window_first_q <= scan_first_q;
     end
   end
 
-  for (genvar centre = 1; centre < VTX_BINS - 1; centre++) begin : g_window
+  for (genvar leaf = 0; leaf < ScanLeaves; leaf++) begin : g_window
     always_ff @(posedge clk_i) begin
-      if (hist_done) begin
-        window_sum_q[centre-1] <= SumW'(hist_weight[centre-1]) + SumW'(hist_weight[centre])
-            + SumW'(hist_weight[centre+1]);
+      if (scan_valid_q) begin
+        if ({scan_step_q, LeafW'(leaf)} < CentreW'(VTX_BINS - 2)) begin
+          window_sum_q[leaf] <= SumW'(scan_bin[leaf]) + SumW'(scan_bin[leaf+1])
+              + SumW'(scan_bin[leaf+2]);
+        end else begin
+          window_sum_q[leaf] <= '0;
+        end
       end
     end
   end
@@ -181,12 +229,14 @@ module bpf_vertex_finder
   logic [CentreW-1:0] best_index;
 
   bpf_vertex_window_max #(
-      .LEAVES(VTX_BINS - 2),
+      .LEAVES(ScanLeaves),
+      .STEPS (ScanSteps),
       .SUM_W (SumW)
   ) u_window_max (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .valid_i(window_valid_q),
+      .first_i(window_first_q),
       .sum_i  (window_sum_q),
       .valid_o(best_valid),
       .sum_o  (best_sum),

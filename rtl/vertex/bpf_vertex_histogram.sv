@@ -1,8 +1,8 @@
-// Vertex histogram of track weights, two banks by event parity.
-// Tracks of one row that fall into the same bin are summed first: the lowest lane of each bin
-// collects the weights of its bin mates in two adder stages, and then each bin adds at most one
-// lane's sum. Per bin we keep the weight sum and the sum of weight times the track's position
-// inside the bin (z0 + 512 modulo 8). The first row of an event clears the bank it writes.
+// Vertex histogram of track weights, with a held copy of the last complete event.
+// Tracks of one row that fall into the same bin are summed first into the lowest lane of that
+// bin, so each bin adds at most one lane's sum per row. Per bin we keep the weight sum and the sum
+// of weight times the track's position inside the bin (z0 + 512 modulo 8). The first row of an
+// event clears the sums, and the sums after the last row are copied to the outputs.
 
 `include "bpf_assert.svh"
 
@@ -18,12 +18,11 @@ module bpf_vertex_histogram
     input  logic                               row_valid_i,
     input  logic                               row_first_i,
     input  logic                               row_last_i,
-    input  logic                               bank_i,
     input  logic    [   LANES-1:0]             accept_i,
     input  logic    [   LANES-1:0][       6:0] bin_i,
     input  bpf_pt_t [   LANES-1:0]             weight_i,
     input  logic    [   LANES-1:0][  PT_W+2:0] fine_i,
-    // Bank of the last completed event, switched with done_o
+    // Sums of the last completed event, replaced with done_o
     output logic                               done_o,
     output logic    [VTX_BINS-1:0][HIST_W-1:0] weight_o,
     output logic    [VTX_BINS-1:0][FINE_W-1:0] fine_o
@@ -40,7 +39,6 @@ module bpf_vertex_histogram
   logic                           match_valid_q;
   logic                           match_first_q;
   logic                           match_last_q;
-  logic                           match_bank_q;
   logic    [LANES-1:0][LANES-1:0] match_same_q;
   logic    [LANES-1:0]            match_lead_q;
   bin_t    [LANES-1:0]            match_bin_q;
@@ -68,14 +66,12 @@ module bpf_vertex_histogram
       match_valid_q <= 1'b0;
       match_first_q <= 1'b0;
       match_last_q  <= 1'b0;
-      match_bank_q  <= 1'b0;
       match_same_q  <= '0;
       match_lead_q  <= '0;
     end else begin
       match_valid_q <= row_valid_i;
       match_first_q <= row_valid_i && row_first_i;
       match_last_q  <= row_valid_i && row_last_i;
-      match_bank_q  <= bank_i;
       match_same_q  <= same;
       match_lead_q  <= lead;
     end
@@ -88,10 +84,13 @@ module bpf_vertex_histogram
   end
 
   // Partial sums over groups of three lanes
+  //
+  // Only the leading lane's sum is used, and a leader has no bin mate below it, so each lane adds
+  // its own track and the mates above it. Groups start at the lane itself, and a group that would
+  // start past the last lane stays zero and is removed in synthesis.
   logic                                    part_valid_q;
   logic                                    part_first_q;
   logic                                    part_last_q;
-  logic                                    part_bank_q;
   logic [LANES-1:0]                        part_lead_q;
   bin_t [LANES-1:0]                        part_bin_q;
   logic [LANES-1:0][Groups-1:0][PartW-1:0] part_weight_q;
@@ -102,13 +101,11 @@ module bpf_vertex_histogram
       part_valid_q <= 1'b0;
       part_first_q <= 1'b0;
       part_last_q  <= 1'b0;
-      part_bank_q  <= 1'b0;
       part_lead_q  <= '0;
     end else begin
       part_valid_q <= match_valid_q;
       part_first_q <= match_first_q;
       part_last_q  <= match_last_q;
-      part_bank_q  <= match_bank_q;
       part_lead_q  <= match_lead_q;
     end
   end
@@ -122,7 +119,7 @@ module bpf_vertex_histogram
 
         weight_sum = '0;
         fine_sum   = '0;
-        for (int mate = 3 * group; mate < 3 * group + 3 && mate < LANES; mate++) begin
+        for (int mate = lane + 3 * group; mate < lane + 3 * group + 3 && mate < LANES; mate++) begin
           if (match_same_q[lane][mate]) begin
             weight_sum += PartW'(match_weight_q[mate]);
             fine_sum += PartW'(match_fine_q[mate]);
@@ -138,7 +135,6 @@ module bpf_vertex_histogram
   logic                             row_valid_q;
   logic                             row_first_q;
   logic                             row_last_q;
-  logic                             row_bank_q;
   logic [LANES-1:0]                 row_lead_q;
   bin_t [LANES-1:0]                 row_bin_q;
   logic [LANES-1:0][RowWeightW-1:0] row_weight_q;
@@ -149,13 +145,11 @@ module bpf_vertex_histogram
       row_valid_q <= 1'b0;
       row_first_q <= 1'b0;
       row_last_q  <= 1'b0;
-      row_bank_q  <= 1'b0;
       row_lead_q  <= '0;
     end else begin
       row_valid_q <= part_valid_q;
       row_first_q <= part_first_q;
       row_last_q  <= part_last_q;
-      row_bank_q  <= part_bank_q;
       row_lead_q  <= part_lead_q;
     end
   end
@@ -178,16 +172,22 @@ module bpf_vertex_histogram
   end
 
   // Accumulate, one lane per bin
-  logic                read_bank_q;
+  //
+  // One set of sums is enough because the last row's sums go straight into the held copy. The
+  // next event clears the running sums while the copy is still being read.
   logic                done_q;
   logic [VTX_BINS-1:0] bin_hits_ok;
 
   for (genvar bin = 0; bin < VTX_BINS; bin++) begin : g_bin
-    logic [     LANES-1:0]             hits;
-    logic [RowWeightW-1:0]             weight_add;
-    logic [  RowFineW-1:0]             fine_add;
-    logic [           1:0][HIST_W-1:0] weight_q;
-    logic [           1:0][FINE_W-1:0] fine_q;
+    logic [     LANES-1:0] hits;
+    logic [RowWeightW-1:0] weight_add;
+    logic [  RowFineW-1:0] fine_add;
+    logic [    HIST_W-1:0] weight_next;
+    logic [    FINE_W-1:0] fine_next;
+    logic [    HIST_W-1:0] weight_q;
+    logic [    FINE_W-1:0] fine_q;
+    logic [    HIST_W-1:0] held_weight_q;
+    logic [    FINE_W-1:0] held_fine_q;
 
     always_comb begin
       weight_add = '0;
@@ -199,31 +199,30 @@ module bpf_vertex_histogram
       end
     end
 
+    assign weight_next = (row_first_q ? '0 : weight_q) + HIST_W'(weight_add);
+    assign fine_next   = (row_first_q ? '0 : fine_q) + FINE_W'(fine_add);
+
     always_ff @(posedge clk_i) begin
-      if (row_valid_q && !row_bank_q) begin
-        weight_q[0] <= (row_first_q ? '0 : weight_q[0]) + HIST_W'(weight_add);
-        fine_q[0]   <= (row_first_q ? '0 : fine_q[0]) + FINE_W'(fine_add);
+      if (row_valid_q) begin
+        weight_q <= weight_next;
+        fine_q   <= fine_next;
       end
-      if (row_valid_q && row_bank_q) begin
-        weight_q[1] <= (row_first_q ? '0 : weight_q[1]) + HIST_W'(weight_add);
-        fine_q[1]   <= (row_first_q ? '0 : fine_q[1]) + FINE_W'(fine_add);
+      if (row_last_q) begin
+        held_weight_q <= weight_next;
+        held_fine_q   <= fine_next;
       end
     end
 
-    assign weight_o[bin] = weight_q[read_bank_q];
-    assign fine_o[bin] = fine_q[read_bank_q];
+    assign weight_o[bin] = held_weight_q;
+    assign fine_o[bin] = held_fine_q;
     assign bin_hits_ok[bin] = (hits & (hits - 1'b1)) == '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_bank_q <= 1'b0;
-      done_q      <= 1'b0;
+      done_q <= 1'b0;
     end else begin
       done_q <= row_last_q;
-      if (row_last_q) begin
-        read_bank_q <= row_bank_q;
-      end
     end
   end
 
