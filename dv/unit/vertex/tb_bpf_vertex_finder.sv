@@ -216,6 +216,14 @@ module tb_bpf_vertex_finder;
     return ev;
   endfunction
 
+  // One track of equal weight in each of two bins
+  function automatic event_c two_point_event(input string name, input int low, input int high);
+    event_c ev = new_event(name);
+    ev.words[0][0] = track(60, low, 7);
+    ev.words[3][TrackLanes-1] = track(60, high, 7);
+    return ev;
+  endfunction
+
   // Mean between two integers below zero
   function automatic event_c floor_event(input string name);
     event_c ev = new_event(name);
@@ -333,6 +341,9 @@ module tb_bpf_vertex_finder;
     first.push_back(one_bin_event("one bin", $urandom_range(127), -1));
     first.push_back(one_bin_event("one bin saturated", $urandom_range(127), 65535));
     first.push_back(tie_event("tie"));
+    // Bin 16 gives equal windows at centres 15 to 17, on both sides of the first step of 16
+    first.push_back(point_event("tie across scan steps", 16 * 8 - 512 + 3, 40, 5));
+    first.push_back(two_point_event("tie within a scan step", 35 * 8 - 512, 45 * 8 - 512 + 7));
     first.push_back(floor_event("floor"));
     first.push_back(point_event("single negative", -1 - $urandom_range(500), 9, 1));
     schedule(first, 20, 0, 0, 0, next_deadline);
