@@ -128,11 +128,23 @@ Vertex finder (``bpf_vertex_finder``)
 -------------------------------------
 
 The finder reads the track lanes of the row stream, one track per lane per clock, and adds
-accepted tracks into the histogram of the event's parity. The window maximum and the sums of the
-winning bins are found in a pipelined tree, and the floor division ``SZ / SW`` runs in a
-restoring divider of one quotient bit per stage (``bpf_vertex_divider``), after the numerator is
-offset by ``512 x SW`` so that it is positive. The vertex (``bpf_vertex_t``) is presented at
-``W + 140`` and held until the next event's vertex.
+accepted tracks into a histogram of 128 bins (``bpf_vertex_histogram``). Per bin it keeps the
+weight sum and the sum of weight times the track's position inside the bin. Tracks of one row
+that share a bin are first added into the lowest lane of that bin, so every bin takes at most one
+lane's sum per row and needs one adder for each of its two sums. The sums after the last row go
+into a held copy, which stays until the next event's last row, while the next event clears and
+fills the running sums from its first row on.
+
+The window sums are formed from the held copy 16 centres per clock, in 8 clocks. Each group of 16
+goes through a compare tree of four registered levels, and a running maximum replaces its best
+only with a strictly larger group winner (``bpf_vertex_window_max``). A tie therefore goes to the
+lowest centre, as it would in one tree over all 126 windows. For example, a single track in bin
+16 gives equal sums at centres 15, 16 and 17, and centre 15, the last leaf of the first group,
+wins. The sums of the winning bins are then read from the held copy, and the floor division
+``SZ / SW`` runs in a restoring divider of one quotient bit per stage (``bpf_vertex_divider``),
+after the numerator is offset by ``512 x SW`` so that it is positive. The result is ready 35
+clocks after the event's last row and waits for the vertex strobe. The vertex
+(``bpf_vertex_t``) is presented at ``W + 140`` and held until the next event's vertex.
 
 Region engine (``bpf_region_engine``)
 -------------------------------------

@@ -43,11 +43,9 @@ module bpf_vertex_finder
   localparam int unsigned LeafW = $clog2(ScanLeaves);
   // Clocks from the last row at the input to the vertex strobe
   localparam int unsigned VertexDelay = T_VERTEX - T_ROW0 - LastRow;
-  // Input, accept, histogram (4), scan start, scan, window, tree, best, gather, three numerator
-  // stages, divider, result
-  localparam int unsigned PipeDepth = 2 + 4 + 1 + ScanSteps + 1 + $clog2(
-      ScanLeaves
-  ) + 1 + 1 + 3 + Z0_W + 1;
+  // Input, accept, histogram (4), scan, window, tree, best, gather, three numerator stages,
+  // divider, result
+  localparam int unsigned PipeDepth = 2 + 4 + ScanSteps + 1 + LeafW + 1 + 1 + 3 + Z0_W + 1;
 
   if (PipeDepth >= VertexDelay) begin : g_schedule_check
     $error("bpf_vertex_finder: the vertex strobe comes before the result");
