@@ -156,7 +156,8 @@ dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID err
                       words, link down, the link state machine, masks, ECC flips and scrubbing,
                       a cut frame alone in its buffer slot
 dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overflow, accounting
-dv/unit/vertex        histogram, window ties, floor and fraction, cuts, saturation, no tracks
+dv/unit/vertex        histogram, window ties (within and across scan steps), floor and fraction,
+                      cuts, saturation, no tracks
 dv/unit/link_stage    linking, identities, residuals, ties by input position, the clamp and the
                       three-link chain, the energy invariant
 dv/unit/pu_weight     the fixed-point weighting against a C implementation and double precision
