@@ -33,9 +33,7 @@ Missed targets
   has +507.4 ps. Neither failing path has been fixed in the RTL yet. The run took 3 h 42 min on a
   shared machine, 72 % of it in ABC, because the slang front end gives every instance a module of
   its own, so each of the 96 pile-up lanes is mapped again. The large build has no whole-block
-  result, and its vertex finder alone (``make synth SYNTH_TOP=bpf_vertex_finder
-  SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) was stopped after 1 h 35 min in technology
-  mapping. The global sorter with the large-build parameters gives 174,198 cells and +732.4 ps.
+  result. The global sorter with the large-build parameters gives 174,198 cells and +732.4 ps.
 * CI aims at half an hour with coverage, formal and mutants. A clean-clone run took about
   46 minutes beside a whole-block synthesis: lint, elaboration and ``make coverage`` 35 min 36 s,
   and ``make weights formal mutants`` 10 min 42 s in a second clone. The coverage builds of the
@@ -164,6 +162,7 @@ unit                      build  cells     reason
 ========================= ====== ========= ======================================================
 ``bpf_regionizer``        large  512,277   size
 ``bpf_region_engine``     small  349,788   size
+``bpf_vertex_finder``     large  209,004   size
 ``bpf_global_sorter``     small  54,013    size
 ``bpf_region_sorter``     small  50,185    size
 ``bpf_ingress``           large  48,742    size, and 32 register-file macros
@@ -180,9 +179,14 @@ cells after synthesis with the current RTL, and after global routing +692 ps of 
 +11 ps of hold slack (flow estimates, not sign-off). Hold repair after the clock tree added 1,669
 buffers for 452 endpoints, which we have not traced yet.
 
-Every other unit (the vertex finder with its histogram and window maximum, the linkers other
-than the track-calorimeter one, the buffers, the timebase and the register sub-units) has no
-synthesis count of its own and has not been laid out either.
+The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
+SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its
+worst path runs from the window scan's step counter (``scan_step_q``) through the bin select and
+the three-bin add into ``window_sum_q``. The run took 31 min on the shared machine, 22 min of it
+in ABC.
+
+Every other unit (the linkers other than the track-calorimeter one, the buffers, the timebase and
+the register sub-units) has no synthesis count of its own and has not been laid out either.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
