@@ -163,6 +163,7 @@ unit                      build  cells     reason
 ``bpf_regionizer``        large  512,277   size
 ``bpf_region_engine``     small  349,788   size
 ``bpf_vertex_finder``     large  209,004   size
+``bpf_vertex_finder``     small  148,918   size
 ``bpf_global_sorter``     small  54,013    size
 ``bpf_region_sorter``     small  50,185    size
 ``bpf_ingress``           large  48,742    size, and 32 register-file macros
@@ -183,7 +184,8 @@ The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its
 worst path runs from the window scan's step counter (``scan_step_q``) through the bin select and
 the three-bin add into ``window_sum_q``. The run took 31 min on the shared machine, 22 min of it
-in ABC.
+in ABC. The small build's finder (``make synth SYNTH_TOP=bpf_vertex_finder``) has +618.8 ps, with
+its worst path from the histogram's first-row flag into a bin's running sum, and took 13 min.
 
 Every other unit (the linkers other than the track-calorimeter one, the buffers, the timebase and
 the register sub-units) has no synthesis count of its own and has not been laid out either.
