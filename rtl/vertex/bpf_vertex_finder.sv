@@ -55,6 +55,10 @@ module bpf_vertex_finder
     $error("bpf_vertex_finder: window sums do not fit the vertex word");
   end
 
+  if (ScanLeaves * ScanSteps != VTX_BINS) begin : g_scan_check
+    $error("bpf_vertex_finder: the window scan must cover the bins in whole steps");
+  end
+
   // Input register and the event's cuts
   logic                             in_valid_q;
   logic                             in_first_q;
