@@ -126,8 +126,6 @@ Known weaknesses
   plan). M28 swaps the lanes of a merge node on equal keys, which no test reaches. The node alone
   is not equal to its mutant, and its eqy proof over the small build's global sorter was stopped
   unfinished.
-* The M01 proof of the window maximum covers the small build's parameters only. The large build
-  differs in ``SUM_W``, which the mutated condition does not read.
 * A mutant row whose fault changes the model's header still compiles its whole testbench, and the
   three rows of the error controller each compile half of its model, because that testbench
   concatenates its fast code into two files.

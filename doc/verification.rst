@@ -571,16 +571,10 @@ changes only the generate condition around an assertion of the vertex divider. I
 ``vertex_small`` and is proved equal to the design by ``dv/mutants/proofs/M31/divider.eqy``,
 because synthesis drops the assertion.
 
-M01 changes the condition of the window maximum's ``g_leaves_check`` generate block from
-``LEAVES < 3`` to ``LEAVES <= 3``. ``LEAVES`` is 126 in both builds, so neither tree elaborates
-the block, and ``dv/mutants/proofs/M01/window_max.eqy`` proves the module equal to its mutant
-with the small build's parameters (``LEAVES`` 126, ``SUM_W`` 25), which ``vertex_small`` runs.
-The large build differs only in ``SUM_W``, which the condition does not read. By default eqy cuts
-this module into 8,448 one-bit partitions and took 9 minutes for the cutting alone, so
-the proof merges the whole module into one partition and closes it with one induction step of
-yosys ``sat``, which needs about 4 minutes of CPU and 2.3 GB. The M31 proof keeps eqy's
-partitions but proves each with yosys ``sat`` instead of a sby run, which brought its 895
-partitions from 39 minutes to 5 minutes on the loaded machine of the runs below.
+M01 and M14 have left the table as well. M01 changed the generate condition of an assertion
+in the window maximum, which went when the window maximum was rebuilt as a scan, and M14
+changed the APB access decode, which now also waits for the response enable after an APB
+reset. M32 and M33 were drawn in their place.
 
 Every row builds its own mutated copy with ``make test`` and runs its own test, as the tests
 themselves do. Verilator writes every C++ file of a build again, so make would compile all of
@@ -594,7 +588,7 @@ the other rows follow in the order of their tests' unmutated run times, longest 
 is emptied at the start of every run.
 
 A fault that adds or removes a signal of the model changes the precompiled header, and its row
-compiles everything again (M14, M22, M27 and M29). The error controller testbench concatenates
+compiles everything again (M22, M27 and M29). The error controller testbench concatenates
 its fast code into two files, so each of its three rows (M03, M06, M07) compiles half the model,
 about 160 s of CPU. We also compiled the generated code at ``-O0`` instead of ``-Os``. That cut
 the C++ time of the register testbench from 82 s to 44 s of CPU, but its simulation ran nine
@@ -605,8 +599,8 @@ The table compares ``make mutants JOBS=4`` before and after these changes, the l
 the current script. All runs shared the 8 cores with other work at a load average between 15
 and 50, so the wall times are long and only roughly comparable, and the CPU times are the
 better measure. The CPU time of the row builds alone fell from 2,838 s to 1,452 s. Every row
-ended in the same class in every run except M01, which its new proof moves from waived to
-equivalent. Before these changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for
+ended in the same class in every run except M01, which its proof, since retired with the row,
+moved from waived to equivalent. Before these changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for
 ``make mutants``.
 
 ================================ ======= ======= =============================================
