@@ -62,12 +62,14 @@ static setting_t settings[] = {
     {"median7", 0x40000},
     {"target_sector", -1},   // phi sector of the directed modes, -1 rotates
     {"load_had_per_region", 24}, // core hadronic clusters per region in the full load mode
+    {"edge_kept", 128},      // middle of the kept track counts of the rank edge mode
     {NULL, 0}};
 
 static struct {
   int large;
   uint64_t state;
   int sector_turn;
+  int edge_turn;
   int info_dropped;
   int info_target_region;
   int info_target_row;
@@ -518,6 +520,70 @@ static void generate_full_load(void) {
   }
 }
 
+// Tracks far enough from the primary vertex that the pile-up cut removes them
+static int far_z(void) {
+  int offset = random_range(48, 400);
+  return gen.pv_z > 0 ? gen.pv_z - offset : gen.pv_z + offset;
+}
+
+// Full stores: every region gets as many core objects of each kind as its store holds. Core
+// copies near an edge also reach a neighbour, where they are stored as halo copies and evicted
+// again, so most regions overflow.
+static void generate_full_stores(void) {
+  static const int capacity[KINDS] = {32, 24, 12, 4};
+  int regions = gen.large ? 9 : 3;
+
+  for (int region = 0; region < regions; region++) {
+    for (int kind = 0; kind < KINDS; kind++) {
+      for (int n = 0; n < capacity[kind]; n++) {
+        int eta = eta_in_row(region / 3);
+        int phi = core_phi(region % 3);
+        if (kind == KIND_TRACK) {
+          int z0 = chance(75) ? gen.pv_z + random_range(-6, 6) : far_z();
+          add_object(KIND_TRACK, random_range(4, 600), eta, phi, z0, random_charge(),
+                     random_range(1, 7));
+        } else if (kind == KIND_MUON) {
+          add_muon(random_range(4, 400), eta, phi, random_charge());
+        } else {
+          add_cluster(kind, random_range(8, 1200), eta, phi);
+        }
+      }
+    }
+  }
+}
+
+// Rank edge: a full track store in every region and nothing else. The kept count steps through
+// edge_kept - 1, edge_kept and edge_kept + 1 from one event to the next. Kept tracks sit at the
+// vertex and take eight pT values, so the last output ranks are decided by ties. The others have
+// quality 0, which keeps them out of the vertex, and are far from it.
+static void generate_rank_edge(void) {
+  int regions = gen.large ? 9 : 3;
+  int kept = clamp(setting("edge_kept") + gen.edge_turn++ % 3 - 1, 0, 32 * regions);
+  int kept_in[9];
+
+  for (int region = 0; region < regions; region++) kept_in[region] = kept / regions;
+  for (int extra = kept % regions; extra > 0; extra--) {
+    int region;
+    do {
+      region = random_range(0, regions - 1);
+    } while (kept_in[region] >= 32 || kept_in[region] > kept / regions);
+    kept_in[region]++;
+  }
+
+  for (int region = 0; region < regions; region++) {
+    for (int n = 0; n < 32; n++) {
+      int eta = eta_in_row(region / 3);
+      int phi = core_phi(region % 3);
+      if (n < kept_in[region]) {
+        add_object(KIND_TRACK, 8 + 8 * random_range(0, 7), eta, phi,
+                   gen.pv_z + random_range(-3, 3), random_charge(), random_range(1, 7));
+      } else {
+        add_object(KIND_TRACK, random_range(4, 600), eta, phi, far_z(), random_charge(), 0);
+      }
+    }
+  }
+}
+
 // Alpha of one neutral from its neighbours, following the weighting steps, to steer the inputs
 
 static void build_tables(void) {
@@ -828,6 +894,12 @@ int bpf_gen_event(int mode, unsigned long long *payload) {
       generate_full_load();
       shuffle(&gen.lists[KIND_TRACK]);
       shuffle(&gen.lists[KIND_HAD]);
+      break;
+    case BPF_GEN_FULL_STORES:
+    case BPF_GEN_RANK_EDGE:
+      if (mode == BPF_GEN_FULL_STORES) generate_full_stores();
+      else generate_rank_edge();
+      for (int kind = 0; kind < KINDS; kind++) shuffle(&gen.lists[kind]);
       break;
     default:
       fprintf(stderr, "bpf_gen: unknown mode %d\n", mode);

@@ -21,7 +21,9 @@ enum {
   BPF_GEN_ALPHA = 7,        // isolated neutrals whose alpha lands on or near the median
   BPF_GEN_TIES = 8,         // equal pT, equal distances and equal vertex windows
   BPF_GEN_FULL_LOAD = 9,    // every track word used and a full hadronic store in every region
-  BPF_GEN_MODES = 10
+  BPF_GEN_FULL_STORES = 10, // every store of every region at capacity, a quarter of the tracks off the vertex
+  BPF_GEN_RANK_EDGE = 11,   // tracks only, about 128 of them kept by the pile-up cut
+  BPF_GEN_MODES = 12
 };
 
 void bpf_gen_init(int large, int seed);
