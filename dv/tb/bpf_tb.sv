@@ -1046,6 +1046,7 @@ module bpf_tb;
   `include "bpf_tb_spec.svh"
   `include "bpf_tb_cover.svh"
   `include "bpf_tb_dump.svh"
+  `include "bpf_tb_large_full.svh"
 
   always @(posedge pclk) cover_apb_step();
 

@@ -41,7 +41,9 @@ package bpf_tb_pkg;
     GEN_LAST_NEUTRAL = 6,
     GEN_ALPHA        = 7,
     GEN_TIES         = 8,
-    GEN_FULL_LOAD    = 9
+    GEN_FULL_LOAD    = 9,
+    GEN_FULL_STORES  = 10,
+    GEN_RANK_EDGE    = 11
   } gen_mode_e;
 
   // Frame faults injected by the PHY

@@ -898,6 +898,7 @@ task automatic run_test();
         if (!found) mem_run_test(test_name, found);
         if (!found) spec_run_test(test_name, found);
         if (!found) cover_run_test(test_name, found);
+        if (!found) full_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end
