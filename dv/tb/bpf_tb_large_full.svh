@@ -30,7 +30,7 @@ function automatic bit full_vertex(source_slot s, tb_config cfg, output int z, o
       if (int'(word[13:11]) < int'(cfg.qual_min) || pt < int'(cfg.pt_min)) continue;
       if (pt > int'(cfg.vtx_sat)) pt = int'(cfg.vtx_sat);
       bin = (z0 + 512) >> 3;
-      weights[bin] += pt;
+      weights[bin] += longint'(pt);
       z_sums[bin] += longint'(pt) * z0;
     end
   end
@@ -106,8 +106,8 @@ endfunction
 
 // Full output ranks
 //
-// Full stores events fill every region with as many core objects of each kind as it holds, and
-// rank edge events keep 127, 128 or 129 tracks in turn and nothing else. We count the charged
+// Full-store events fill every region with as many core objects of each kind as it holds, and
+// rank-edge events keep 127, 128 or 129 tracks in turn and nothing else. We count the charged
 // candidates from the source payload with our own vertex and pile-up cut, and the output must
 // fill exactly as many ranks as that count allows. The scoreboard compares every word with the
 // model as usual.
