@@ -144,10 +144,14 @@ Known weaknesses
 Cover holes
 ===========
 
-* ``cp_output_full`` (an event with all 128 output ranks filled) is reached by no test. The small
-  build cannot reach it, because its three regions give at most 96 candidates, and none of the
-  large-build tests brings 128 candidates through the region stores and the pile-up cut. A
-  large-build test with a full load in every region would reach it, but was not written.
+* ``cp_output_full`` (an event with all 128 output ranks filled) is still excluded in
+  ``make coverage``, although ``tb_large_output_full`` reaches it in ``make test`` and fails unless
+  its full-store events fill all 128 ranks and match the model. The small build cannot reach it,
+  because its three regions give at most 96 candidates, and ``make coverage`` builds the large
+  top-level testbench without coverage (``COVERAGE_PLAIN``), so the large build's hits are not
+  recorded. Recording them needs ``scripts/run_tests.py`` to build that testbench with
+  ``--coverage-user`` alone and keep the data of its runs, which adds only the testbench's cover
+  points, or a second large build with coverage, which would lengthen CI.
 
 Units not laid out
 ==================

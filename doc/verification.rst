@@ -237,6 +237,73 @@ fast path. Three such builds took 912 s to 984 s of CPU time (user and system) a
 over (``make test``). Each large-build test then runs in under a minute, the commit test in
 about 50 s and the others in under 10 s.
 
+Full output events
+------------------
+
+Only the large build can fill all 128 output ranks, because its nine regions rank up to 288
+candidates and the small build's three at most 96. ``tb_large_output_full``
+(``dv/tb/bpf_tb_large_full.svh``) sends 36 events back to back from source slot 6, two full-store
+events and then one rank-edge event in turn. Both are modes of the generator.
+
+* A full-store event places in the core of every region exactly as many objects of each kind as
+  the region's store holds: 32 tracks, 24 hadronic clusters, 12 EM clusters and 4 muons. Three
+  tracks in four lie within 6 units of the primary vertex in z and the others at least 48 units
+  from it, so the pile-up cut removes about a quarter of them. Core copies near an edge also reach
+  the neighbouring regions as halo copies and are evicted there, so nearly every region overflows.
+* A rank-edge event has a full track store in every region and nothing else. In turn 127, 128 or
+  129 of its tracks lie within 3 units of the vertex, with one of eight pT values from 8 to 64,
+  and the others have quality 0 and lie far from the vertex. The tie rules of the global sort then
+  decide the last output ranks.
+
+The scoreboard compares every word with the model, as in every test. The test also counts the
+charged candidates itself from the source payload. It finds the vertex with the histogram rules of
+the interface, takes the first 32 core tracks of each region in input position order and applies
+the pile-up cut. A region ranks at least its kept tracks, up to 32, so a full-store event must fill
+all 128 ranks and a rank-edge event exactly as many as it keeps, up to 128. Every one of the 36
+events must match the model in every word and on time, every store must be at capacity in the
+source, and each of the three rank-edge counts must occur.
+
+With seed 45 (``make test TEST_FILTER=tb_large_output_full``) 32 of the 36 events filled all 128
+ranks, namely the 24 full-store events and the 8 rank-edge events that keep 128 or 129 tracks.
+``cp_output_full`` stays excluded in ``make coverage`` all the same, because the large testbench is
+built there without coverage (see Cover holes in the known issues).
+
+Seeds of the large-build tests
+------------------------------
+
+Most large-build tests run at one seed, and ``tb_large_occupancy``, ``tb_large_edges`` and
+``tb_large_mem_unplaced`` at two. We ran every large-build test at five more seeds, 101 to 105, with
+``+verilator+seed`` set to the same value. All 75 runs used one build of ``tb_large`` and ran its
+simulation binary directly, with the arguments and the pass rule of ``scripts/run_tests.py``. The
+seed draws the generated events, the bit flips and the random initial state. The directed events of
+``tb_large_corners``, ``tb_large_full_halo`` and ``tb_large_clamp_chain`` do not depend on it, but
+their other slots do.
+
+========================= ========== ==================
+test                      result     wall time per run
+========================= ========== ==================
+tb_large_smoke            5 passed   7 s to 11 s
+tb_large_occupancy        5 passed   8 s to 12 s
+tb_large_edges            5 passed   6 s to 9 s
+tb_large_corners          5 passed   12 s to 15 s
+tb_large_full_region      5 passed   6 s to 7 s
+tb_large_full_halo        5 passed   13 s to 15 s
+tb_large_clamp_chain      5 passed   9 s to 16 s
+tb_large_link_faults      5 passed   7 s to 11 s
+tb_large_skew_sweep       5 passed   8 s to 10 s
+tb_large_commit_traffic   5 passed   58 s to 76 s
+tb_large_core_reset       5 passed   8 s to 15 s
+tb_large_apb_reset        5 passed   6 s to 11 s
+tb_large_reset_reads      5 passed   15 s to 18 s
+tb_large_mem_unplaced     5 passed   9 s to 12 s
+tb_large_output_full      5 passed   9 s to 10 s
+========================= ========== ==================
+
+The wall times are from a machine loaded about twice over. Two of these runs are now tests of
+their own. ``tb_large_full_region_seed101`` puts its full regions in regions 4, 5 and 6 of the
+middle row among others, which seed 24 never picks, and ``tb_large_link_faults_seed103`` draws its
+CRC bit flips and its generated events from another seed.
+
 Recovery and load tests
 =======================
 
