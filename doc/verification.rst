@@ -299,10 +299,12 @@ tb_large_mem_unplaced     5 passed   9 s to 12 s
 tb_large_output_full      5 passed   9 s to 10 s
 ========================= ========== ==================
 
-The wall times are from a machine loaded about twice over. Two of these runs are now tests of
-their own. ``tb_large_full_region_seed101`` puts its full regions in regions 4, 5 and 6 of the
-middle row among others, which seed 24 never picks, and ``tb_large_link_faults_seed103`` draws its
-CRC bit flips and its generated events from another seed.
+The wall times are from a machine loaded about twice over. The twelve tests other than the three
+directed ones then ran at ten further seeds, 106 to 115, in the same way, and all 120 runs passed.
+Two of the runs at seeds 101 to 105 are now tests of their own. ``tb_large_full_region_seed101``
+puts its full regions in regions 4, 5 and 6 of the middle row among others, which seed 24 never
+picks, and ``tb_large_link_faults_seed103`` draws its CRC bit flips and its generated events from
+another seed.
 
 Recovery and load tests
 =======================
