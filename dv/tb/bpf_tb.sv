@@ -1050,6 +1050,7 @@ module bpf_tb;
   `include "bpf_tb_cover.svh"
   `include "bpf_tb_dump.svh"
   `include "bpf_tb_soak.svh"
+  `include "bpf_tb_large_full.svh"
 
   always @(posedge pclk) cover_apb_step();
 

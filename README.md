@@ -102,7 +102,9 @@ The failing paths are listed in `doc/known_issues.rst` and have not been fixed y
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
 | bpf_regionizer | large | 512,277 | +1,124 ps |
-| bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | small | 349,788 | +447 ps, the ten worst paths inside pile-up lanes |
+| bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 349,788 | +447 ps, the ten worst paths inside pile-up lanes |
+| bpf_vertex_finder | large | 209,004 | +392 ps, from the window scan's step into a window sum |
+| bpf_vertex_finder | small | 148,918 | +619 ps |
 | bpf_global_sorter | large | 174,198 | +732 ps |
 | bpf_ingress | large | 63,492 (32 register-file macros) | +82 ps, from `cfg_i` into a link state machine's look-ahead count; `cfg_i` to `link_state_now_o` +104 ps |
 | bpf_region_sorter | small | 50,185 | +947 ps |
@@ -115,7 +117,6 @@ The failing paths are listed in `doc/known_issues.rst` and have not been fixed y
 | bpf_output_framer | either | 6,462 (4 register-file macros) | +971 ps |
 | bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +342 ps |
 | bpf_vertex_divider | either | 3,080 | +857 ps |
-| bpf_vertex_finder | large | no result, stopped after 1 h 35 min in technology mapping | |
 
 In the large regionizer the region store flops take 72,792 cells (14 %) and the write
 multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout buffers, counted
