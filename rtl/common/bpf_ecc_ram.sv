@@ -1,9 +1,9 @@
 // SECDED-protected RAM with a background scrubber, shared by the event, candidate and output
 // buffers. Live reads return the corrected word READ_LATENCY clocks later, and on every clock
 // without a live read that the user grants, the scrubber reads its next location and writes a
-// corrected word back on a free write clock. We keep one quiet bit per word, set at reset and by
-// the read that counts a correction and cleared by every write, so each stored error is counted
-// once and the random start contents are never counted.
+// corrected word back on a free write clock. A quiet bit per word keeps a stored error from
+// counting twice, and a written bit per word keeps words not written since the reset from being
+// counted or written back.
 
 `include "bpf_assert.svh"
 
@@ -112,6 +112,18 @@ module bpf_ecc_ram
     end
   end
 
+  // Written bits. Counts, marks and write-backs need a word written since the reset, because
+  // before that it holds power-up or stale contents, which decode to X in a gate-level run.
+  logic [DEPTH-1:0] written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (write_i) begin
+      written_q[write_addr_i] <= 1'b1;
+    end
+  end
+
   // Reads in flight. A read takes the quiet bit of its word and then any correction that an
   // earlier read of the same word finds before it decides, so the word is counted once. A write
   // to the location after the read marks it dirty, because the word it read is gone.
@@ -119,6 +131,7 @@ module bpf_ecc_ram
     logic  live;
     logic  scrub;
     addr_t addr;
+    logic  written;
     logic  quiet;
     logic  dirty;
   } read_t;
@@ -128,11 +141,12 @@ module bpf_ecc_ram
   read_t last;
 
   always_comb begin
-    first_d.live  = read_i;
-    first_d.scrub = scrub_read;
-    first_d.addr  = ram_raddr;
-    first_d.quiet = quiet_q[ram_raddr] || (mark && mark_addr == ram_raddr);
-    first_d.dirty = ram_we && ram_waddr == ram_raddr;
+    first_d.live    = read_i;
+    first_d.scrub   = scrub_read;
+    first_d.addr    = ram_raddr;
+    first_d.written = written_q[ram_raddr];
+    first_d.quiet   = quiet_q[ram_raddr] || (mark && mark_addr == ram_raddr);
+    first_d.dirty   = ram_we && ram_waddr == ram_raddr;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -193,7 +207,7 @@ module bpf_ecc_ram
       .double_err_o(double_err)
   );
 
-  assign found     = (last.live || last.scrub) && single_err;
+  assign found     = (last.live || last.scrub) && last.written && single_err;
   assign count     = found && !last.quiet;
   assign mark      = found && !last.dirty;
   assign mark_addr = last.addr;
@@ -220,8 +234,7 @@ module bpf_ecc_ram
 
   // Scrub write-back. A correction found while an earlier one still waits is dropped, and the
   // next sweep finds it again without counting it.
-  assign writeback_arm = last.scrub && single_err && !last.dirty &&
-      !(ram_we && ram_waddr == last.addr);
+  assign writeback_arm  = last.scrub && found && !last.dirty && !(ram_we && ram_waddr == last.addr);
   assign writeback_take = writeback_arm && (!writeback_q || writeback_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,6 +266,7 @@ module bpf_ecc_ram
   `BPF_ASSERT(OneWriter, !(write_i && writeback_fire), clk_i, rst_ni)
   `BPF_ASSERT(ScrubOnIdleRead, scrub_read |-> !read_i, clk_i, rst_ni)
   `BPF_ASSERT(WritebackSingleOnly, writeback_arm |-> !double_err, clk_i, rst_ni)
+  `BPF_ASSERT(WritebackWrittenOnly, writeback_fire |-> written_q[writeback_addr_q], clk_i, rst_ni)
   `BPF_ASSERT(OneCountPerClock, !(read_corrected_o && scrub_corrected_o), clk_i, rst_ni)
   `BPF_ASSERT(CountOnLiveRead, read_corrected_o || read_uncorrectable_o |-> read_valid_o, clk_i,
               rst_ni)

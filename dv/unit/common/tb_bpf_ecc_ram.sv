@@ -59,6 +59,11 @@ module tb_bpf_ecc_ram #(
     else g_ram[1].u_dut.flip_bit(addr, bit_index);
   endfunction
 
+  function automatic void store_word(int unsigned ram, int unsigned addr, code_t code);
+    if (ram == 0) g_ram[0].u_dut.u_ram.mem_q[addr] = code;
+    else g_ram[1].u_dut.u_ram.mem_q[addr] = code;
+  endfunction
+
   // Codeword from the parity-check matrix
   function automatic code_t encode(data_t data);
     logic [CheckWidth-1:0] check;
@@ -70,8 +75,10 @@ module tb_bpf_ecc_ram #(
     return {check, data};
   endfunction
 
-  // Model of every word: written since reset, data, flipped bits, counted since written
+  // Model of every word: contents known, written since reset, data, flipped bits, counted since
+  // written
   typedef struct {
+    bit          known;
     bit          written;
     data_t       data;
     code_t       code;
@@ -108,7 +115,9 @@ module tb_bpf_ecc_ram #(
   int unsigned both_on_one_clock = 0;
   int unsigned write_races = 0;
   int unsigned repairs = 0;
+  int unsigned writebacks = 0;
   int unsigned last_scrub_hit        [Rams] [DEPTH];
+  code_t       planted               [Rams] [DEPTH];
 
   function automatic void fail(string text);
     errors++;
@@ -126,19 +135,44 @@ module tb_bpf_ecc_ram #(
     if (model[ram][addr].written && model[ram][addr].flips == 1 && !count) repeat_reads++;
     if (count) model[ram][addr].counted = 1'b1;
     if (live) begin
-      result.check_data = model[ram][addr].written && model[ram][addr].flips < 2;
+      result.check_data = model[ram][addr].known && model[ram][addr].flips < 2;
       result.data = model[ram][addr].data;
-      result.check_uncorrectable = model[ram][addr].written;
+      result.check_uncorrectable = model[ram][addr].known;
       result.uncorrectable = model[ram][addr].flips == 2;
       result.corrected = count;
       if (result.uncorrectable && result.check_uncorrectable) double_reads++;
     end else begin
       result.scrub_corrected = count;
-      if (model[ram][addr].written && model[ram][addr].flips == 2) double_scrubs++;
+      if (model[ram][addr].known && model[ram][addr].flips == 2) double_scrubs++;
       if (model[ram][addr].written && model[ram][addr].flips == 1) last_scrub_hit[ram][addr] = now;
     end
     return result;
   endfunction
+
+  // Scrub write-backs, seen at the RAM port as writes on clocks without a live write
+  function automatic bit port_write(int unsigned ram, output int unsigned addr);
+    if (ram == 0) begin
+      addr = 32'(g_ram[0].u_dut.u_ram.waddr_i);
+      return g_ram[0].u_dut.u_ram.we_i;
+    end
+    addr = 32'(g_ram[1].u_dut.u_ram.waddr_i);
+    return g_ram[1].u_dut.u_ram.we_i;
+  endfunction
+
+  always @(posedge clk) begin
+    int unsigned addr;
+
+    if (rst_n === 1'b1 && write === 1'b0) begin
+      for (int unsigned ram = 0; ram < Rams; ram++) begin
+        if (port_write(ram, addr)) begin
+          writebacks++;
+          if (!model[ram][addr].written) begin
+            fail($sformatf("ram %0d wrote back word %0d, not written since the reset", ram, addr));
+          end
+        end
+      end
+    end
+  end
 
   // Check the outputs due now
   task automatic check_outputs();
@@ -256,6 +290,7 @@ module tb_bpf_ecc_ram #(
           write_races++;
         end
         model[ram][write_addr] = '{
+            known: 1'b1,
             written: 1'b1,
             data: write_data[ram],
             code: encode(write_data[ram]),
@@ -275,9 +310,9 @@ module tb_bpf_ecc_ram #(
     scrub_grant = 1'b0;
     pending.delete();
     scrub_addr = 0;
-    // Contents stay, and no word counts again until it is written
+    // Contents stay, and no word is counted or written back again until it is written
     for (int unsigned ram = 0; ram < Rams; ram++) begin
-      for (int unsigned addr = 0; addr < DEPTH; addr++) model[ram][addr].counted = 1'b1;
+      for (int unsigned addr = 0; addr < DEPTH; addr++) model[ram][addr].written = 1'b0;
     end
     repeat (2) @(negedge clk);
     now += 2;
@@ -313,7 +348,14 @@ module tb_bpf_ecc_ram #(
     for (int unsigned ram = 0; ram < Rams; ram++) write_data[ram] = '0;
     for (int unsigned ram = 0; ram < Rams; ram++) begin
       for (int unsigned addr = 0; addr < DEPTH; addr++) begin
-        model[ram][addr] = '{written: 1'b0, data: '0, code: '0, flips: 0, counted: 1'b0};
+        model[ram][addr] = '{
+            known: 1'b0,
+            written: 1'b0,
+            data: '0,
+            code: '0,
+            flips: 0,
+            counted: 1'b0
+        };
         last_scrub_hit[ram][addr] = 0;
       end
     end
@@ -321,8 +363,32 @@ module tb_bpf_ecc_ram #(
     now   = 4;
     rst_n = 1'b1;
 
-    // Random start contents are read and scrubbed without a count
+    // Random start contents are read and scrubbed without a count. Every other word gets a
+    // single-bit error pattern, which must not be written back either.
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      for (int unsigned addr = 0; addr < DEPTH; addr += 2) begin
+        planted[ram][addr] = encode({$urandom, $urandom}) ^
+            (code_t'(1) << $urandom_range(CodeWidth - 1));
+        store_word(ram, addr, planted[ram][addr]);
+      end
+    end
     for (int unsigned n = 0; n < 4 * DEPTH; n++) step(1'b0, $urandom_range(1) == 0, 1'b1, 0);
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      for (int unsigned addr = 0; addr < DEPTH; addr += 2) begin
+        checks++;
+        if (stored_word(ram, addr) !== planted[ram][addr]) begin
+          fail($sformatf(
+               "ram %0d never-written word %0d holds %h, want %h",
+               ram,
+               addr,
+               stored_word(
+                   ram, addr
+               ),
+               planted[ram][addr]
+               ));
+        end
+      end
+    end
 
     // Fill, then traffic with flips, a reset in the middle, and more traffic
     for (int unsigned addr = 0; addr < DEPTH; addr++) begin
@@ -336,6 +402,7 @@ module tb_bpf_ecc_ram #(
       for (int unsigned ram = 0; ram < Rams; ram++) begin
         write_data[ram] = {$urandom, $urandom};
         model[ram][addr] = '{
+            known: 1'b1,
             written: 1'b1,
             data: write_data[ram],
             code: encode(write_data[ram]),
@@ -346,6 +413,16 @@ module tb_bpf_ecc_ram #(
     end
     traffic(clocks / 2, 60);
     reset_dut();
+
+    // Errors in words written before the reset stay until the words are written again
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      for (int unsigned addr = ram; addr < DEPTH; addr += 3) begin
+        if (model[ram][addr].flips == 0) begin
+          flip_word(ram, addr, $urandom_range(CodeWidth - 1));
+          model[ram][addr].flips = 1;
+        end
+      end
+    end
     traffic(clocks / 2, 60);
 
     // The same word corrected in both RAMs, by a live read and then by the scrubber
@@ -354,6 +431,7 @@ module tb_bpf_ecc_ram #(
 
       addr = n % DEPTH;
       if (model[0][addr].flips != 0 || model[1][addr].flips != 0) continue;
+      if (!model[0][addr].written || !model[1][addr].written) continue;
       if (n < DEPTH) begin
         step(1'b0, 1'b1, 1'b0, 0, addr, addr);
       end else begin
@@ -399,10 +477,11 @@ module tb_bpf_ecc_ram #(
              checks, errors, live_counts, scrub_counts, both_on_one_clock);
     $display("%0d repeated reads of a counted word, %0d double-bit reads, %0d double-bit scrubs",
              repeat_reads, double_reads, double_scrubs);
-    $display("%0d live writes soon after a scrub read found an error, %0d repairs", write_races,
-             repairs);
+    $display("%0d live writes soon after a scrub read found an error, %0d repairs, %0d write-backs",
+             write_races, repairs, writebacks);
     if (live_counts == 0 || scrub_counts == 0 || both_on_one_clock == 0 || repeat_reads == 0 ||
-        double_reads == 0 || double_scrubs == 0 || write_races == 0 || repairs == 0) begin
+        double_reads == 0 || double_scrubs == 0 || write_races == 0 || repairs == 0 ||
+        writebacks == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0 && checks > 0) begin
