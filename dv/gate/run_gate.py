@@ -13,6 +13,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 CELL_GLOB = "asap7sc7p5t_*_RVT_*.v"
+REGFILE_MODELS = ["bpf_regfile_model_pkg.sv", "bpf_regfile_model.sv", "fakeregfile_32x46.sv",
+                  "fakeregfile_64x64.sv", "fakeregfile_128x64.sv"]
 
 
 class GateError(Exception):
@@ -64,9 +66,10 @@ def run(command, log_path, timeout, memory_gb=None):
 
 
 def result_of(log_path, check):
-    """PASS only with a PASS line for the check and no FAIL line."""
+    """PASS only with a PASS line for the check and no FAIL or ERROR line. The macro models
+    report an unknown enable or address as an ERROR."""
     text = Path(log_path).read_text(errors="replace")
-    failures = re.findall(r"^\[[ \d.]+\] (FAIL .*)$", text, re.MULTILINE)
+    failures = re.findall(r"^\[[ \d.]+\] ((?:FAIL|ERROR:) .*)$", text, re.MULTILINE)
     passed = re.search(rf"^\[[ \d.]+\] PASS {check}$", text, re.MULTILINE)
     summary = re.findall(r"^\[[ \d.]+\] ((?:reset check|replay): .*)$", text, re.MULTILINE)
     return passed is not None and not failures, failures, summary
@@ -132,7 +135,8 @@ def main():
 
     # Compile, unless the compiled bench is newer than every source and of the same netlist
     vvp = out / "gate.vvp"
-    sources = [ROOT / "dv/gate/bpf_gate_tb.sv", ROOT / "dv/gate/bpf_gate_regfile.v",
+    sources = [ROOT / "dv/gate/bpf_gate_tb.sv",
+               *(ROOT / "dv/unit/common/regfile" / name for name in REGFILE_MODELS),
                *cells, cell_dir / "empty.v", netlist]
     stamp = out / "gate.netlist"
     fresh = (vvp.is_file() and stamp.is_file() and stamp.read_text() == str(netlist)
@@ -157,15 +161,10 @@ def main():
                    "+progress=256"]
         if check == "replay":
             command += [f"+dump={dump}", f"+clocks={options.clocks}"]
-            if options.ram_zero:
-                command.append("+gate_ram_zero")
+        command.append("+regfile_zero" if check == "replay" and options.ram_zero else "+regfile_x")
         log = out / f"{check}.log"
         code, wall, memory = run(command, log, options.timeout, options.memory_gb)
         passed, failures, summary = result_of(log, check)
-        unknown = len(re.findall(r"^\[[ \d.]+\] gate: ", log.read_text(errors="replace"),
-                                 re.MULTILINE))
-        if unknown:
-            summary.append(f"{unknown} unknown macro enables or addresses printed (see {log})")
         passed = passed and code == 0
         ok = ok and passed
         report.append(f"{check}: {'PASS' if passed else 'FAIL'}, exit {code}, {wall:.0f} s, "
