@@ -252,8 +252,8 @@ register-file macros (``fakeregfile_32x46``, ``_64x64`` and ``_128x64``). It pic
 macro that holds the depth, or rows of 128-word macros, and places enough macros side by side for
 the width, so the event and output buffers each take two 128 x 64 macros. Smaller arrays, such as
 the candidate buffer banks, stay in flops. Simulation uses the behavioural model unless
-``BPF_RAM_MACROS`` is defined, which the tiling test in ``dv/unit/common`` does against its own
-models of the macros.
+``BPF_RAM_MACROS`` is defined, which the tiling test in ``dv/unit/common`` does against the macro
+models in ``dv/unit/common/regfile``. The gate-level check uses the same models.
 
 Protected RAM
 -------------
@@ -270,16 +270,21 @@ the scrub read and the write-back cancels it, so a live write always wins. A cor
 another one waits is dropped, and the next sweep finds it again. The scrubber never writes back a
 double-bit error.
 
+Only words written since the last core reset take part. One written bit per word is cleared by
+reset and set by every live write, and a read of a word whose bit is clear neither counts a
+correction nor arms a write-back. Such a word holds power-up contents or data from before the
+reset, and nothing is gained by rewriting it. In a gate-level run from power-on the word is also
+X, and without the written bit its decode would reach the write enable of the RAM.
+
 We count with one quiet bit per word. Reset sets every quiet bit, the read that counts a correction
-sets the bit of its word, and every write to the word clears it, live or write-back. A read counts
-a correction only when the quiet bit is clear, so a stored error adds exactly one however often the
-word is read, and the random contents after power-up never count. A read still in the pipeline
-also takes over a correction that an earlier read of the same word finds before it decides. For
-example, a scrub read and a live read of one flipped word on consecutive clocks count once,
-because the live read sees the scrub read's mark before it decides. A single read port gives at
-most one correction per RAM and clock, so a live correction and a scrub correction are separate
-outputs that are never both set. The quiet bits cost one flop per word, 1,216 in the small build
-and 2,880 in the large build.
+sets the bit of its word, and every write to the word clears it, live or write-back. A read counts a
+correction only when the quiet bit is clear, so a stored error adds one however often the word is
+read. A read still in the pipeline also takes over a correction that an earlier read of the same
+word finds before it decides. For example, a scrub read and a live read of one flipped word on
+consecutive clocks count once, because the live read sees the scrub read's mark before it decides. A
+single read port gives at most one correction per RAM and clock, so a live correction and a scrub
+correction are separate outputs that are never both set. The written and quiet bits cost two flops
+per word, 2,432 in the small build and 5,760 in the large build.
 
 ==================== ====== ===================================================================
 port                 dir    function
