@@ -197,16 +197,17 @@ pnr:
 # then a replay of GATE_TEST with the model's expected outputs, dumped from its Verilator run.
 # NETLIST defaults to the make synth result of bpf_top. GATE_CHECKS=reset runs the first check
 # only, and GATE_CLOCKS=N stops the replay after N core clocks, which counts as a failure. The
-# replay starts the register-file macros at zero unless GATE_RAM_ZERO is empty.
+# register-file macros start at X, or at zero in the replay with GATE_RAM_ZERO=1. GATE_TIMEOUT
+# bounds the compile and each check on its own.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_ties
 GATE_CHECKS ?= reset,replay
 GATE_HORIZON ?= 1024
 GATE_CLOCKS ?= -1
-GATE_TIMEOUT ?= 2700
+GATE_TIMEOUT ?= 6000
 GATE_MEMORY_GB ?= 12
-GATE_RAM_ZERO ?= 1
+GATE_RAM_ZERO ?=
 
 .PHONY: gate
 gate:

@@ -49,11 +49,10 @@ Features and sign-off steps not built yet
   the large build has stay missed, and the cover point ``cp_output_full`` (128 output ranks
   filled), which only the large build can reach, is excluded.
 * ``make gate`` has not been run on a synthesized netlist of ``bpf_top``, because the whole-top
-  synthesis wrote its netlist only after the gate-level bench had been brought up. Both checks ran on a word-level Yosys netlist of the top
-  instead (Verification, section Gate-level check), and the ASAP7 cell models were compiled and
-  run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth``. The replay on the
-  word-level netlist was stopped after clock 3,328 of 5,767 with one alignment failure from a dump
-  written before its APB clock count was fixed, and no replay has passed yet.
+  synthesis wrote its netlist only after the gate-level bench had been brought up. Both checks
+  passed on a word-level Yosys netlist of the top with the macro words at X (Verification, section
+  Gate-level check), but that netlist has the behaviour of the RTL. The ASAP7 cell models were
+  compiled and run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth``.
 
 Known weaknesses
 ================
@@ -128,14 +127,10 @@ Known weaknesses
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for
   it. Reads are checked against the model.
-* The protected RAMs' scrubbers start reading about four clocks after the core reset is released
-  and decide the write-back of a word still at X on X. In ``make gate`` from X, the write enable
-  of every macro and, in the output buffers, the write address go X from clock 20 on, and words
-  of the buffers turn X. The reset check passes because the control outputs stay known. A replay
-  with the macro words at X was run only with a stricter macro model, which turned every word X
-  on an unknown write address, and it showed X on ``out_data_o`` from the first event on (clock
-  809). The replay therefore starts the macro words at zero, a valid codeword. Buffers built from
-  flops still start at X.
+* After a core reset the scrubbers leave every word alone until it is written again, so a
+  single-bit error in a word written before the reset is neither repaired nor counted until then.
+  A second flip in that time makes it a double-bit error. The counting rule of the
+  specification allows this, and the written bits that decide it cost one flop per word.
 * Verilator applies an asynchronous reset on its edge. With some random initial states the reset
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle

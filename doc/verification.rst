@@ -148,7 +148,8 @@ dv/unit/common        SECDED with every single and double error, CRC-32 against 
                       of the register-file macros, the pulse synchronizer, the protected RAM
                       against a model of the counting rule (two RAMs on shared controls,
                       random flips, scrub races with live writes, write-backs held off by
-                      write bursts, a reset in mid-traffic)
+                      write bursts, a reset in mid-traffic, no write-back of a word not
+                      written since the reset)
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
                       ocr, reset in mid-traffic, the orbit number after a late bc0 with and
                       without ocr and at half an orbit
@@ -709,17 +710,18 @@ roughly 1,200 s to 1,700 s there, which is not measured.
 Gate-level check
 ================
 
-``make gate`` simulates a synthesized ``bpf_top`` netlist of the small build in Icarus Verilog
-with the ASAP7 RVT cell models and ``empty.v`` from ``platforms/asap7/verilog/stdcell`` under
+``make gate`` simulates a synthesized ``bpf_top`` netlist of the small build in Icarus Verilog with
+the ASAP7 RVT cell models and ``empty.v`` from ``platforms/asap7/verilog/stdcell`` under
 ``FLOW_HOME``. The netlist is the ``make synth`` result of ``bpf_top`` unless ``NETLIST`` names
-another. The register-file macros are simulated by ``dv/gate/bpf_gate_regfile.v``, which behaves
-like the macro model of the unit tests except that every word and the read register start at X.
-Icarus leaves every flop at X too, so both checks start from an unknown state. The testbench
-(``dv/gate/bpf_gate_tb.sv``) uses the clock phases of the top-level testbench, a core half period
-of 1,134 ps from time 0 and an APB half period of 4,885 ps from 3.3 ns. A missing netlist, cell
-model, Verilator binary or replay file, a compile error, a time-out and an unparsed line all fail
-the target. The run script ``dv/gate/run_gate.py`` writes the compile and run times and the peak
-memory to ``build/ci/gate/summary.txt``.
+another. The register-file macros are simulated by the macro models of the unit tests
+(``dv/unit/common/regfile``), started with every word and read register at X (``+regfile_x``).
+Icarus leaves every flop at X too, so both checks start from an unknown state. A macro model reports
+an access with an unknown enable or address as an error, which fails the check, and turns into X
+every bit that such a write might change. The testbench (``dv/gate/bpf_gate_tb.sv``) uses the clock
+phases of the top-level testbench, a core half period of 1,134 ps from time 0 and an APB half period
+of 4,885 ps from 3.3 ns. A missing netlist, cell model, Verilator binary or replay file, a compile
+error, a time-out and an unparsed line all fail the target. The run script ``dv/gate/run_gate.py``
+writes the compile and run times and the peak memory to ``build/ci/gate/summary.txt``.
 
 Check 1 starts from X with every input low and the links down:
 
@@ -769,9 +771,10 @@ line also carries the core edge count of the Verilator run, which must match, so
 keep their phases. ``GATE_CLOCKS=N`` stops the replay after N core clocks for a partial run, which
 is reported as a failure because it did not reach the end of the test.
 
-The replay starts the register-file macros at zero (``GATE_RAM_ZERO``, on by default), a valid
-SECDED codeword, while every flop still starts at X. From X words the scrubbers of the protected
-RAMs decide their write-backs on X, which spreads X through the buffers (see Known issues).
+Both checks start the macro words at X. ``GATE_RAM_ZERO=1`` starts them at zero instead, a valid
+SECDED codeword, for the replay only. The protected RAMs neither count nor write back a word that
+has not been written since the core reset (Microarchitecture, section Protected RAM), so an X word
+stays in its buffer until it is written and never reaches a macro's write enable or address.
 
 Gate-level results
 ------------------
@@ -779,23 +782,25 @@ Gate-level results
 No synthesized netlist of ``bpf_top`` was available, so the checks ran on the word-level netlist
 of ``make gate-word-netlist`` (Yosys after ``proc`` and ``flatten``, the macros as instances).
 That netlist has the behaviour of the RTL, so these runs show that the bench, the dump and the
-replay work, not that a synthesized netlist is correct. The ASAP7 cell models were compiled and
-run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth`` (676 + 537 flops,
-about 9,000 cells), where 10,000 idle core clocks took 104 s. The figures below come from
-``dv/gate/run_gate.py`` on a machine shared with other jobs. The replay ran on a dump whose APB
-lines took the core clock count 2 ps after the APB edge, so one line (APB edge 656) carried a count
-one too high and failed the alignment check. The dump now takes the count on the APB edge itself.
-That change was linted with Verilator but no dump was written with it.
+replay work and that X from the macros and flops does not reach the outputs, not that a
+synthesized netlist is correct. The ASAP7 cell models were compiled and run in Icarus only with
+the ``bpf_output_framer`` netlist of ``make synth`` (676 + 537 flops, about 9,000 cells), where
+10,000 idle core clocks took 104 s. The figures below come from ``make gate
+NETLIST=build/ci/gate/bpf_top_word.v`` with the macro words at X, on a machine shared with other
+jobs.
 
-============================== ================================================================
-run                            result
-============================== ================================================================
-Icarus compile, word netlist   930 s, 1.1 GB
-check 1, ``GATE_HORIZON=1024`` passed in 118 s, ``out_valid_o`` high on 453 clocks
-check 2, ``tb_ties``           stopped at the hard stop after clock 3,328 of 5,767 and about
-                               55 min (1.4 clocks per second), with one failure, the APB edge
-                               656 line, see below
-check 2 with one expected word fails at clock 808 with that word, and the stop after
-changed, ``GATE_CLOCKS=812``   812 clocks is reported as a failure
-============================== ================================================================
+================================ ==============================================================
+run                              result
+================================ ==============================================================
+Icarus compile, word netlist     530 s, 1.09 GB
+check 1, ``GATE_HORIZON=1024``   passed in 147 s, 0.32 GB, ``out_valid_o`` high on 453 clocks
+check 2, ``tb_ties``             passed in 2,947 s (about 2 clocks per second), 0.32 GB, with
+                                 5,767 clocks, 9,918 output words and 60 APB reads compared
+check 2 with one expected word   fails at clock 808 with that word, and the stop after 812
+changed, ``GATE_CLOCKS=812``     clocks is reported as a failure
+================================ ==============================================================
 
+Neither check printed an unknown macro enable or address. The whole ``make gate`` run, with the
+Verilator build of the small top-level testbench, took 67 minutes and at most 1.4 GB. The last row
+ran the compiled bench directly in ``vvp`` on a copy of the dump with one expected word changed, to
+show that the replay fails on a wrong word.
