@@ -38,23 +38,40 @@ foreach port [all_outputs] {
 # clock-to-q of a flop right at the port at the fast corner, and on an output it assumes only
 # 20 ps of wire beyond the hold time of the receiving flop, so hold on port paths is really
 # checked. The APB figures scale with its 10 ns period.
-if { [llength $core_inputs] > 0 } {
-  set_input_delay -clock clk_i -max 680 $core_inputs
-  set_input_delay -clock clk_i -min 50 $core_inputs
+#
+# We give the delays from the clock pin of one of our own flops (-reference_pin) rather than from
+# the clock port, because the neighbouring flop sits on the same clock tree. Measured from the
+# port, a propagated clock would make every input miss hold by the insertion delay of the tree
+# and hand every output that much hold slack. With ideal clocks the pin and the port see the same
+# edge, so synthesis timing is unchanged. The macros are passed over because the clock tree gives
+# them a branch of their own.
+proc bpf_reference_pin { clock } {
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    if { ![get_property [get_cells -of_objects $pin] is_memory] } {
+      return $pin
+    }
+  }
+  return {}
 }
-if { [llength $core_outputs] > 0 } {
-  set_output_delay -clock clk_i -max 680 $core_outputs
-  set_output_delay -clock clk_i -min 20 $core_outputs
+
+proc bpf_port_delay { kind clock max min ports } {
+  if { [llength $ports] == 0 } {
+    return
+  }
+  set reference [bpf_reference_pin $clock]
+  set options [list -clock $clock]
+  if { [llength $reference] > 0 } {
+    lappend options -reference_pin $reference
+  }
+  set_${kind}_delay {*}$options -max $max $ports
+  set_${kind}_delay {*}$options -min $min $ports
 }
+
+bpf_port_delay input [get_clocks clk_i] 680 50 $core_inputs
+bpf_port_delay output [get_clocks clk_i] 680 20 $core_outputs
 if { [llength $apb_clock_port] > 0 } {
-  if { [llength $apb_inputs] > 0 } {
-    set_input_delay -clock pclk_i -max 3000 $apb_inputs
-    set_input_delay -clock pclk_i -min 200 $apb_inputs
-  }
-  if { [llength $apb_outputs] > 0 } {
-    set_output_delay -clock pclk_i -max 3000 $apb_outputs
-    set_output_delay -clock pclk_i -min 100 $apb_outputs
-  }
+  bpf_port_delay input [get_clocks pclk_i] 3000 200 $apb_inputs
+  bpf_port_delay output [get_clocks pclk_i] 3000 100 $apb_outputs
 }
 
 # Reset inputs assert asynchronously and are released through bpf_reset_sync, and their
