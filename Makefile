@@ -170,9 +170,9 @@ coverage:
 # Layout of one unit with the stock OpenROAD flow from the synthesis config and constraints, then
 # syn/pnr_check.py, which fails unless every net is routed, the router reports no DRC violation,
 # and setup and hold meet for every clock at WC and at BC. Example: make pnr PNR_TOP=bpf_pu_lane.
-# File lists and parameters are given as for synth (PNR_LIST, PNR_PARAMS). A second run resumes
-# after the last finished step, so clean PNR_DIR/<top> after a change of RTL, config or
-# constraints.
+# File lists and parameters are given as for synth (PNR_LIST, PNR_PARAMS), and the flow runs on
+# JOBS threads. A second run resumes after the last finished step, so clean PNR_DIR/<top> after a
+# change of RTL, config or constraints.
 PNR_TOP ?=
 PNR_LIST ?= rtl/bpf_small.f
 PNR_EXTRA ?=
@@ -181,7 +181,7 @@ PNR_DIR ?= $(BUILD_DIR)/pnr
 PNR_FILES = $(shell grep -v '^\s*\(#\|$$\)' $(PNR_LIST)) $(PNR_EXTRA)
 
 .PHONY: pnr
-pnr_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+pnr_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory NUM_CORES=$(JOBS) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)/$(PNR_TOP)) \
   SYNTH_TOP=$(PNR_TOP) SYNTH_FILES="$(abspath $(PNR_FILES))" \
   SYNTH_INCDIRS="$(abspath $(INCDIRS))" SYNTH_PARAMS="$(PNR_PARAMS)" SYNTH_HIERARCHICAL=0
