@@ -10,6 +10,8 @@ PLATFORM = "asap7"
 VARIANT = "base"
 CHECKS = ("setup", "hold")
 CORNERS = ("WC", "BC")
+COUNTS = ("cells", "hold_buffers", "routed_nets", "unrouted_nets")
+AREAS = ("cell_area_um2", "die_area_um2")
 
 
 class CheckError(Exception):
@@ -31,9 +33,9 @@ def parse_figures(text, path):
         if not words:
             continue
         key = words[0]
-        if key in ("cells", "routed_nets", "unrouted_nets") and len(words) == 2:
+        if key in COUNTS and len(words) == 2:
             figures[key] = int(words[1])
-        elif key in ("cell_area_um2", "die_area_um2") and len(words) == 2:
+        elif key in AREAS and len(words) == 2:
             figures[key] = float(words[1])
         elif key == "unrouted_net" and len(words) == 2:
             unrouted.append(words[1])
@@ -42,7 +44,7 @@ def parse_figures(text, path):
         else:
             raise CheckError(f"{path}:{number}: cannot parse '{line}'")
 
-    for key in ("cells", "cell_area_um2", "die_area_um2", "routed_nets", "unrouted_nets"):
+    for key in COUNTS + AREAS:
         if key not in figures:
             raise CheckError(f"{path}: no {key} line")
     if figures["unrouted_nets"] != len(unrouted):
@@ -137,7 +139,8 @@ def main():
 
     verdict = "FAIL " + "; ".join(failures) if failures else "PASS"
     print(
-        f"pnr {args.top} cells {figures['cells']} area_um2 {figures['cell_area_um2']:.1f} "
+        f"pnr {args.top} cells {figures['cells']} hold_buffers {figures['hold_buffers']} "
+        f"area_um2 {figures['cell_area_um2']:.1f} "
         f"setup_wc_ps {worst('setup', 'WC')} hold_bc_ps {worst('hold', 'BC')} "
         f"setup_bc_ps {worst('setup', 'BC')} hold_wc_ps {worst('hold', 'WC')} drc {violations} "
         f"unrouted {len(unrouted)} flow_s {wall:.0f} {verdict}"

@@ -9,8 +9,10 @@ set block [ord::get_db_block]
 set report [open $::env(REPORTS_DIR)/7_pnr_report.txt w]
 
 # Cells and area
-# Fillers, tap cells and decaps are left out because they carry no logic.
+# Fillers, tap cells and decaps are left out because they carry no logic. The resizer names its
+# hold buffers hold<N>, which gives their count.
 set cells 0
+set hold_buffers 0
 set area 0.0
 set microns [$block getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
@@ -24,11 +26,15 @@ foreach inst [$block getInsts] {
     continue
   }
   incr cells
+  if { [regexp {^hold[0-9]+$} [$inst getName]] } {
+    incr hold_buffers
+  }
   set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $microns / $microns }]
 }
 set die [$block getDieArea]
 set die_area [expr { double([$die dx]) * [$die dy] / $microns / $microns }]
 puts $report "cells $cells"
+puts $report "hold_buffers $hold_buffers"
 puts $report "cell_area_um2 [format %.2f $area]"
 puts $report "die_area_um2 [format %.2f $die_area]"
 
