@@ -92,4 +92,16 @@ report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_coun
 report_checks -path_delay min -corner BC -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout slew cap} -digits 1 > $::env(REPORTS_DIR)/7_pnr_hold_bc.txt
 
+# Clock crossings, worst bounded path each way
+set crossings $::env(REPORTS_DIR)/7_pnr_crossings.txt
+close [open $crossings w]
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if { $launch != $capture } {
+      report_checks -path_delay max -corner WC -from $launch -to $capture \
+        -format full_clock_expanded -digits 1 >> $crossings
+    }
+  }
+}
+
 puts [exec cat $::env(REPORTS_DIR)/7_pnr_report.txt]
