@@ -397,6 +397,23 @@ after floorplan, placement, clock tree and global routing works on every failing
 hold is repaired with a 5 ps margin. After routing, the clocks are propagated and the parasitics
 are extracted with OpenRCX before the final timing.
 
+The port delays of ``syn/constraints.sdc`` are measured from the clock pin of one of the unit's
+own flops (``-reference_pin``), not from the clock port. The flop that drives or captures a port
+in the neighbouring unit hangs off the same clock tree as ours. Measured from the port, the
+delays would leave out the insertion delay of that tree once it is built and propagated, so
+every input would miss hold by that much and every output would get it as free hold slack.
+With ideal clocks both give the same timing, so synthesis is not affected (we checked this on
+the framer's netlist, where setup and hold at both corners come out identical). Note that the
+skew between the reference flop and the flop at the port enters every port slack, in either
+direction.
+
+The first layout of the output framer showed the problem. Its port delays were still measured
+from the clock port, and after the clock tree all 452 failing hold endpoints were on paths from
+an input port (438 flops and 14 macro pins). On the worst path at BC the capture flop sat 130 ps
+into the tree, the worst hold slack was -160 ps at WC, and hold repair put 1,669 buffers on these
+paths. With the delays measured from a flop, the same netlist needs no hold buffer after the
+clock tree.
+
 ``syn/pnr_report.tcl`` writes the figures of the finished layout and ``syn/pnr_check.py`` decides.
 A run passes only if all of the following hold:
 
@@ -407,19 +424,36 @@ A run passes only if all of the following hold:
 
 A missing report or log, a clock without a constrained path, or a line that the check cannot
 parse fails the run. The check prints one line per run with the cell count (fillers and tap
-cells left out), the cell area, the worst slacks, the DRC count, the unrouted nets and the flow
-time, which is the sum of the flow's own step times. The table gives setup at WC and hold at both
-corners, and setup at BC is in the printed line.
+cells left out), the hold buffers among them, the cell area, the worst slacks, the DRC count, the
+unrouted nets and the flow time, which is the sum of the flow's own step times. The table gives
+setup at WC and hold at both corners, and setup at BC is in the printed line. For a unit with
+two clocks, the worst bounded path each way between them goes to ``7_pnr_crossings.txt`` in the
+reports of the run.
 
 ====================== ====== ========== ========= ======== ======== ==== ======== =========
 unit                   cells  area (µm²) setup WC  hold WC  hold BC  DRC  unrouted flow time
 ====================== ====== ========== ========= ======== ======== ==== ======== =========
 ``bpf_pu_lane``        3,144  370.2      +275.8 ps +12.9 ps +29.1 ps 0    0        46 min
 ``bpf_vertex_divider`` 3,450  539.2      +795.4 ps +20.1 ps +29.3 ps 0    0        33 min
+``bpf_output_framer``  9,062  2,415.7    +730.3 ps +37.4 ps -4.7 ps  0    0        52 min
 ====================== ====== ========== ========= ======== ======== ==== ======== =========
 
-The figures come from ``make pnr PNR_TOP=<unit>`` on the small-build file list, and both units
-pass. The cell counts include the buffers that placement, clock tree and hold repair add. In
-the pile-up lane the worst setup path still runs from ``track_mantissa_i`` into the ``term_o``
-register, as after synthesis, and in both units the worst hold path at BC starts at an input
-port. The machine was shared with other jobs, so the flow times are only a guide.
+The figures come from ``make pnr PNR_TOP=<unit>`` on the small-build file list. The pile-up lane
+and the vertex divider pass, and the output framer fails on hold at BC. The cell counts include
+the buffers that placement, clock tree and hold repair add, and the area of the framer includes
+its four register-file macros. The machine was shared with other jobs, so the flow times are
+only a guide.
+
+The lane and the divider were laid out while the port delays were still measured from the clock
+port, and have not been run again since. In the lane the worst setup path still runs from
+``track_mantissa_i`` into the ``term_o`` register, as after synthesis. In both units the worst
+hold path at BC starts at an input port, so their hold figures will change with the port delays
+as they are now.
+
+The framer needs no hold buffer, and its routing ends with no DRC violation. Its one failing
+path runs from the write-back flag of the link 0 output buffer (``writeback_q`` in its ECC RAM)
+into ``wen_in`` of a macro. The macros hang on a clock branch of their own, which reaches them
+35 ps after this flop at BC, and they ask for 50 ps of hold. With estimated wires the worst hold
+slack was +9.4 ps after the clock tree and +11.1 ps after global routing, so hold repair had
+nothing to do, and the extracted wires after detailed routing took the rest. The next path, into
+``raddr_in`` of the same macro, has +1.9 ps.

@@ -153,11 +153,11 @@ Units not laid out
 ==================
 
 Only the units in the results table of the Layout section of the microarchitecture have been
-through ``make pnr``. The whole block has not been laid out in either build, and nor has any
-reduced-size build of it. The units below have a synthesis cell count (``make synth``) but no
-layout. Those past 40,000 cells need a reduced-size build or a layout of their parts, and the
-others did not fit in the time, because a layout of about 3,000 cells took 46 minutes on
-the shared machine.
+through ``make pnr``, and the output framer among them misses hold at BC. The whole block has not
+been laid out in either build, and nor has any reduced-size build of it. The units below have a
+synthesis cell count (``make synth``) but no layout. Those past 40,000 cells need a reduced-size
+build or a layout of their parts, and the others did not fit in the time, because a layout of
+about 3,000 cells took 46 minutes on the shared machine.
 
 ========================= ====== ========= ======================================================
 unit                      build  cells     reason
@@ -172,13 +172,20 @@ unit                      build  cells     reason
 ``bpf_tkcalo_linker``     either 13,975    time
 ``bpf_pu_alpha``          either 9,639     time
 ``bpf_merge_node``        either 9,237     time
-``bpf_output_framer``     either 6,462     time, stopped in detailed routing
 ========================= ====== ========= ======================================================
 
-The output framer was stopped in its first pass of detailed routing. Up to then it had 7,905
-cells after synthesis with the current RTL, and after global routing +692 ps of setup slack and
-+11 ps of hold slack (flow estimates, not sign-off). Hold repair after the clock tree added 1,669
-buffers for 452 endpoints, which we have not traced yet.
+The output framer (``make pnr PNR_TOP=bpf_output_framer``, 7,905 cells after synthesis) routes
+with no DRC violation and no unrouted net, but fails the check with -4.7 ps of hold slack at BC,
+its best figure after two layouts. The failing endpoint is ``wen_in`` of one register-file macro,
+driven from the ``writeback_q`` flop of the link 0 output buffer. After the clock tree the worst
+hold slack on estimated wires was +9.4 ps, so hold repair added nothing, and the extracted wires
+after detailed routing took the rest, because the macro clock pins arrive 35 ps after the flop at
+BC and ask for 50 ps of hold. A larger hold margin for the layout would cover this, but the framer has not been laid
+out a third time to try it.
+
+The pile-up lane and the vertex divider passed with the port delays measured from the clock
+port, before they were changed to a flop clock pin, and have not been laid out again with the
+present constraints.
 
 Every other unit (the vertex finder with its histogram and window maximum, the linkers other
 than the track-calorimeter one, the buffers, the timebase and the register sub-units) has no
