@@ -168,7 +168,7 @@ unit                      build  cells     reason
 ``bpf_region_sorter``     small  50,185    size
 ``bpf_ingress``           large  48,742    size, and 32 register-file macros
 ``bpf_error_ctrl``        large  37,830    time
-``bpf_register_block``    small  26,375    time
+``bpf_register_block``    small  26,375    time, stopped in detailed routing
 ``bpf_tkcalo_linker``     either 13,975    time
 ``bpf_pu_alpha``          either 9,639     time
 ``bpf_merge_node``        either 9,237     time
@@ -193,9 +193,18 @@ synthesis count of its own and has not been laid out either.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
-``bpf_ingress`` in the missed targets above, are not timed by any layout so far. The register
-block holds every crossing between ``pclk_i`` and ``clk_i``, so the bounds on the crossing buses
-have not been checked with propagated clocks yet.
+``bpf_ingress`` in the missed targets above, are not timed by any layout so far.
+
+The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its layout (``make pnr
+PNR_TOP=bpf_register_block``, 26,375 cells after synthesis) was stopped for time half way
+through the first pass of detailed routing, with 1,488 violations still open, so it has no
+sign-off figures. After the clock tree, with both clocks propagated and
+the wires estimated from placement, it needed no hold buffer, and the worst slacks were +665.6 ps
+for setup at WC and +30.5 ps for hold at BC. The crossing buses met their bounds there with a
+wide margin. The shadow set (``u_apb_regs.shadow_o``) reaches the commit staging register
+(``u_cfg_ctrl.stage_q``) with +2,011.2 ps of its 2,268 ps bound, and the core read data reaches
+``prdata_o`` with +6,563.8 ps of the 7,000 ps left by its 10 ns bound after the 3,000 ps output
+delay. These are flow estimates, and the bounds have not been checked on extracted wires.
 
 The fast-corner libraries of the ASAP7 platform carry some arcs of the XOR, XNOR and half-adder
 cells that the slow-corner ones lack (OpenSTA warning STA-1111 at every load), so the timing
