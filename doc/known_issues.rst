@@ -188,11 +188,11 @@ Units not laid out
 ==================
 
 Only the units in the results table of the Layout section of the microarchitecture have been
-through ``make pnr``. The whole block has not been laid out in either build, and nor has any
-reduced-size build of it. The units below have a synthesis cell count (``make synth``) but no
-layout. Those past 40,000 cells need a reduced-size build or a layout of their parts, and the
-others did not fit in the time, because a layout of about 3,000 cells took 46 minutes on
-the shared machine.
+through ``make pnr``, and the output framer among them misses hold at BC. The whole block has not
+been laid out in either build, and nor has any reduced-size build of it. The units below have a
+synthesis cell count (``make synth``) but no layout. Those past 40,000 cells need a reduced-size
+build or a layout of their parts, and the others did not fit in the time, because a layout of
+about 3,000 cells took 46 minutes on the shared machine.
 
 ========================= ====== ========= ======================================================
 unit                      build  cells     reason
@@ -205,17 +205,24 @@ unit                      build  cells     reason
 ``bpf_region_sorter``     small  50,185    size
 ``bpf_ingress``           large  48,742    size, and 32 register-file macros
 ``bpf_error_ctrl``        large  37,830    time
-``bpf_register_block``    small  26,375    time
+``bpf_register_block``    small  26,375    time, stopped in detailed routing
 ``bpf_tkcalo_linker``     either 13,975    time
 ``bpf_pu_alpha``          either 9,639     time
 ``bpf_merge_node``        either 9,237     time
-``bpf_output_framer``     either 6,462     time, stopped in detailed routing
 ========================= ====== ========= ======================================================
 
-The output framer was stopped in its first pass of detailed routing. Up to then it had 7,905
-cells after synthesis with the current RTL, and after global routing +692 ps of setup slack and
-+11 ps of hold slack (flow estimates, not sign-off). Hold repair after the clock tree added 1,669
-buffers for 452 endpoints, which we have not traced yet.
+The output framer (``make pnr PNR_TOP=bpf_output_framer``, 7,905 cells after synthesis) routes
+with no DRC violation and no unrouted net, but fails the check with -4.7 ps of hold slack at BC,
+its best figure after two layouts. The failing endpoint is ``wen_in`` of one register-file macro,
+driven from the ``writeback_q`` flop of the link 0 output buffer. After the clock tree the worst
+hold slack on estimated wires was +9.4 ps, so hold repair added nothing, and the extracted wires
+after detailed routing took the rest, because the macro clock pins arrive 35 ps after the flop at
+BC and ask for 50 ps of hold. A larger hold margin for the layout would cover this, but the framer has not been laid
+out a third time to try it.
+
+The pile-up lane and the vertex divider passed with the port delays measured from the clock
+port, before they were changed to a flop clock pin, and have not been laid out again with the
+present constraints.
 
 The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its
@@ -229,9 +236,18 @@ the register sub-units) has no synthesis count of its own and has not been laid 
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
-``bpf_ingress`` in the missed targets above, are not timed by any layout so far. The register
-block holds every crossing between ``pclk_i`` and ``clk_i``, so the bounds on the crossing buses
-have not been checked with propagated clocks yet.
+``bpf_ingress`` in the missed targets above, are not timed by any layout so far.
+
+The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its layout (``make pnr
+PNR_TOP=bpf_register_block``, 26,375 cells after synthesis) was stopped for time half way
+through the first pass of detailed routing, with 1,488 violations still open, so it has no
+sign-off figures. After the clock tree, with both clocks propagated and
+the wires estimated from placement, it needed no hold buffer, and the worst slacks were +665.6 ps
+for setup at WC and +30.5 ps for hold at BC. The crossing buses met their bounds there with a
+wide margin. The shadow set (``u_apb_regs.shadow_o``) reaches the commit staging register
+(``u_cfg_ctrl.stage_q``) with +2,011.2 ps of its 2,268 ps bound, and the core read data reaches
+``prdata_o`` with +6,563.8 ps of the 7,000 ps left by its 10 ns bound after the 3,000 ps output
+delay. These are flow estimates, and the bounds have not been checked on extracted wires.
 
 The fast-corner libraries of the ASAP7 platform carry some arcs of the XOR, XNOR and half-adder
 cells that the slow-corner ones lack (OpenSTA warning STA-1111 at every load), so the timing

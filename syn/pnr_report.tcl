@@ -9,8 +9,10 @@ set block [ord::get_db_block]
 set report [open $::env(REPORTS_DIR)/7_pnr_report.txt w]
 
 # Cells and area
-# Fillers, tap cells and decaps are left out because they carry no logic.
+# Fillers, tap cells and decaps are left out because they carry no logic. The resizer names its
+# hold buffers hold<N>, which gives their count.
 set cells 0
+set hold_buffers 0
 set area 0.0
 set microns [$block getDbUnitsPerMicron]
 foreach inst [$block getInsts] {
@@ -24,11 +26,15 @@ foreach inst [$block getInsts] {
     continue
   }
   incr cells
+  if { [regexp {^hold[0-9]+$} [$inst getName]] } {
+    incr hold_buffers
+  }
   set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $microns / $microns }]
 }
 set die [$block getDieArea]
 set die_area [expr { double([$die dx]) * [$die dy] / $microns / $microns }]
 puts $report "cells $cells"
+puts $report "hold_buffers $hold_buffers"
 puts $report "cell_area_um2 [format %.2f $area]"
 puts $report "die_area_um2 [format %.2f $die_area]"
 
@@ -85,5 +91,17 @@ report_checks -path_delay max -corner WC -group_path_count 5 -endpoint_path_coun
   -fields {fanout slew cap} -digits 1 > $::env(REPORTS_DIR)/7_pnr_setup_wc.txt
 report_checks -path_delay min -corner BC -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout slew cap} -digits 1 > $::env(REPORTS_DIR)/7_pnr_hold_bc.txt
+
+# Clock crossings, worst bounded path each way
+set crossings $::env(REPORTS_DIR)/7_pnr_crossings.txt
+close [open $crossings w]
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    if { $launch != $capture } {
+      report_checks -path_delay max -corner WC -from $launch -to $capture \
+        -format full_clock_expanded -digits 1 >> $crossings
+    }
+  }
+}
 
 puts [exec cat $::env(REPORTS_DIR)/7_pnr_report.txt]
