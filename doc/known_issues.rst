@@ -39,18 +39,6 @@ Missed targets
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
-* The whole small-build top fails setup at the slow corner. Its hierarchical synthesis
-  (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``, on the design before the link state
-  machine change) gives 1,684,442 cells and a worst slack of -2,267.6 ps (total -61.6 ns). Every
-  one of the ten worst paths runs from the APB reset synchronizer (``u_apb_reset``) through its
-  reset net, which is unbuffered before placement and loads every flop of the APB domain, into
-  the combinational ``pready_o``, ``pslverr_o`` and ``prdata_o``. The worst input path,
-  ``bc0_i`` through the timebase into the error word register of ``u_error_ctrl``, fails by
-  34.9 ps with the 30 % input delay of the constraints, and the worst register-to-register path
-  has +507.4 ps. Neither failing path has been fixed in the RTL yet. The run took 3 h 42 min on a
-  shared machine, 72 % of it in ABC, because the slang front end gives every instance a module of
-  its own, so each of the 96 pile-up lanes is mapped again. The large build has no whole-block
-  result. The global sorter with the large-build parameters gives 174,198 cells and +732.4 ps.
 * CI aims at half an hour with coverage, formal and mutants. A clean-clone run took about
   46 minutes beside a whole-block synthesis: lint, elaboration and ``make coverage`` 35 min 36 s,
   and ``make weights formal mutants`` 10 min 42 s in a second clone. The coverage builds of the
@@ -63,11 +51,12 @@ Features and sign-off steps not built yet
   without coverage, to keep CI near its aim, so the eta rows of ``bpf_region_member.sv`` that only
   the large build has stay missed, and the cover point ``cp_output_full`` (128 output ranks
   filled), which only the large build can reach, is excluded.
-* ``make gate`` has not been run on a synthesized netlist of ``bpf_top``, because the whole-top
-  synthesis wrote its netlist only after the gate-level bench had been brought up. Both checks
-  passed on a word-level Yosys netlist of the top with the macro words at X (Verification, section
-  Gate-level check), but that netlist has the behaviour of the RTL. The ASAP7 cell models were
-  compiled and run in Icarus only with the ``bpf_output_framer`` netlist of ``make synth``.
+* ``make gate`` has not been run on a synthesized netlist of ``bpf_top``. The whole-top netlist
+  has 1.7 million cells, while the word-level netlist of the top already took 530 s to compile and
+  49 min to replay in Icarus, so no run on it was attempted. Both checks passed on that
+  word-level Yosys netlist with the macro words at X (Verification, section Gate-level check), but
+  it has the behaviour of the RTL. The ASAP7 cell models were compiled and run in Icarus only
+  with the ``bpf_output_framer`` netlist of ``make synth``.
 
 Known weaknesses
 ================
@@ -117,7 +106,17 @@ Known weaknesses
   ``link_state_now_o``, and the worst path of the unit, from ``cfg_i`` into the link state
   machine's look-ahead count, has +81.6 ps, both with 680 ps of external delay at the ports. The
   whole path on through the timebase's resynchronization flag into the error controller is timed
-  only in a run of the whole top.
+  in the small build's whole-top run, whose worst path has +444.9 ps, but not in the large build,
+  which has no whole-top run.
+* The whole small-build top was synthesized (``make synth SYNTH_TOP=bpf_top
+  SYNTH_HIERARCHICAL=1``) before three later changes, the vertex finder's running-sum histogram
+  and window scan, the event buffer's delivered halves and the protected RAM's written bits. The
+  vertex finder has been synthesized alone since, in both builds. The ingress and the buffers have
+  not, so their figures in the README, and the whole-top figure, do not include the written bit
+  per word (1,216 more flops in the small build, 2,880 in the large) or the delivered halves.
+* The large build has no whole-top synthesis. Its units with large-build parameters were
+  synthesized alone, each with 30 % of the period for the neighbouring unit at its ports, so paths
+  that cross units, such as ``cfg_i`` into the ingress, are timed only against that budget.
 * Placement, routing and hold analysis have been run only on the units listed in the Layout
   section of the microarchitecture. The synthesis figures have no wire load, and neither the
   synthesis nor the layout constraints give any clock uncertainty.

@@ -84,20 +84,32 @@ time, against an aim of 15 minutes, and the small testbench with coverage took 8
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
 units (`make synth SYNTH_TOP=<module>`, with `SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"`
-for the large build). No placement-aware timing or hold analysis is in these figures. The whole
-small-build top, synthesized hierarchically and timed flat (`make synth SYNTH_TOP=bpf_top
-SYNTH_HIERARCHICAL=1`, 3 h 42 min on a shared machine, on the design before the link state
-machine change), has 1,684,442 cells (220,028 um2, 29 % of it sequential) and fails setup at WC:
+for the large build). No placement-aware timing or hold analysis is in these figures.
+
+The whole small-build top, synthesized hierarchically and timed flat (`make synth SYNTH_TOP=bpf_top
+SYNTH_HIERARCHICAL=1`, 2 h 14 min and 8.0 GB on a shared machine), has 1,683,529 cells
+(219,902 um2, 29 % of it sequential) and meets setup at WC with +444.9 ps and no failing
+endpoint. The ten worst paths all start at `bc0_i`: six end in the registered slot start of
+`u_error_ctrl`, four in `u_timebase`. An earlier run of the same target failed by -2,267.6 ps,
+because the APB outputs hung on the APB reset net, which loads every flop of that domain and is
+unbuffered before placement, and `bc0_i` reached the error word ring in one clock (-34.9 ps).
+The APB response now comes from a flop of its own, which holds `PREADY` low for three `pclk_i`
+cycles after the APB reset instead of two, and the ring takes the slot start one clock later,
+which changes no error word and no schedule constant. This run predates three later changes:
+the vertex finder's running-sum histogram and window scan (synthesized alone in the table
+below), the event buffer's delivered halves and the protected RAM's written bits.
 
 | path group | worst setup slack at WC | path |
 |---|---|---|
-| register to output | -2,268 ps | the APB reset synchronizer (`u_apb_reset`) through its unbuffered reset net into `pslverr_o`, `prdata_o` and `pready_o`; all ten worst paths of the block are of this kind |
-| input to register | -35 ps | `bc0_i` through the timebase into the error word register of `u_error_ctrl` |
-| register to register | +507 ps | `u_timebase` to `u_error_ctrl` |
-| input to output | +3,566 ps | `paddr_i` to `prdata_o` |
-| clock crossings | +2,070 ps | APB read address into the core read bridge, bounded by the constraints |
+| input to register | +444.9 ps | `bc0_i` through the timebase into the registered slot start of `u_error_ctrl` |
+| register to register | +520.7 ps | inside a pile-up lane, distance to inverse |
+| register to output | +1,464.3 ps | `u_output_framer` to `out_valid_o` |
+| input to output | +3,563.3 ps | `paddr_i` to `prdata_o` |
+| clock crossings | +2,070.6 ps | APB read address into the core read bridge, bounded by the constraints |
 
-The failing paths are listed in `doc/known_issues.rst` and have not been fixed yet.
+The large build was not synthesized as a whole. Each of its units with parameters of its own was
+synthesized alone with the large-build parameters, and the units that are the same in both builds
+are marked "either" below.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
@@ -121,16 +133,20 @@ The failing paths are listed in `doc/known_issues.rst` and have not been fixed y
 In the large regionizer the region store flops take 72,792 cells (14 %) and the write
 multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout buffers, counted
 on the synthesized netlist. The output framer gives 7,905 cells in the synthesis step of its
-layout (`make pnr PNR_TOP=bpf_output_framer`) with the current RTL, against 6,462 in the earlier
-run of the table.
+layout (`make pnr PNR_TOP=bpf_output_framer`), against 6,462 in the earlier run of the table.
 
-Layout with the stock OpenROAD flow (`make pnr PNR_TOP=<module>`, small-build file list), signed
-off at both corners. Only these two units have been laid out. The others are listed with their
-reasons in `doc/known_issues.rst`.
+Layout with the stock OpenROAD flow (`make pnr PNR_TOP=<module>`, small-build file list), checked
+at both corners. The pile-up lane and the vertex divider pass. They were laid out before the
+port delays of the constraints were taken from a flop clock pin of the unit rather than from the
+ideal clock, so their hold figures at the ports would change in a new run. The output framer,
+laid out with the corrected port delays, misses hold at the fast corner by 4.7 ps on one macro
+write enable. The register block was stopped in detailed routing, and the other units have not
+been laid out. All of these are listed in `doc/known_issues.rst`.
 
-| module | cells after layout | worst setup slack, WC | worst hold slack, WC / BC | DRC | unrouted nets |
-|---|---|---|---|---|---|
-| bpf_pu_lane | 3,144 | +275.8 ps | +12.9 ps / +29.1 ps | 0 | 0 |
-| bpf_vertex_divider | 3,450 | +795.4 ps | +20.1 ps / +29.3 ps | 0 | 0 |
+| module | cells after layout | worst setup slack, WC | worst hold slack, WC / BC | DRC | unrouted nets | result |
+|---|---|---|---|---|---|---|
+| bpf_pu_lane | 3,144 | +275.8 ps | +12.9 ps / +29.1 ps | 0 | 0 | pass |
+| bpf_vertex_divider | 3,450 | +795.4 ps | +20.1 ps / +29.3 ps | 0 | 0 | pass |
+| bpf_output_framer | 9,062 (4 register-file macros) | +730.3 ps | +37.4 ps / -4.7 ps | 0 | 0 | fails hold at BC |
 
 What is not built yet, and every failing test, is listed in `doc/known_issues.rst`.
