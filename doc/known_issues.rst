@@ -10,21 +10,9 @@ without failing it.
 Failing tests
 =============
 
-The last complete run of ``make coverage``, which runs every test of ``make test``, passed all
-161 tests. The tests below were added afterwards from a batch of 20 new seeds per small-build test
-(Verification, section Resets, clock phases and seeds), and fail.
+The tests below come from a batch of 20 new seeds per small-build test (Verification, section
+Resets, clock phases and seeds), and fail in their testbench.
 
-* ``tb_mem_unread_seed1003``, ``_seed1005``, ``_seed1007``, ``_seed1012``, ``_seed1016``,
-  ``_seed1017``, ``_seed1018``, ``_seed1019`` and ``_seed1020`` read ``EB_CORRECTED`` as 2 at the
-  end, where the model counts 1 (the single-bit flip of slot 21). Every event and the other five
-  counters match. The outcome depends on the simulator's random initial state and not on the test
-  seed. At the test's own seed 39, six of ten initial states (``+verilator+seed+2`` to ``11``)
-  fail, so ``tb_mem_unread`` and ``tb_mem_unread_seed40`` pass only with the default ``SEED=1``.
-  The other memory tests pass with the same initial states, so the extra count most likely comes
-  from one of this test's flips in words that the release never reads (rows 62 and 63, a
-  qualifying link and a masked link). Of these, only the flip in row 62 or 63 of slot 19 is a single bit.
-  The specification does not say whether a scrub write-back of a word never written since the
-  reset counts as a write, so the cause may lie there. We have not traced it in the RTL.
 * ``tb_mem_single_seed1011``, ``tb_mem_double_seed1011`` and ``tb_mem_middle_seed1011`` (source
   slot 16), and ``tb_mem_banks_seed1010`` and ``tb_mem_banks_seed1020`` (slot 19), fail in the
   testbench. Their generated event has no region with 8 candidates, which the candidate flip

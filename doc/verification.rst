@@ -469,7 +469,9 @@ pass rule of ``scripts/run_tests.py``. The tests were those with generated event
 ``tb_frame_errors``, ``tb_skew_sweep``, ``tb_skew_high``, ``tb_link_down``), the memory tests
 (``tb_mem_single``, ``tb_mem_double``, ``tb_mem_scrub``, ``tb_mem_banks``, ``tb_mem_middle``,
 ``tb_mem_below_null``, ``tb_mem_unread``), ``tb_commit_after_reset`` and ``tb_apb_reset_window``.
-426 runs passed. The 14 failures stay in as tests and are listed in the known issues.
+426 runs passed. The 14 failures stay in as tests. The nine of ``tb_mem_unread`` came from a
+scrub write-back of a word never written since the core reset, which the protected RAM no longer
+makes, and they pass now (``make coverage``). The other five are listed in the known issues.
 
 ============================ ======================== ==============================================
 test                         failing seeds            seen
