@@ -38,7 +38,9 @@ Features and sign-off steps not built yet
 * ``make coverage`` builds the large top-level testbench and the large regionizer's unit test
   without coverage, to keep CI near its aim, so the eta rows of ``bpf_region_member.sv`` that only
   the large build has stay missed, and the cover point ``cp_output_full`` (128 output ranks
-  filled), which only the large build can reach, is excluded.
+  filled) is excluded. ``tb_large_output_full`` fills all 128 ranks and checks them against the
+  model, but its hits are not recorded. A build of the large testbench with user coverage alone
+  would record them without the cost of line coverage, and was not tried.
 * ``make gate`` has not been run on a synthesized netlist of ``bpf_top``. The whole-top netlist
   has 1.7 million cells, while the word-level netlist of the top already took 530 s to compile and
   49 min to replay in Icarus, so no run on it was attempted. Both checks passed on that
@@ -122,30 +124,12 @@ Known weaknesses
   which does not reach the end of its flip guard. The global sorter as a whole and separate
   resets of the two clock domains are not proved.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
-  ``return``, although the arm runs, so ``make coverage`` reports the arm and its lines as missed.
-  Every miss left in the unit runs below is of this kind. The call counts show that the tests
-  take these arms. In the link stage tests about 3.4 million of the 4.1 million calls of
-  ``clamp_mag`` take its clamp, and a coverage compile of ``bpf_region_member`` alone in the
-  large build, run outside the test list, counted none of its eta rows although objects reached
-  all three. ``link_stage_dr2``, ``pu_weight`` and ``regionizer_large`` check the results of these
-  arms. We do not exclude them, because the exclusions hold only what no stimulus reaches, and
-  coverage of the large regionizer build would not lift them either. Written with a result
-  variable and ``if``/``else``, these functions would be counted.
-
-  ===================================== ========= ========= ===================================
-  file                                  lines     branches  missed places (lines)
-  ===================================== ========= ========= ===================================
-  ``engine/bpf_link_dr2.sv``            83.3 %    70.0 %    41-42, 47-48
-  ``engine/bpf_pu_weight.sv``           98.7 %    97.6 %    250-251
-  ``regionizer/bpf_region_member.sv``   66.7 %    25.0 %    29-33, 40-46, 51-57
-  ===================================== ========= ========= ===================================
-
-  The figures come from ``make coverage TEST_FILTER='link_stage*,pu_weight*,regs*,engine*'
-  JOBS=2`` and, for ``bpf_region_member.sv``, ``make coverage TEST_FILTER='regionizer_small*'
-  JOBS=2``. In the same runs ``bpf_apb_regs.sv`` and ``bpf_link_stage.sv`` had no miss. The
-  clean-clone run had reported line 136 of ``bpf_link_stage.sv`` missed, which the link stage
-  tests take with limits above 30, and the top-level build gives that line the same coverage
-  points, so the cause of that miss is not known.
+  ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
+  and ``bpf_region_member.sv`` were therefore written with a result variable, and their arms
+  are now counted. The one miss left in the merged run of ``make coverage`` is lines 45 to 51 and
+  61 to 65 of ``bpf_region_member.sv`` (80.4 % of its lines, 33.3 % of its branches), the eta rows
+  that only the large build elaborates. Every other file of the RTL has all its lines and
+  branches covered.
 
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for
