@@ -75,6 +75,7 @@ Every figure below names the target that measured it.
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.2 %, branches 97.7 % after 5 exclusions; 54 of 55 cover points hit, `cp_output_full` excluded with its reason | `make coverage` |
 | formal proofs | all pass | 8 of 8 pass, 6 unbounded proofs, one bounded check to depth 40 and its cover run | `make formal` |
 | mutants | killed, proved equal, or at most two waived | 27 killed, 2 proved equal with eqy (M01, M31), 1 waived (M28), 0 survived | `make mutants` |
+| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | both checks pass on a word-level Yosys netlist of the top with the register-file words at X (`tb_ties` replayed, 5,767 clocks, 9,918 output words); not run on the synthesized netlist | `make gate-word-netlist`, then `make gate NETLIST=build/ci/gate/bpf_top_word.v` |
 | CI time | aim of half an hour | about 46 min on a clean clone with an empty HOME: lint, elaboration and `make coverage` 35 min 36 s, then weights, formal and mutants 10 min 42 s in a second clean clone, both beside a synthesis run | `.ci/run` |
 
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
