@@ -27,6 +27,10 @@ Missed targets
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
+* The coverage build of the regionizer's small unit test compiles one C++ file in 9.6 GB of
+  memory (measured in the clean-clone run of ``.ci/run``), so CI needs a machine with that much
+  free beside its other compile jobs. In an earlier run beside a whole-top synthesis the compiler
+  was killed for lack of memory and the two regionizer tests failed to build.
 * CI aims at half an hour with coverage, formal and mutants. A clean-clone run took about
   46 minutes beside a whole-block synthesis: lint, elaboration and ``make coverage`` 35 min 36 s,
   and ``make weights formal mutants`` 10 min 42 s in a second clone. The coverage builds of the
