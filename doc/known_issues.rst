@@ -31,10 +31,10 @@ Missed targets
   memory (measured in the clean-clone run of ``.ci/run``), so CI needs a machine with that much
   free beside its other compile jobs. In an earlier run beside a whole-top synthesis the compiler
   was killed for lack of memory and the two regionizer tests failed to build.
-* CI aims at half an hour with coverage, formal and mutants. A clean-clone run took about
-  46 minutes beside a whole-block synthesis: lint, elaboration and ``make coverage`` 35 min 36 s,
-  and ``make weights formal mutants`` 10 min 42 s in a second clone. The coverage builds of the
-  small top-level testbench and of the units take about twice the CPU time of plain builds.
+* CI aims at half an hour with coverage, formal and mutants. A clean-clone run of ``.ci/run``
+  with an empty HOME took 33 min 6 s on an otherwise idle machine, 1,403 s of it in
+  ``make coverage``. The coverage builds of the small top-level testbench (826 s) and of the
+  regionizer's small unit test (460 s) are the longest single steps.
 
 Features and sign-off steps not built yet
 =========================================
@@ -130,7 +130,7 @@ Known weaknesses
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
   and ``bpf_region_member.sv`` were therefore written with a result variable, and their arms
-  are now counted. The one miss left in the merged run of ``make coverage`` is lines 45 to 51 and
+  are now counted. The one miss left in the merged run of ``make coverage`` is lines 47 to 51 and
   61 to 65 of ``bpf_region_member.sv`` (80.4 % of its lines, 33.3 % of its branches), the eta rows
   that only the large build elaborates. Every other file of the RTL has all its lines and
   branches covered.
