@@ -864,24 +864,24 @@ coverage. Their tests still count for the pass or fail of the target.
 Measured figures
 ----------------
 
-In a CI run on a clean clone, ``make coverage`` ran all 161 tests of ``make test`` and passed.
-With the large top-level and large regionizer builds plain and five exclusions (10 lines, 6 arms
-and one cover point), 99.2 % of the RTL lines (2,425 of 2,445) and 97.7 % of the branches (711 of
-728) were hit, and 54 of the 55 cover points. The files with misses are listed in the known
-issues.
+In a CI run on a clean clone, ``make coverage`` ran all 195 tests of ``make test`` (190 passed,
+and five seeds of memory tests failed in their testbench as listed in the known failures). With
+the large top-level and large regionizer builds plain and five exclusions, 99.6 % of the RTL
+lines (2,529 of 2,539) and 98.9 % of the branches (736 of 744) were hit, and 54 of the 55 cover
+points. The only file with misses is ``bpf_region_member.sv``, whose eta rows only the large
+build elaborates.
 
-Three unit cases were added after that run for the misses it showed. ``link_stage_dr2`` drives
+Three unit cases were added for the misses of an earlier run. ``link_stage_dr2`` drives
 ``bpf_link_dr2`` alone with every phi and eta difference, every pair of differences from -33 to
 33 and 60,000 random pairs, and checks each distance against the linking model's ``distance2``
 with each coordinate above 30 counted as 31. The register test writes ``CTRL.COMMIT`` again as
 soon as the last request drops, with an orbit start in between, and checks that both banks
 then hold the commit. ``regs_large_faster_apb`` (pclk period 1.37 ns) is the test in which the
 request waits for the last acknowledge to fall. ``pu_weight`` weighs one neutral against a
-single neighbour in each of the 32 track slots in turn. Only the selected tests were run
-again, with ``make coverage TEST_FILTER='link_stage*,pu_weight*,regs*,engine*' JOBS=2``, and
-every one passed. A run filtered like this fails the target as a whole, because the exclusions
-of files outside it take no missed point and the top-level cover points have no data. The
-per-file figures are in the known issues.
+single neighbour in each of the 32 track slots in turn. The other misses of that run were arms
+of functions that end in ``return``, which Verilator does not count, and the functions now set
+a result instead. A run filtered with ``TEST_FILTER`` fails the target as a whole, because the
+exclusions of files outside it take no missed point and the top-level cover points have no data.
 
 Coverage costs build time above all. Both targets ran at ``JOBS=2`` on the same machine, which
 other jobs loaded three to five times over, so only the CPU times (user and system) compare.
