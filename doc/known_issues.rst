@@ -75,6 +75,10 @@ Known weaknesses
   so a flip of the row at ``W + 0`` is overwritten. A probe in the ingress unit testbench saw the
   lane write row 61 on clock ``W`` in about 1,150 of 2,570 events of ``ingress_small``, whose
   frames often use all eight spare clocks. No test checks a flip of that row at ``W + 0`` yet.
+* The event buffer follows the protected RAM's scrub address with a counter of its own, which an
+  assertion checks against the RAM's, to decide in which half a scrub correction lies. An address
+  output of ``bpf_ecc_ram`` would make the copy unnecessary. The RAM's quiet bits are still set at
+  reset, although the written bits now keep unwritten words from counting on their own.
 * ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
