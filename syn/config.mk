@@ -41,6 +41,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY_LB_ADDON ?= 0.20
 
-# Repair every failing endpoint, with a small hold margin
+# Repair every failing endpoint. Hold is repaired to 30 ps beyond the constraints, because the
+# extracted wires after detailed routing took up to 15 ps of hold slack from the estimate of the
+# repair step, and a register-file macro's clock pin arrives late at BC.
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN = 5
+export HOLD_SLACK_MARGIN = 30

@@ -12,6 +12,16 @@ if { [llength $apb_clock_port] > 0 } {
   create_clock -name pclk_i -period $apb_period $apb_clock_port
 }
 
+# Clock uncertainty. The setup figure covers PLL jitter and the skew the clock tree leaves
+# between two flops, the hold figure the skew alone. The APB clock is slower and gets more jitter
+# margin.
+set_clock_uncertainty -setup 40 [get_clocks clk_i]
+set_clock_uncertainty -hold 10 [get_clocks clk_i]
+if { [llength $apb_clock_port] > 0 } {
+  set_clock_uncertainty -setup 100 [get_clocks pclk_i]
+  set_clock_uncertainty -hold 10 [get_clocks pclk_i]
+}
+
 # Port groups
 set apb_names {presetn_i psel_i penable_i pwrite_i paddr_i pwdata_i prdata_o pready_o pslverr_o}
 
