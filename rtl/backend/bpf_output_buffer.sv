@@ -16,8 +16,9 @@ module bpf_output_buffer (
     output logic                     corrected_o
 );
 
-  logic read_corrected;
-  logic scrub_corrected;
+  logic       read_corrected;
+  logic       scrub_corrected;
+  logic [6:0] unused_scrub_addr;
 
   bpf_ecc_ram #(
       .DEPTH       (128),
@@ -35,12 +36,14 @@ module bpf_output_buffer (
       .read_data_o         (rd_data_o),
       .read_corrected_o    (read_corrected),
       .read_uncorrectable_o(rd_uncorrectable_o),
-      .scrub_corrected_o   (scrub_corrected)
+      .scrub_corrected_o   (scrub_corrected),
+      .scrub_addr_o        (unused_scrub_addr)
   );
 
   // A live read and a scrub read never decide on the same clock
   assign corrected_o = read_corrected || scrub_corrected;
 
+  `BPF_ASSERT(ReadClearOfWrite, rd_en_i && wr_en_i |-> rd_addr_i != wr_addr_i, clk_i, rst_ni)
   `BPF_ASSERT(OneCorrection, !(read_corrected && scrub_corrected), clk_i, rst_ni)
 
 endmodule

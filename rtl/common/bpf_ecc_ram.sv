@@ -1,9 +1,11 @@
 // SECDED-protected RAM with a background scrubber, shared by the event, candidate and output
 // buffers. Live reads return the corrected word READ_LATENCY clocks later, and on every clock
 // without a live read that the user grants, the scrubber reads its next location and writes a
-// corrected word back on a free write clock. A quiet bit per word keeps a stored error from
-// counting twice, and a written bit per word keeps words not written since the reset from being
-// counted or written back.
+// corrected word back on a free write clock. The RAM underneath returns undefined data for a
+// read of the word being written, so the scrubber never reads a word on the clock it is written,
+// and a live read that meets a live write of its word is reported uncorrectable. A quiet bit per
+// word keeps a stored error from counting twice, and a written bit per word keeps words not
+// written since the reset from being counted or written back.
 
 `include "bpf_assert.svh"
 
@@ -25,7 +27,8 @@ module bpf_ecc_ram
     output logic [    DataWidth-1:0] read_data_o,
     output logic                     read_corrected_o,
     output logic                     read_uncorrectable_o,
-    output logic                     scrub_corrected_o
+    output logic                     scrub_corrected_o,
+    output logic [$clog2(DEPTH)-1:0] scrub_addr_o
 );
 
   localparam int unsigned AddrWidth = $clog2(DEPTH);
@@ -44,7 +47,8 @@ module bpf_ecc_ram
   logic                  writeback_arm;
   logic                  writeback_take;
 
-  assign writeback_fire = writeback_q && !write_i;
+  // The write-back also waits while a live read is at its word
+  assign writeback_fire = writeback_q && !write_i && !(read_i && read_addr_i == writeback_addr_q);
 
   // Write port, live writes first
   logic                  ram_we;
@@ -68,7 +72,9 @@ module bpf_ecc_ram
   addr_t                 ram_raddr;
   logic  [CodeWidth-1:0] ram_rdata;
 
-  assign scrub_read = scrub_grant_i && !read_i;
+  // A scrub read that would meet a write of its word is not issued, and the address stays, so
+  // the word is read on the next free clock and the sweep still covers every word
+  assign scrub_read = scrub_grant_i && !read_i && !(ram_we && ram_waddr == scrub_addr_q);
   assign ram_re     = read_i || scrub_read;
   assign ram_raddr  = read_i ? read_addr_i : scrub_addr_q;
 
@@ -93,22 +99,19 @@ module bpf_ecc_ram
       .rdata_o(ram_rdata)
   );
 
-  // Quiet bits, a write wins over a mark on the same clock
+  // Quiet bits, a write wins over a mark on the same clock. No reset, because a quiet bit is
+  // read only under a set written bit, and the live write that sets it also clears the quiet bit.
   logic  [DEPTH-1:0] quiet_q;
   logic              found;
   logic              mark;
   addr_t             mark_addr;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      quiet_q <= '1;
-    end else begin
-      if (mark) begin
-        quiet_q[mark_addr] <= 1'b1;
-      end
-      if (ram_we) begin
-        quiet_q[ram_waddr] <= 1'b0;
-      end
+  always_ff @(posedge clk_i) begin
+    if (mark) begin
+      quiet_q[mark_addr] <= 1'b1;
+    end
+    if (ram_we) begin
+      quiet_q[ram_waddr] <= 1'b0;
     end
   end
 
@@ -126,13 +129,15 @@ module bpf_ecc_ram
 
   // Reads in flight. A read takes the quiet bit of its word and then any correction that an
   // earlier read of the same word finds before it decides, so the word is counted once. A write
-  // to the location after the read marks it dirty, because the word it read is gone.
+  // to the location on the clock of the read makes it a clash, whose data is undefined, and a
+  // write then or later marks it dirty, because the word it read is gone.
   typedef struct packed {
     logic  live;
     logic  scrub;
     addr_t addr;
     logic  written;
     logic  quiet;
+    logic  clash;
     logic  dirty;
   } read_t;
 
@@ -146,7 +151,8 @@ module bpf_ecc_ram
     first_d.addr    = ram_raddr;
     first_d.written = written_q[ram_raddr];
     first_d.quiet   = quiet_q[ram_raddr] || (mark && mark_addr == ram_raddr);
-    first_d.dirty   = ram_we && ram_waddr == ram_raddr;
+    first_d.clash   = ram_we && ram_waddr == ram_raddr;
+    first_d.dirty   = first_d.clash;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -159,17 +165,15 @@ module bpf_ecc_ram
 
   if (READ_LATENCY == 3) begin : g_second
     read_t second_q;
-    logic  split_q;
 
-    // The read ahead saw the same word only when no write came between the two reads
+    // The read ahead saw the same word, because a write between the two reads would have made
+    // the read ahead a clash, and a clash finds nothing
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        split_q  <= 1'b0;
         second_q <= '0;
       end else begin
-        split_q        <= first_q.dirty;
         second_q       <= first_q;
-        second_q.quiet <= first_q.quiet || (found && !split_q && last.addr == first_q.addr);
+        second_q.quiet <= first_q.quiet || (found && last.addr == first_q.addr);
         second_q.dirty <= first_q.dirty || (ram_we && ram_waddr == first_q.addr);
       end
     end
@@ -207,7 +211,7 @@ module bpf_ecc_ram
       .double_err_o(double_err)
   );
 
-  assign found     = (last.live || last.scrub) && last.written && single_err;
+  assign found     = (last.live || last.scrub) && last.written && !last.clash && single_err;
   assign count     = found && !last.quiet;
   assign mark      = found && !last.dirty;
   assign mark_addr = last.addr;
@@ -221,7 +225,7 @@ module bpf_ecc_ram
     end else begin
       read_valid_o         <= last.live;
       read_corrected_o     <= last.live && count;
-      read_uncorrectable_o <= last.live && double_err;
+      read_uncorrectable_o <= last.live && (double_err || last.clash);
       scrub_corrected_o    <= last.scrub && count;
     end
   end
@@ -229,6 +233,14 @@ module bpf_ecc_ram
   always_ff @(posedge clk_i) begin
     if (last.live) begin
       read_data_o <= decoded;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_addr_o <= '0;
+    end else if (last.scrub) begin
+      scrub_addr_o <= last.addr;
     end
   end
 
@@ -265,6 +277,8 @@ module bpf_ecc_ram
   // Checks
   `BPF_ASSERT(OneWriter, !(write_i && writeback_fire), clk_i, rst_ni)
   `BPF_ASSERT(ScrubOnIdleRead, scrub_read |-> !read_i, clk_i, rst_ni)
+  `BPF_ASSERT(OnlyLiveClash, ram_re && ram_we && ram_raddr == ram_waddr |-> read_i && write_i,
+              clk_i, rst_ni)
   `BPF_ASSERT(WritebackSingleOnly, writeback_arm |-> !double_err, clk_i, rst_ni)
   `BPF_ASSERT(WritebackWrittenOnly, writeback_fire |-> written_q[writeback_addr_q], clk_i, rst_ni)
   `BPF_ASSERT(OneCountPerClock, !(read_corrected_o && scrub_corrected_o), clk_i, rst_ni)

@@ -1,4 +1,5 @@
-// Simple dual-port RAM, registered read, read-during-write to one address returns the old data.
+// Simple dual-port RAM with a registered read. A read of the word written on the same clock
+// returns undefined data, because the register-file macros' liberty views do not define it.
 // Under synthesis an array of more than 4096 bits is built from ASAP7 1R1W register-file macros,
 // tiled in rows of macro depth and columns of macro width. Smaller arrays, and every array in
 // simulation, use the behavioural model below. Simulation builds the macro tiling as well when
@@ -40,6 +41,23 @@ module bpf_ram_1r1w #(
   localparam int unsigned RowWidth = Rows > 1 ? $clog2(Rows) : 1;
 
   logic [WIDTH-1:0] mem_q[DEPTH];
+
+`ifndef SYNTHESIS
+  // Undefined read data, X in four-state simulators. Verilator has no X, so we return random
+  // bits there to make a design that relies on the old or the new word fail visibly.
+  function automatic logic [WIDTH-1:0] undefined_word();
+    logic [WIDTH-1:0] word;
+
+`ifdef VERILATOR
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      word[bit_index] = 1'($urandom);
+    end
+`else
+    word = 'x;
+`endif
+    return word;
+  endfunction
+`endif
 
   if (UseMacros) begin : g_macro
     logic [Columns*MacroWidth-1:0] wdata;
@@ -140,6 +158,11 @@ module bpf_ram_1r1w #(
     always_ff @(posedge clk_i) begin
       if (re_i) begin
         rdata_q <= mem_q[raddr_i];
+`ifndef SYNTHESIS
+        if (we_i && waddr_i == raddr_i) begin
+          rdata_q <= undefined_word();
+        end
+`endif
       end
     end
 

@@ -26,8 +26,9 @@ module bpf_cand_buffer
   end
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic      read_valid;
-    bpf_word_t read_data;
+    logic            read_valid;
+    bpf_word_t       read_data;
+    logic      [4:0] unused_scrub_addr;
 
     bpf_ecc_ram #(
         .DEPTH       (32),
@@ -45,13 +46,15 @@ module bpf_cand_buffer
         .read_data_o         (read_data),
         .read_corrected_o    (rd_corrected_o[bank]),
         .read_uncorrectable_o(rd_uncorrectable_o[bank]),
-        .scrub_corrected_o   (scrub_corrected_o[bank])
+        .scrub_corrected_o   (scrub_corrected_o[bank]),
+        .scrub_addr_o        (unused_scrub_addr)
     );
 
     assign rd_data_o[bank] = (read_valid && !rd_uncorrectable_o[bank]) ?
         bpf_cand_t'(read_data) : '0;
   end
 
+  `BPF_ASSERT(ReadClearOfWrite, rd_en_i && wr_en_i |-> rd_addr_i != wr_addr_i, clk_i, rst_ni)
   `BPF_ASSERT(WriteKnown, wr_en_i |-> !$isunknown(wr_addr_i) && !$isunknown(wr_data_i), clk_i,
               rst_ni)
 

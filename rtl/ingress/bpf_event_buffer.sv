@@ -19,8 +19,9 @@ module bpf_event_buffer
     output logic            scrub_corrected_o
 );
 
-  logic read_valid;
-  logic scrub_corrected;
+  logic       read_valid;
+  logic       scrub_corrected;
+  logic [6:0] scrub_addr;
 
   bpf_ecc_ram #(
       .DEPTH       (128),
@@ -38,54 +39,41 @@ module bpf_event_buffer
       .read_data_o         (read_data_o),
       .read_corrected_o    (read_corrected_o),
       .read_uncorrectable_o(read_uncorrectable_o),
-      .scrub_corrected_o   (scrub_corrected)
+      .scrub_corrected_o   (scrub_corrected),
+      .scrub_addr_o        (scrub_addr)
   );
 
-  // Scrub corrections count only in a half that holds a delivered frame. The RAM does not say
-  // where its scrubber read, so we follow its address here. It steps on every clock without a
-  // live read, because the scrubber is always granted.
-  logic [6:0] scrub_addr_q;
-  logic [6:0] scrub_read_addr_q;
-  logic [1:0] scrub_half_q;
-  logic [2:0] scrub_stale_q;
-  logic [1:0] delivered_half_q;
+  // Scrub corrections count only in a half that holds a delivered frame. The lane's last write of
+  // a frame can land on a word the scrubber read on the clock before, while the verdict that
+  // takes the half is on its way. The word read was the previous frame's, so it must not count
+  // once the half turns delivered. The halves are taken one clock late, so that a read decides on
+  // the half as it was on the pins' clock of the read.
+  logic [1:0]      delivered_half_q;
+  logic [1:0]      write_q;
+  logic [1:0][6:0] write_addr_q;
+  logic            overwritten;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      scrub_addr_q <= '0;
-    end else if (!read_i) begin
-      scrub_addr_q <= scrub_addr_q + 7'd1;
-    end
-  end
-
-  // The lane's last write of a frame can land on a word the scrubber has just read, while the
-  // verdict that takes the half is on its way. The word read was the previous frame's, so it
-  // must not count once the half turns delivered. The halves are taken one clock late, so that
-  // a read decides on the half as it was on the pins' clock of the read.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_read_addr_q <= '0;
-      scrub_half_q <= '0;
-      scrub_stale_q <= '0;
       delivered_half_q <= '0;
+      write_q <= '0;
+      write_addr_q <= '0;
     end else begin
       delivered_half_q <= delivered_half_i;
-      scrub_read_addr_q <= scrub_addr_q;
-      scrub_half_q <= {scrub_half_q[0], scrub_read_addr_q[6]};
-      scrub_stale_q[0] <= write_i && write_addr_i == scrub_addr_q;
-      scrub_stale_q[1] <= scrub_stale_q[0] || (write_i && write_addr_i == scrub_read_addr_q);
-      scrub_stale_q[2] <= scrub_stale_q[1];
+      write_q <= {write_q[0], write_i};
+      write_addr_q <= {write_addr_q[0], write_addr_i};
     end
   end
 
-  assign scrub_corrected_o = scrub_corrected && delivered_half_q[scrub_half_q[1]] &&
-      !scrub_stale_q[2];
+  // The scrub read was three clocks ago, so the write one clock after it is two clocks back
+  assign overwritten = write_q[1] && write_addr_q[1] == scrub_addr;
+  assign scrub_corrected_o = scrub_corrected && delivered_half_q[scrub_addr[6]] && !overwritten;
 
   // Checks
   `BPF_ASSERT(WriteRowInRange, write_i |-> write_addr_i[5:0] < 6'(PAYLOAD_WORDS), clk_i, rst_ni)
   `BPF_ASSERT(ReadRowInRange, read_i |-> read_addr_i[5:0] < 6'(PAYLOAD_WORDS), clk_i, rst_ni)
   `BPF_ASSERT(ReadReturns, read_i |-> ##3 read_valid, clk_i, rst_ni)
-  `BPF_ASSERT(ScrubAddressFollowed, scrub_addr_q == u_ecc_ram.scrub_addr_q, clk_i, rst_ni)
+  `BPF_ASSERT(ReadClearOfWrite, read_i && write_i |-> read_addr_i != write_addr_i, clk_i, rst_ni)
   `BPF_ASSERT(ReadDeliveredHalf,
               read_i && read_addr_i[5:0] == '0 |-> delivered_half_i[read_addr_i[6]], clk_i, rst_ni)
 

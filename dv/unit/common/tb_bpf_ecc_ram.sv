@@ -1,4 +1,5 @@
-// Protected RAM: two instances on shared controls against a model of the counting rules
+// Protected RAM: two instances on shared controls against a model of the counting rules, the
+// scrubber and its write-back, with collisions of reads and writes on one word
 
 module tb_bpf_ecc_ram #(
     parameter int unsigned DEPTH   = 8,
@@ -26,6 +27,7 @@ module tb_bpf_ecc_ram #(
   logic  read_corrected    [Rams];
   logic  read_uncorrectable[Rams];
   logic  scrub_corrected   [Rams];
+  addr_t scrub_addr_out    [Rams];
 
   always #1.134 clk = ~clk;
 
@@ -46,7 +48,8 @@ module tb_bpf_ecc_ram #(
         .read_data_o         (read_data[ram]),
         .read_corrected_o    (read_corrected[ram]),
         .read_uncorrectable_o(read_uncorrectable[ram]),
-        .scrub_corrected_o   (scrub_corrected[ram])
+        .scrub_corrected_o   (scrub_corrected[ram]),
+        .scrub_addr_o        (scrub_addr_out[ram])
     );
   end
 
@@ -87,23 +90,42 @@ module tb_bpf_ecc_ram #(
   } word_t;
 
   typedef struct {
-    bit    live;
-    bit    check_data;
-    data_t data;
-    bit    check_uncorrectable;
-    bit    corrected;
-    bit    uncorrectable;
-    bit    scrub_corrected;
+    bit          live;
+    bit          scrub;
+    int unsigned addr;
+    bit          check_data;
+    data_t       data;
+    bit          check_uncorrectable;
+    bit          corrected;
+    bit          uncorrectable;
+    bit          scrub_corrected;
   } result_t;
+
+  // A scrub read on its way to the clock where it decides on a write-back
+  typedef struct {
+    int unsigned decide;
+    int unsigned addr;
+    bit          found;
+    bit          dirty;
+  } flight_t;
 
   typedef struct {
     int unsigned due;
     result_t     result[Rams];
   } pending_t;
 
-  word_t       model                 [Rams] [DEPTH];
-  pending_t    pending               [   $];
-  int unsigned scrub_addr = 0;
+  word_t       model                        [Rams] [DEPTH];
+  pending_t    pending                      [   $];
+  int unsigned scrub_addr                   [Rams];
+  bit          writeback_pending            [Rams];
+  int unsigned writeback_addr               [Rams];
+  flight_t     flights                      [Rams] [    $];
+
+  // RAM ports the model expects on the coming clock edge
+  bit          expect_we                    [Rams];
+  int unsigned expect_waddr                 [Rams];
+  bit          expect_re                    [Rams];
+  int unsigned expect_raddr                 [Rams];
   int unsigned now = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -116,21 +138,34 @@ module tb_bpf_ecc_ram #(
   int unsigned write_races = 0;
   int unsigned repairs = 0;
   int unsigned writebacks = 0;
-  int unsigned last_scrub_hit        [Rams] [DEPTH];
-  code_t       planted               [Rams] [DEPTH];
+  int unsigned live_clashes = 0;
+  int unsigned scrubs_held_by_write = 0;
+  int unsigned scrubs_held_by_writeback = 0;
+  int unsigned writebacks_held_by_read = 0;
+  int unsigned last_scrub_hit               [Rams] [DEPTH];
+  code_t       planted                      [Rams] [DEPTH];
 
   function automatic void fail(string text);
     errors++;
     if (errors <= 30) $display("error at cycle %0d: %s", now, text);
   endfunction
 
-  // A read of one word as the counting rule has it
-  function automatic result_t model_read(int unsigned ram, int unsigned addr, bit live);
+  // A read of one word as the counting rule has it. A live read that meets a live write of its
+  // word returns undefined data, reported uncorrectable, and counts nothing.
+  function automatic result_t model_read(int unsigned ram, int unsigned addr, bit live, bit clash);
     result_t result;
     bit      count;
 
     result = '{default: '0};
     result.live = live;
+    result.scrub = !live;
+    result.addr = addr;
+    if (clash) begin
+      result.check_uncorrectable = 1'b1;
+      result.uncorrectable = 1'b1;
+      live_clashes++;
+      return result;
+    end
     count = model[ram][addr].written && model[ram][addr].flips == 1 && !model[ram][addr].counted;
     if (model[ram][addr].written && model[ram][addr].flips == 1 && !count) repeat_reads++;
     if (count) model[ram][addr].counted = 1'b1;
@@ -149,28 +184,38 @@ module tb_bpf_ecc_ram #(
     return result;
   endfunction
 
-  // Scrub write-backs, seen at the RAM port as writes on clocks without a live write
-  function automatic bit port_write(int unsigned ram, output int unsigned addr);
-    if (ram == 0) begin
-      addr = 32'(g_ram[0].u_dut.u_ram.waddr_i);
-      return g_ram[0].u_dut.u_ram.we_i;
+  // RAM ports against the model, on every clock out of reset
+  function automatic void check_ports(int unsigned ram, logic we, logic [AddrWidth-1:0] waddr,
+                                      logic re, logic [AddrWidth-1:0] raddr);
+    if (we !== expect_we[ram] || (we === 1'b1 && 32'(waddr) != expect_waddr[ram])) begin
+      fail($sformatf(
+           "ram %0d write port %b at %0d, want %b at %0d",
+           ram,
+           we,
+           waddr,
+           expect_we[ram],
+           expect_waddr[ram]
+           ));
     end
-    addr = 32'(g_ram[1].u_dut.u_ram.waddr_i);
-    return g_ram[1].u_dut.u_ram.we_i;
+    if (re !== expect_re[ram] || (re === 1'b1 && 32'(raddr) != expect_raddr[ram])) begin
+      fail($sformatf(
+           "ram %0d read port %b at %0d, want %b at %0d",
+           ram,
+           re,
+           raddr,
+           expect_re[ram],
+           expect_raddr[ram]
+           ));
+    end
   endfunction
 
   always @(posedge clk) begin
-    int unsigned addr;
-
-    if (rst_n === 1'b1 && write === 1'b0) begin
-      for (int unsigned ram = 0; ram < Rams; ram++) begin
-        if (port_write(ram, addr)) begin
-          writebacks++;
-          if (!model[ram][addr].written) begin
-            fail($sformatf("ram %0d wrote back word %0d, not written since the reset", ram, addr));
-          end
-        end
-      end
+    if (rst_n === 1'b1) begin
+      checks++;
+      check_ports(0, g_ram[0].u_dut.u_ram.we_i, g_ram[0].u_dut.u_ram.waddr_i,
+                  g_ram[0].u_dut.u_ram.re_i, g_ram[0].u_dut.u_ram.raddr_i);
+      check_ports(1, g_ram[1].u_dut.u_ram.we_i, g_ram[1].u_dut.u_ram.waddr_i,
+                  g_ram[1].u_dut.u_ram.re_i, g_ram[1].u_dut.u_ram.raddr_i);
     end
   end
 
@@ -207,6 +252,9 @@ module tb_bpf_ecc_ram #(
       if (!want.live && read_uncorrectable[ram] !== 1'b0) begin
         fail($sformatf("ram %0d uncorrectable without a read", ram));
       end
+      if (want.scrub && 32'(scrub_addr_out[ram]) != want.addr) begin
+        fail($sformatf("ram %0d scrub address %0d, want %0d", ram, scrub_addr_out[ram], want.addr));
+      end
       if (want.check_data && read_data[ram] !== want.data) begin
         fail($sformatf("ram %0d read %h, want %h", ram, read_data[ram], want.data));
       end
@@ -223,23 +271,13 @@ module tb_bpf_ecc_ram #(
                       input int unsigned flip_rate, input int read_at = -1,
                       input int flip_both_at = -1, input int write_at = -1);
     pending_t entry;
+    bit       any_read;
+    bit       fire     [Rams];
+    bit       scrub    [Rams];
 
     @(negedge clk);
     now++;
     check_outputs();
-
-    // A word the scrubber has repaired is a new word, and its next error counts again
-    for (int unsigned ram = 0; ram < Rams; ram++) begin
-      for (int unsigned addr = 0; addr < DEPTH; addr++) begin
-        if (model[ram][addr].written && model[ram][addr].flips == 1 && stored_word(
-                ram, addr
-            ) === model[ram][addr].code) begin
-          model[ram][addr].flips   = 0;
-          model[ram][addr].counted = 1'b0;
-          repairs++;
-        end
-      end
-    end
 
     // Bit flips only on written words that hold no error yet
     if (flip_both_at >= 0) begin
@@ -275,15 +313,81 @@ module tb_bpf_ecc_ram #(
     scrub_grant = grant;
     for (int unsigned ram = 0; ram < Rams; ram++) write_data[ram] = {$urandom, $urandom};
 
-    // A read sees the word before the write of its own clock
-    entry.due = now + LATENCY;
-    if (do_read || grant) begin
-      for (int unsigned ram = 0; ram < Rams; ram++) begin
-        entry.result[ram] = model_read(ram, do_read ? 32'(read_addr) : scrub_addr, do_read);
-      end
-      pending.push_back(entry);
-      if (!do_read) scrub_addr = (scrub_addr + 1) % DEPTH;
+    // Write port: the live write, else a waiting write-back unless a live read is at its word
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      fire[ram] = writeback_pending[ram] && !do_write &&
+          !(do_read && 32'(read_addr) == writeback_addr[ram]);
+      if (writeback_pending[ram] && !do_write && !fire[ram]) writebacks_held_by_read++;
+      expect_we[ram] = do_write || fire[ram];
+      expect_waddr[ram] = do_write ? 32'(write_addr) : writeback_addr[ram];
     end
+
+    // Read port: the live read, else a scrub read unless the write port is at the scrub address
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      scrub[ram] = grant && !do_read && !(expect_we[ram] && expect_waddr[ram] == scrub_addr[ram]);
+      if (grant && !do_read && !scrub[ram]) begin
+        if (do_write) scrubs_held_by_write++;
+        else scrubs_held_by_writeback++;
+      end
+      expect_re[ram] = do_read || scrub[ram];
+      expect_raddr[ram] = do_read ? 32'(read_addr) : scrub_addr[ram];
+    end
+
+    // A read sees the word before the write of its own clock, and a scrub read goes on to
+    // decide on a write-back LATENCY - 1 clocks later
+    entry.due = now + LATENCY;
+    any_read  = 1'b0;
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      int unsigned addr;
+
+      entry.result[ram] = '{default: '0};
+      if (!expect_re[ram]) continue;
+      any_read = 1'b1;
+      addr = expect_raddr[ram];
+      if (scrub[ram]) begin
+        flights[ram].push_back('{decide: now + LATENCY - 1, addr: addr,
+                               found: model[ram][addr].written && model[ram][addr].flips == 1,
+                               dirty: 1'b0});
+        scrub_addr[ram] = (scrub_addr[ram] + 1) % DEPTH;
+      end
+      entry.result[ram] =
+          model_read(ram, addr, do_read, do_read && do_write && write_addr == read_addr);
+    end
+    if (any_read) pending.push_back(entry);
+
+    // Write-backs. A scrub read arms one when it found a single-bit error in a written word, no
+    // write reached the word from its read to its decision, and the register is free or empties
+    // on this clock. A live write to the waiting word cancels it.
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      bit          take;
+      int unsigned take_addr;
+
+      for (int unsigned n = 0; n < flights[ram].size(); n++) begin
+        if (expect_we[ram] && expect_waddr[ram] == flights[ram][n].addr) flights[ram][n].dirty = 1;
+      end
+      take = 1'b0;
+      take_addr = 0;
+      if (flights[ram].size() != 0 && flights[ram][0].decide == now) begin
+        take = flights[ram][0].found && !flights[ram][0].dirty &&
+            (!writeback_pending[ram] || fire[ram]);
+        take_addr = flights[ram][0].addr;
+        void'(flights[ram].pop_front());
+      end
+      if (fire[ram]) begin
+        // A word the scrubber has repaired is a new word, and its next error counts again
+        writebacks++;
+        repairs++;
+        model[ram][writeback_addr[ram]].flips   = 0;
+        model[ram][writeback_addr[ram]].counted = 1'b0;
+      end
+      if (take) begin
+        writeback_pending[ram] = 1'b1;
+        writeback_addr[ram] = take_addr;
+      end else if (fire[ram] || (do_write && 32'(write_addr) == writeback_addr[ram])) begin
+        writeback_pending[ram] = 1'b0;
+      end
+    end
+
     if (do_write) begin
       for (int unsigned ram = 0; ram < Rams; ram++) begin
         if (model[ram][write_addr].flips == 1 && now - last_scrub_hit[ram][write_addr] <= 4) begin
@@ -309,7 +413,13 @@ module tb_bpf_ecc_ram #(
     read = 1'b0;
     scrub_grant = 1'b0;
     pending.delete();
-    scrub_addr = 0;
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      scrub_addr[ram] = 0;
+      writeback_pending[ram] = 1'b0;
+      flights[ram].delete();
+      expect_we[ram] = 1'b0;
+      expect_re[ram] = 1'b0;
+    end
     // Contents stay, and no word is counted or written back again until it is written
     for (int unsigned ram = 0; ram < Rams; ram++) begin
       for (int unsigned addr = 0; addr < DEPTH; addr++) model[ram][addr].written = 1'b0;
@@ -335,6 +445,95 @@ module tb_bpf_ecc_ram #(
     end
   endtask
 
+  // Collisions of a read and a write on one word. Each task checks that its case was reached
+  // on the model, and the model and the port checks decide what the RAMs must do.
+  function automatic bit clean(int unsigned addr);
+    for (int unsigned ram = 0; ram < Rams; ram++) begin
+      if (!model[ram][addr].written || model[ram][addr].flips != 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void reached(string what, int unsigned count_before, int unsigned count_after);
+    checks++;
+    if (count_after == count_before) fail($sformatf("%s not reached", what));
+  endfunction
+
+  // Live read and live write of one word. The old word holds an error that a read of the old
+  // data would count, and the next read must count the error of the new word.
+  task automatic live_read_meets_write(int unsigned addr);
+    int unsigned count_before;
+
+    count_before = live_clashes;
+    if (!clean(addr)) step(1'b1, 1'b0, 1'b0, 0, -1, -1, addr);
+    step(1'b1, 1'b1, 1'b0, 0, addr, addr, addr);
+    step(1'b0, 1'b1, 1'b0, 0, addr, addr);
+    repeat (LATENCY + 1) step(1'b0, 1'b0, 1'b0, 0);
+    reached("live read meeting a live write", count_before, live_clashes);
+  endtask
+
+  // Live write to the word the scrubber reads next. The scrub read waits one clock and then
+  // finds the error planted in the new word.
+  task automatic scrub_read_meets_write();
+    int unsigned count_before;
+    int unsigned addr;
+
+    count_before = scrubs_held_by_write;
+    addr = scrub_addr[0];
+    step(1'b1, 1'b0, 1'b1, 0, -1, clean(addr) ? int'(addr) : -1, addr);
+    step(1'b0, 1'b0, 1'b1, 0, -1, addr);
+    repeat (LATENCY + 1) step(1'b0, 1'b0, 1'b1, 0);
+    reached("scrub read meeting a live write", count_before, scrubs_held_by_write);
+  endtask
+
+  // A write-back of a fresh error at addr, held off by live writes just behind the scrubber
+  // until it waits in RAM 0 and, with until_scrub, until the scrubber is back at addr
+  task automatic hold_writeback(int unsigned addr, bit until_scrub);
+    int unsigned behind;
+    int unsigned clocks;
+
+    // A sweep without live traffic writes back every error left by the traffic before
+    repeat (DEPTH + LATENCY + 2) step(1'b0, 1'b0, 1'b1, 0);
+    step(1'b1, 1'b0, 1'b1, 0, -1, -1, addr);
+    clocks = 0;
+    do begin
+      behind = (scrub_addr[0] + DEPTH - 1) % DEPTH;
+      if (behind == addr) behind = (scrub_addr[0] + DEPTH - 2) % DEPTH;
+      step(1'b1, 1'b0, 1'b1, 0, -1, clocks == 0 ? int'(addr) : -1, behind);
+      clocks++;
+    end while (clocks < 3 * DEPTH + 16 && !(writeback_pending[0] && writeback_addr[0] == addr &&
+                                            (!until_scrub || scrub_addr[0] == addr)));
+    checks++;
+    if (!writeback_pending[0] || writeback_addr[0] != addr) begin
+      fail($sformatf("no write-back of word %0d waits after %0d clocks", addr, clocks));
+    end
+  endtask
+
+  // The scrubber reaches the word of its own waiting write-back on a clock without live
+  // traffic. The write-back goes first and the scrub read waits.
+  task automatic scrub_read_meets_writeback();
+    int unsigned count_before;
+
+    count_before = scrubs_held_by_writeback;
+    hold_writeback((scrub_addr[0] + 3) % DEPTH, 1'b1);
+    repeat (LATENCY + 2) step(1'b0, 1'b0, 1'b1, 0);
+    reached("scrub read meeting a write-back", count_before, scrubs_held_by_writeback);
+  endtask
+
+  // A live read of the word of a waiting write-back. The write-back waits a clock, and the
+  // read returns the corrected word without counting it again.
+  task automatic live_read_meets_writeback();
+    int unsigned count_before;
+    int unsigned addr;
+
+    count_before = writebacks_held_by_read;
+    addr = (scrub_addr[0] + 3) % DEPTH;
+    hold_writeback(addr, 1'b0);
+    step(1'b0, 1'b1, 1'b1, 0, addr);
+    repeat (LATENCY + 2) step(1'b0, 1'b0, 1'b1, 0);
+    reached("live read meeting a write-back", count_before, writebacks_held_by_read);
+  endtask
+
   initial begin
     int unsigned clocks;
 
@@ -358,6 +557,11 @@ module tb_bpf_ecc_ram #(
         };
         last_scrub_hit[ram][addr] = 0;
       end
+      scrub_addr[ram] = 0;
+      writeback_pending[ram] = 1'b0;
+      writeback_addr[ram] = 0;
+      expect_we[ram] = 1'b0;
+      expect_re[ram] = 1'b0;
     end
     repeat (4) @(negedge clk);
     now   = 4;
@@ -391,30 +595,11 @@ module tb_bpf_ecc_ram #(
     end
 
     // Fill, then traffic with flips, a reset in the middle, and more traffic
-    for (int unsigned addr = 0; addr < DEPTH; addr++) begin
-      @(negedge clk);
-      now++;
-      check_outputs();
-      write = 1'b1;
-      write_addr = addr_t'(addr);
-      read = 1'b0;
-      scrub_grant = 1'b0;
-      for (int unsigned ram = 0; ram < Rams; ram++) begin
-        write_data[ram] = {$urandom, $urandom};
-        model[ram][addr] = '{
-            known: 1'b1,
-            written: 1'b1,
-            data: write_data[ram],
-            code: encode(write_data[ram]),
-            flips: 0,
-            counted: 1'b0
-        };
-      end
-    end
+    for (int unsigned addr = 0; addr < DEPTH; addr++) step(1'b1, 1'b0, 1'b0, 0, -1, -1, addr);
     traffic(clocks / 2, 60);
     reset_dut();
 
-    // Errors in words written before the reset stay until the words are written again
+    // Errors in words written count_before the reset stay until the words are written again
     for (int unsigned ram = 0; ram < Rams; ram++) begin
       for (int unsigned addr = ram; addr < DEPTH; addr += 3) begin
         if (model[ram][addr].flips == 0) begin
@@ -442,14 +627,23 @@ module tb_bpf_ecc_ram #(
     end
 
     // A live write between two reads of one word, each read finding its own error
-    for (int unsigned n = 0; n < 2 * DEPTH; n++) begin
+    for (int unsigned n = 0; n < DEPTH; n++) begin
       int unsigned addr;
 
       addr = $urandom_range(DEPTH - 1);
       step(1'b1, 1'b0, 1'b0, 0, -1, -1, addr);
-      step(1'b1, 1'b1, 1'b0, 0, addr, addr, addr);
+      step(1'b0, 1'b1, 1'b0, 0, addr, addr);
+      step(1'b1, 1'b0, 1'b0, 0, -1, -1, addr);
       step(1'b0, 1'b1, 1'b0, 0, addr, addr);
       repeat (4) step(1'b0, 1'b0, 1'b0, 0);
+    end
+
+    // Every collision of a read and a write on one word
+    for (int unsigned n = 0; n < 8; n++) begin
+      live_read_meets_write($urandom_range(DEPTH - 1));
+      scrub_read_meets_write();
+      scrub_read_meets_writeback();
+      live_read_meets_writeback();
     end
 
     // Drain with the scrubber alone, then every single-bit error must have been written back
@@ -479,6 +673,10 @@ module tb_bpf_ecc_ram #(
              repeat_reads, double_reads, double_scrubs);
     $display("%0d live writes soon after a scrub read found an error, %0d repairs, %0d write-backs",
              write_races, repairs, writebacks);
+    $display("collisions: %0d live reads with a live write, scrub reads held %0d by a live write",
+             live_clashes, scrubs_held_by_write);
+    $display("and %0d by a write-back, write-backs held %0d by a live read",
+             scrubs_held_by_writeback, writebacks_held_by_read);
     if (live_counts == 0 || scrub_counts == 0 || both_on_one_clock == 0 || repeat_reads == 0 ||
         double_reads == 0 || double_scrubs == 0 || write_races == 0 || repairs == 0 ||
         writebacks == 0) begin

@@ -76,6 +76,7 @@ module tb_bpf_ram_1r1w #(
     int unsigned operations;
     logic [WIDTH-1:0] expected;
     logic [WIDTH-1:0] held;
+    bit held_undefined;
     int unsigned address;
 `ifdef BPF_RAM_MACROS
     int unsigned macros;
@@ -138,13 +139,18 @@ module tb_bpf_ram_1r1w #(
     end
 `endif
 
-    // Read and write of one address in one clock returns the old data
+    // Read and write of one word in one clock. The read returns neither the old nor the new
+    // word (X, or random bits under Verilator), and the write still lands.
     for (int unsigned n = 0; n < 64; n++) begin
       address = $urandom_range(DEPTH - 1);
       expected = model[address];
       model[address] = random_word();
       cycle(1'b1, address, model[address], 1'b1, address);
-      expect_data("read during write", expected);
+      checks++;
+      if (rdata === expected || rdata === model[address]) begin
+        errors++;
+        $display("error: read during write at %0t returned a defined word %h", $time, rdata);
+      end
       cycle(1'b0, 0, '0, 1'b1, address);
       expect_data("read after write", model[address]);
     end
@@ -160,6 +166,7 @@ module tb_bpf_ram_1r1w #(
     end
 
     // Random traffic
+    held_undefined = 1'b0;
     for (int unsigned n = 0; n < operations; n++) begin
       logic write;
       logic read;
@@ -172,10 +179,13 @@ module tb_bpf_ram_1r1w #(
       write_address = $urandom_range(DEPTH - 1);
       read_address = ($urandom_range(7) == 0) ? write_address : $urandom_range(DEPTH - 1);
       write_data = random_word();
-      if (read) held = model[read_address];
+      if (read) begin
+        held = model[read_address];
+        held_undefined = write && write_address == read_address;
+      end
       cycle(write, write_address, write_data, read, read_address);
       if (write) model[write_address] = write_data;
-      expect_data("random traffic", held);
+      if (!held_undefined) expect_data("random traffic", held);
     end
 
 `ifndef BPF_RAM_MACROS

@@ -1,8 +1,8 @@
 // Behavioural model of an ASAP7 fakeregfile macro for the unit tests and the gate-level bench.
 // Write and read have their own clock, address and enable, wmask_in selects the written bits and
-// the read data is registered. The liberty view gives no read-during-write behaviour, so we
-// model the read of a word written on the same edge as returning the old data, which is what the
-// RAM wrapper promises.
+// the read data is registered. The liberty view gives no read-during-write behaviour, so a read
+// of a word written on the same edge returns X, or random bits under Verilator. Every instance
+// runs both ports on one clock, so the read port compares against the write port of its own edge.
 
 // Icarus reads and writes the package counters only through an import
 module bpf_regfile_model
@@ -69,6 +69,17 @@ module bpf_regfile_model
     return 1'b1;
   endfunction
 
+  function automatic logic [WIDTH-1:0] undefined_word();
+    logic [WIDTH-1:0] word;
+
+`ifdef VERILATOR
+    for (int bit_index = 0; bit_index < WIDTH; bit_index++) word[bit_index] = 1'($urandom);
+`else
+    word = 'x;
+`endif
+    return word;
+  endfunction
+
   // Write port
   always @(posedge wclk) begin
     if (wen_in !== 1'b0) begin
@@ -89,6 +100,8 @@ module bpf_regfile_model
       if (ren_in !== 1'b1 || $isunknown(raddr_in)) begin
         report("read", ren_in, raddr_in);
         rdata_q <= 'x;
+      end else if (wen_in !== 1'b0 && selectable(int'(raddr_in))) begin
+        rdata_q <= undefined_word();
       end else begin
         rdata_q <= mem_q[raddr_in];
       end
