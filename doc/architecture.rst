@@ -113,15 +113,16 @@ specification. A delivering verdict sets the flag of its parity, and a masked ve
 header in the window of a slot of that parity clears it. The event buffer passes a scrub
 correction on only when the flag of the half it was found in is set.
 
-``bpf_ecc_ram`` does not say which address a scrub read used, so the event buffer keeps its own
-copy of the scrub address. It steps on every clock without a live read, and an assertion checks it
-against the RAM's. We take the flags one clock late, so that a read is judged by the flags of the
-pins' clock on which it was issued. A scrub read whose word a live write replaces on the same or
-the next clock never counts, because the word it read belonged to the previous frame. This happens
-when the lane's last write of a frame lands at ``W`` on a word the scrubber has just read, while
-the verdict is about to set the flag. Live reads are not gated at all. The release reads only
-delivered halves, and its last rows are still being read when the header of the next frame of that
-parity clears the flag.
+The event buffer takes the half of a scrub correction from ``scrub_addr_o`` of its
+``bpf_ecc_ram``, which gives the address of the scrub read being reported. We take the flags one
+clock late, so that a read is judged by the flags of the pins' clock on which it was issued. A
+scrub read whose word the lane writes on the next clock never counts, because the word it read
+belonged to the previous frame. This happens when the lane's last write of a frame lands at ``W``
+on a word the scrubber has just read, while the verdict is about to set the flag. The buffer keeps
+the lane's writes of the last two clocks for this check. A write on the clock of the scrub read
+itself needs no check, because the RAM does not issue the read then. Live reads are not gated at
+all. The release reads only delivered halves, and its last rows are still being read when the
+header of the next frame of that parity clears the flag.
 
 The lane works one clock behind the pins, but the timebase needs every link's state on the pins'
 own clock, after that clock's verdict and requalify, to end a resynchronization on time. The
@@ -264,8 +265,11 @@ Memories
 ========
 
 Every RAM is the ``bpf_ram_1r1w`` wrapper, with a behavioural model for simulation. The model
-allows tests to flip stored bits. Region stores and engine lanes are flops. The three protected
-buffers are each built on ``bpf_ecc_ram``, which holds the RAM, the SECDED encoder and decoder
+allows tests to flip stored bits. A read of the word that is written on the same clock returns
+undefined data, because the liberty views of the register-file macros do not define it. The
+model returns X there, or random bits under Verilator, which has no X, so that a design relying
+on the old or the new word fails its tests. The macro models do the same. Region stores and
+engine lanes are flops. The three protected buffers are each built on ``bpf_ecc_ram``, which holds the RAM, the SECDED encoder and decoder
 and the scrubber, so the counting rules of the interface specification are implemented once.
 
 ========================= ============== ============ ========================================
@@ -294,10 +298,21 @@ to keep the decoder off the RAM's output path.
 
 On every clock without a live read for which the user raises ``scrub_grant_i``, the scrubber reads
 its next location, in address order. A single-bit error it finds goes into a one-word write-back
-register, which is written on the next clock without a live write. A write to the location between
-the scrub read and the write-back cancels it, so a live write always wins. A correction found while
-another one waits is dropped, and the next sweep finds it again. The scrubber never writes back a
-double-bit error.
+register, which is written on the next clock without a live write and without a live read of its
+word. A write to the location between the scrub read and the write-back cancels it, so a live write
+always wins. A correction found while another one waits is dropped, and the next sweep finds it
+again. The scrubber never writes back a double-bit error.
+
+No read of the RAM may meet a write of its word, because its data would be undefined. The scrubber
+does not issue its read on a clock on which the write port, live or write-back, is at the scrub
+address, and the address stays, so the word is read on the next clock the scrubber gets. We retry
+rather than skip because a skipped word would wait a whole sweep longer, which would bring the
+output buffer's sweep of 64 slots up to the 128 slots of the interface specification. Retrying is
+also the smaller circuit, because the address steps on every issued scrub read and on nothing else.
+The write-back waits while a live read is at its word, and the live read then corrects and counts
+the word as usual. A live read that meets a live write of its word cannot be held off, so the RAM
+reports it uncorrectable and counts nothing. The buffers schedule their live reads so that this
+never happens, and each asserts it.
 
 Only words written since the last core reset take part. One written bit per word is cleared by
 reset and set by every live write, and a read of a word whose bit is clear neither counts a
@@ -305,15 +320,17 @@ correction nor arms a write-back. Such a word holds power-up contents or data fr
 reset, and nothing is gained by rewriting it. In a gate-level run from power-on the word is also
 X, and without the written bit its decode would reach the write enable of the RAM.
 
-We count with one quiet bit per word. Reset sets every quiet bit, the read that counts a correction
-sets the bit of its word, and every write to the word clears it, live or write-back. A read counts a
-correction only when the quiet bit is clear, so a stored error adds one however often the word is
-read. A read still in the pipeline also takes over a correction that an earlier read of the same
-word finds before it decides. For example, a scrub read and a live read of one flipped word on
-consecutive clocks count once, because the live read sees the scrub read's mark before it decides. A
-single read port gives at most one correction per RAM and clock, so a live correction and a scrub
-correction are separate outputs that are never both set. The written and quiet bits cost two flops
-per word, 2,432 in the small build and 5,760 in the large build.
+We count with one quiet bit per word. The read that counts a correction sets the bit of its word,
+and every write to the word clears it, live or write-back. The quiet bits are not reset, because a
+quiet bit only matters once the word's written bit is set, and the live write that sets it clears
+the quiet bit on the same clock. A read counts a correction only when the quiet bit is clear, so a
+stored error adds one however often the word is read. A read still in the pipeline also takes over a
+correction that an earlier read of the same word finds before it decides. For example, a scrub read
+and a live read of one flipped word on consecutive clocks count once, because the live read sees the
+scrub read's mark before it decides. A single read port gives at most one correction per RAM and
+clock, so a live correction and a scrub correction are separate outputs that are never both set. The
+written and quiet bits cost two flops per word, 2,432 in the small build and 5,760 in the large
+build.
 
 ==================== ====== ===================================================================
 port                 dir    function
@@ -323,13 +340,17 @@ read_i               in     live read at ``read_addr_i``
 scrub_grant_i        in     the scrubber may use the read port on clocks without a live read
 read_valid_o         out    ``read_data_o`` holds the corrected word of a live read
 read_corrected_o     out    the live read counted a single-bit correction
-read_uncorrectable_o out    the live read found a double-bit error
+read_uncorrectable_o out    the live read found a double-bit error or met a live write
 scrub_corrected_o    out    a scrub read counted a single-bit correction
+scrub_addr_o         out    address of the last scrub read, valid with ``scrub_corrected_o``
 ==================== ====== ===================================================================
 
 Every buffer grants the scrubber all its idle read clocks. The sweep periods below follow from the
 schedule, with an event in every slot. They are well inside the 128 slots of the interface
-specification.
+specification. A scrub read held by a write costs one idle read clock. Every writer of the three
+buffers writes ascending addresses, so once held the scrubber is behind the writer and meets it
+again only after the writer pauses, for example on a bubble of the link, and a sweep loses a few
+idle clocks at most.
 
 ================ ======== ============ ================================= ====================
 buffer           latency  locations    idle read clocks per slot         full sweep

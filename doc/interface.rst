@@ -613,6 +613,12 @@ however often it is read before it is written again. Two corrections found on th
 count two. A word counts only once it has been written after the last core reset, so the random
 contents at power-up are never counted.
 
+A read of a word on the clock on which that word is written returns undefined data, because the RAM
+macros do not define it, so such a read must never count. The scrubber therefore does not read a
+word on a clock on which it is written, by a live write or by its own write-back, and reads it on
+its next idle read cycle instead. The schedule keeps every live read of the buffers off the clocks
+on which its word is written.
+
 In the event buffers only the words of delivered frames count. A link's buffer has one half for
 each sequence parity of the slots. A half holds a delivered frame from the verdict at ``W(k)`` that
 delivers the link's payload of a slot ``k`` of its parity. It stops holding one on any of these

@@ -75,10 +75,6 @@ Known weaknesses
   so a flip of the row at ``W + 0`` is overwritten. A probe in the ingress unit testbench saw the
   lane write row 61 on clock ``W`` in about 1,150 of 2,570 events of ``ingress_small``, whose
   frames often use all eight spare clocks. No test checks a flip of that row at ``W + 0`` yet.
-* The event buffer follows the protected RAM's scrub address with a counter of its own, which an
-  assertion checks against the RAM's, to decide in which half a scrub correction lies. An address
-  output of ``bpf_ecc_ram`` would make the copy unnecessary. The RAM's quiet bits are still set at
-  reset, although the written bits now keep unwritten words from counting on their own.
 * ``tb_mem_banks`` flips two words that the merge reads on one clock, so it covers two corrections
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
@@ -92,9 +88,6 @@ Known weaknesses
   Every frame then has an ID error and no link qualifies until the next ``ocr_i``. This follows
   the specification, and no top-level test covers it. The late bc0 itself is tested at 3 and at
   19,601 clocks.
-* The register-file macros' liberty views say nothing about a read and a write of one word on
-  the same clock. Their simulation models return the old data there, as the RAM wrapper
-  promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.
 * The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
   only on the behavioural RAM model that every test but the tiling test uses.
 * The timebase reads each link's state on the pins' clock from ``link_state_now_o`` of
