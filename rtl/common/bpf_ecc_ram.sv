@@ -99,8 +99,8 @@ module bpf_ecc_ram
       .rdata_o(ram_rdata)
   );
 
-  // Quiet bits, a write wins over a mark on the same clock. No reset, because a quiet bit is
-  // read only under a set written bit, and the live write that sets it also clears the quiet bit.
+  // Quiet bits, a write wins over a mark on the same clock
+  // No reset, as the live write that sets a word's written bit also clears its quiet bit
   logic  [DEPTH-1:0] quiet_q;
   logic              found;
   logic              mark;
