@@ -103,7 +103,7 @@ module tb_bpf_cand_buffer;
       fail("error flags without a read");
     end
 
-    // A read in the clock of a write to its address returns the old word
+    // A read never meets a write of its word, as in the schedule
     rd_en   = read;
     rd_addr = 5'(read_addr);
     if (read) begin
@@ -189,9 +189,14 @@ module tb_bpf_cand_buffer;
     for (int n = 0; n < 20000; n++) begin
       logic write;
       logic read;
+      int unsigned write_addr;
+      int unsigned read_addr;
       write = ($urandom_range(3) == 0);
-      read  = ($urandom_range(1) == 0);
-      step(write, $urandom_range(Depth - 1), read, $urandom_range(Depth - 1));
+      read = ($urandom_range(1) == 0);
+      write_addr = $urandom_range(Depth - 1);
+      read_addr = $urandom_range(Depth - 1);
+      if (write && read_addr == write_addr) read_addr = (read_addr + 1) % Depth;
+      step(write, write_addr, read, read_addr);
     end
     idle(4);
 
@@ -274,7 +279,8 @@ module tb_bpf_cand_buffer;
     if (both_banks_scrub < 16)
       fail($sformatf("both banks counted together %0d times", both_banks_scrub));
 
-    // A write between the scrub read and its write-back wins, at each of the three clocks
+    // A write between the scrub read and its write-back wins, at each of the three clocks. A write
+    // on the clock of the scrub read holds the read, which then finds the new word clean.
     for (int n = 0; n < 96; n++) begin
       int unsigned bank;
       int unsigned delay;
@@ -293,8 +299,11 @@ module tb_bpf_cand_buffer;
       end
       idle(4);
       checks++;
-      // The scrub read found the old word's error, and the newer word reads back clean
-      if (scrub_pulses != pulses + 1) fail("scrub count lost when a live write followed it");
+      // A later write leaves the old word's error counted, and the newer word reads back clean
+      if (delay == 0 && scrub_pulses != pulses) fail("scrub counted a read held by a live write");
+      if (delay != 0 && scrub_pulses != pulses + 1) begin
+        fail("scrub count lost when a live write followed it");
+      end
       read_with_flags(address, 2'b00, 2'b00);
     end
 
