@@ -99,9 +99,11 @@ T2  A live read in flight behind a counting      high     None needed in the des
     between them, counts the error twice.                 clock and any mark made before it
                                                           decides.
 T3  A live write on the clock of a scrub read    high     The text now says a write on the      common_ecc_ram at depth 8 (random traffic,
-    was not said to cancel the write-back, so             clock of the scrub read or later      no directed case)
-    stale data could overwrite a new event.               cancels the write-back, as the
-                                                          design does.
+    was not said to cancel the write-back, so             clock of the scrub read or later      and a directed case of each same-word
+    stale data could overwrite a new event.               cancels the write-back, as the        collision at read latencies 2 and 3)
+                                                          design does. Since then a scrub read
+                                                          is not issued on the clock of a
+                                                          write of its word at all.
 T4  Two flips of one word on different clocks    medium   The fault injection text now asks for tb_mem_double, tb_mem_banks
     can meet a scrub read and become two                  both flips on one clock.
     corrections.

@@ -149,7 +149,10 @@ dv/unit/common        SECDED with every single and double error, CRC-32 against 
                       against a model of the counting rule (two RAMs on shared controls,
                       random flips, scrub races with live writes, write-backs held off by
                       write bursts, a reset in mid-traffic, no write-back of a word not
-                      written since the reset)
+                      written since the reset), reads and writes of one word on one clock
+                      (live and scrub reads against live writes and write-backs, at read
+                      latencies 2 and 3), the scrub address, and the event buffer's scrub
+                      counting against its delivered halves and the lane's writes
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
                       ocr, reset in mid-traffic, the orbit number after a late bc0 with and
                       without ocr and at half an orbit
