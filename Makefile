@@ -148,13 +148,16 @@ synth-sta:
 # Every test of make test again, built with line, branch and user coverage. Fails when make test
 # would, and when the lines or branches of rtl/ stay below 90 % after the exclusions in
 # dv/coverage/, or a cover point of the top-level testbench is never hit. Builds matching
-# COVERAGE_PLAIN (folder/name globs, such as dv/tb/tb_large) still run their tests, without
-# coverage. Merged data, annotated sources and the missed points go to $(BUILD_DIR)/coverage.
+# COVERAGE_USER (folder/name globs) record their user cover points alone, and their runs count
+# for the cover points only. Builds matching COVERAGE_PLAIN run their tests without coverage.
+# Merged data, annotated sources and the missed points go to $(BUILD_DIR)/coverage.
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
-# The large top-level and regionizer builds run plain, because coverage would more than double
-# their compile times, which already set the length of the run. Their RTL differs from the small
-# builds' only in the eta rows of the region members, which stay missed.
-COVERAGE_PLAIN ?= dv/tb/tb_large dv/unit/regionizer/regionizer_large
+# Line coverage would more than double the compile time of the large builds, which already set
+# the length of the run. The large top-level testbench therefore records only its cp_ points,
+# and the large regionizer runs plain, because region_member_large covers the eta rows that only
+# the large build has.
+COVERAGE_USER ?= dv/tb/tb_large
+COVERAGE_PLAIN ?= dv/unit/regionizer/regionizer_large
 BUILD_TIMEOUT ?= 1800
 
 .PHONY: coverage
@@ -162,7 +165,8 @@ coverage:
 	@status=0; \
 	$(PYTHON) scripts/run_tests.py --coverage --out $(COVERAGE_DIR)/test --jobs $(JOBS) \
 	  --seed $(SEED) --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) \
-	  --filter '$(TEST_FILTER)' $(addprefix --plain ,$(COVERAGE_PLAIN)) $(TEST_DIRS) || status=1; \
+	  --filter '$(TEST_FILTER)' $(addprefix --user-only ,$(COVERAGE_USER)) \
+	  $(addprefix --plain ,$(COVERAGE_PLAIN)) $(TEST_DIRS) || status=1; \
 	$(PYTHON) scripts/coverage.py --runs $(COVERAGE_DIR)/test/coverage_runs.txt \
 	  --out $(COVERAGE_DIR) || status=1; \
 	exit $$status

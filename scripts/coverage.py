@@ -16,6 +16,7 @@ HEADER = "# SystemC::Coverage-3"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 CODE_TYPES = ("line", "branch")
 COVER_TAG = "cp_"
+KINDS = ("full", "user", "plain")
 # Folder of the top-level testbench, whose cp_ points are the test plan's cover points
 COVER_FOLDER = "dv/tb"
 
@@ -94,10 +95,11 @@ def read_manifest(path, failures):
         return runs
     for number, row in enumerate(rows, 1):
         words = row.split()
-        if len(words) != 4 or words[2] not in ("pass", "fail", "known"):
+        if (len(words) != 5 or words[2] not in ("pass", "fail", "known") or words[3] not in KINDS
+                or (words[3] == "plain") != (words[4] == "-")):
             failures.add(f"{path}:{number}: cannot parse '{row}'")
             continue
-        runs.append(dict(zip(("test", "build", "result", "data"), words)))
+        runs.append(dict(zip(("test", "build", "result", "kind", "data"), words)))
     if not runs and not failures.messages:
         failures.add(f"{path}: lists no test runs")
     return runs
@@ -217,15 +219,17 @@ def holes(file, missed_lines, missed_branches):
     return result
 
 
+def is_user_point(fields):
+    return fields["t"] in ("user", "covergroup") or "bin" in fields
+
+
 def add_cover_points(hits, build, points_of_run):
     """Hits of every user point of the top-level testbench whose name contains cp_, per build."""
     if not build.startswith(COVER_FOLDER + "/"):
         return
     for fields, count in points_of_run:
-        if fields["t"] not in ("user", "covergroup") and "bin" not in fields:
-            continue
         name = fields.get("h", "")
-        if COVER_TAG in name:
+        if is_user_point(fields) and COVER_TAG in name:
             hits[name][build] += count
 
 
@@ -293,19 +297,30 @@ def main():
     points = defaultdict(int)
     hits = defaultdict(lambda: defaultdict(int))
     for run in runs:
-        if run["data"] == "-":
+        if run["kind"] == "plain":
             print(f"no coverage: {run['test']} ({run['build']} built without coverage)")
             continue
         if run["result"] != "pass":
             print(f"no coverage: {run['test']} (test failed, its data is left out)")
             continue
         points_of_run = read_data(ROOT / run["data"], failures)
-        if points_of_run:
-            used_runs.append(run)
+        if not points_of_run:
+            continue
+        used_runs.append(run)
+        add_cover_points(hits, run["build"], points_of_run)
+        if run["kind"] == "full":
             add_code_points(points, points_of_run)
-            add_cover_points(hits, run["build"], points_of_run)
+        elif not any(is_user_point(fields) for fields, _ in points_of_run):
+            failures.add(f"{run['data']}: {run['build']} was built for user coverage, but the "
+                         f"data of {run['test']} holds no user point")
+
+    # Every build that was to record coverage must have data from one passing run at least
     builds = sorted({run["build"] for run in used_runs})
-    print(f"coverage data: {len(used_runs)} runs of {len(builds)} builds")
+    for build in sorted({run["build"] for run in runs if run["kind"] != "plain"} - set(builds)):
+        failures.add(f"{build} was built for coverage, but none of its tests gave data")
+    user_builds = sorted({run["build"] for run in used_runs if run["kind"] == "user"})
+    print(f"coverage data: {len(used_runs)} runs of {len(builds)} builds"
+          + (f", user points alone from {', '.join(user_builds)}" if user_builds else ""))
     if not used_runs:
         failures.add("no coverage data to merge")
 

@@ -21,7 +21,13 @@ VERILATOR_FLAGS = [
 ]
 # Compile jobs of a build that does not give its own -j on its build line
 BUILD_JOBS = 2
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+# Coverage kinds of a build under --coverage: full (line, branch and user points), user (the
+# user cover points alone) or plain (none)
+COVERAGE_FLAGS = {
+    "full": ["--coverage-line", "--coverage-user"],
+    "user": ["--coverage-user"],
+    "plain": [],
+}
 INCDIRS = ["rtl/common", "rtl"]
 C_SUFFIXES = (".c", ".cc", ".cpp")
 
@@ -139,15 +145,14 @@ def build_label(key):
     return f"{folder.relative_to(ROOT)}/{name}"
 
 
-def build_one(key, build, out_dir, timeout, cores, coverage):
+def build_one(key, build, out_dir, timeout, cores, kind):
     folder, name = key
     build_dir = out_dir / folder.relative_to(ROOT) / name
     build_dir.mkdir(parents=True, exist_ok=True)
     jobs = build_jobs(build)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--Mdir", str(build_dir / "obj"),
                "--top-module", build["top"], "-o", "sim"]
-    if coverage:
-        command += COVERAGE_FLAGS
+    command += COVERAGE_FLAGS[kind]
     command += [f"+incdir+{ROOT / path}" for path in INCDIRS + [folder.relative_to(ROOT)]]
     command += sorted(str(path) for path in (ROOT / "lint").glob("*.vlt"))
     for arg in build["args"]:
@@ -167,7 +172,7 @@ def build_one(key, build, out_dir, timeout, cores, coverage):
     wall = time.time() - start
     cpu = usage[0] if usage else 0.0
     print(f"build {name}: {wall:.0f} s, CPU {cpu:.0f} s (user+sys), {jobs} compile jobs"
-          + (", coverage" if coverage else ""), flush=True)
+          + ("" if kind == "plain" else f", {kind} coverage"), flush=True)
     binary = build_dir / "obj" / "sim"
     if ok and not binary.exists():
         ok, reason = False, "no simulation binary"
@@ -225,18 +230,28 @@ def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
     return ok, reason, log, wall, cpu
 
 
-def write_manifest(path, tests, results, covered, known):
-    """One line per selected test for scripts/coverage.py: test, build, result and data file,
-    or - for a build without coverage."""
+def write_manifest(path, tests, results, kinds, known):
+    """One line per selected test for scripts/coverage.py: test, build, result, coverage kind
+    and data file, or - for a plain build."""
     with open(path, "w") as manifest:
         for test in sorted(tests, key=lambda test: test["name"]):
             key = test["build"]
             ok = test["name"] in results and results[test["name"]][0]
             result = "pass" if ok else "known" if test["name"] in known else "fail"
             data = "-"
-            if covered[key]:
+            if kinds[key] != "plain":
                 data = os.path.relpath(path.parent / "run" / test["name"] / "coverage.dat", ROOT)
-            manifest.write(f"{test['name']} {build_label(key)} {result} {data}\n")
+            manifest.write(f"{test['name']} {build_label(key)} {result} {kinds[key]} {data}\n")
+
+
+def coverage_kind(label, options, problems):
+    if not options.coverage:
+        return "plain"
+    plain = any(fnmatch.fnmatch(label, pattern) for pattern in options.plain)
+    user = any(fnmatch.fnmatch(label, pattern) for pattern in options.user_only)
+    if plain and user:
+        problems.append(f"build {label} is given both --plain and --user-only")
+    return "plain" if plain else "user" if user else "full"
 
 
 def main():
@@ -254,6 +269,9 @@ def main():
                         help="build with line, branch and user coverage and keep each run's data")
     parser.add_argument("--plain", action="append", default=[], metavar="BUILD",
                         help="with --coverage, build these without coverage (folder/name globs)")
+    parser.add_argument("--user-only", action="append", default=[], metavar="BUILD",
+                        help="with --coverage, build these with user coverage alone "
+                        "(folder/name globs)")
     options = parser.parse_args()
     out_dir = options.out.resolve()
 
@@ -274,9 +292,10 @@ def main():
     tests_by_name = {test["name"]: test for test in tests}
     if not tests:
         problems.append("no tests selected")
-    for pattern in options.plain:
-        if not any(fnmatch.fnmatch(build_label(key), pattern) for key in builds):
-            problems.append(f"--plain {pattern} matches no build")
+    for option, patterns in (("--plain", options.plain), ("--user-only", options.user_only)):
+        for pattern in patterns:
+            if not any(fnmatch.fnmatch(build_label(key), pattern) for key in builds):
+                problems.append(f"{option} {pattern} matches no build")
     known = read_known_failures(ROOT / options.known_failures)
     manifest = out_dir / "coverage_runs.txt"
     manifest.unlink(missing_ok=True)
@@ -289,13 +308,11 @@ def main():
     needed = sorted({test["build"] for test in tests},
                     key=lambda key: (-build_jobs(builds[key]), str(key)))
     workers = max(1, len(needed) + len(tests))
-    covered = {key: options.coverage and not any(fnmatch.fnmatch(build_label(key), pattern)
-                                                 for pattern in options.plain)
-               for key in needed}
+    kinds = {key: coverage_kind(build_label(key), options, problems) for key in needed}
     timing = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout,
-                                  cores, covered[key])
+                                  cores, kinds[key])
                  for key in needed}
         runs = {}
         keys = {future: key for key, future in built.items()}
@@ -309,7 +326,7 @@ def main():
                 if ok:
                     runs[test["name"]] = pool.submit(run_one, test, binary, out_dir,
                                                      options.seed, options.timeout, cores,
-                                                     covered[key])
+                                                     kinds[key] != "plain")
                 else:
                     results[test["name"]] = (False, f"build failed, {reason}", log)
         for name, future in runs.items():
@@ -348,7 +365,7 @@ def main():
 
     if options.coverage:
         out_dir.mkdir(parents=True, exist_ok=True)
-        write_manifest(manifest, tests, results, covered, known)
+        write_manifest(manifest, tests, results, kinds, known)
     # Known failures are reported on their own line so that the closing count is of the rest
     print(f"known failures: {known_failed} failed as listed in {options.known_failures}")
     print(f"test: {passed} passed, {failed} failed")
