@@ -152,12 +152,12 @@ synth-sta:
 # for the cover points only. Builds matching COVERAGE_PLAIN run their tests without coverage.
 # Merged data, annotated sources and the missed points go to $(BUILD_DIR)/coverage.
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
-# Line coverage would more than double the compile time of the large builds, which already set
-# the length of the run. The large top-level testbench therefore records only its cp_ points,
-# and the large regionizer runs plain, because region_member_large covers the eta rows that only
-# the large build has.
+# Line coverage would more than double the compile time of the large top-level testbench, which
+# already sets the length of the run, so it records only its cp_ points. The regionizer unit
+# tests run plain. tb_small reaches every line of the regionizer and the region_member tests
+# every line of the membership, and the small regionizer's coverage compile needs 9.6 GB.
 COVERAGE_USER ?= dv/tb/tb_large
-COVERAGE_PLAIN ?= dv/unit/regionizer/regionizer_large
+COVERAGE_PLAIN ?= dv/unit/regionizer/regionizer_small dv/unit/regionizer/regionizer_large
 BUILD_TIMEOUT ?= 1800
 
 .PHONY: coverage

@@ -27,10 +27,6 @@ Missed targets
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
-* The coverage build of the regionizer's small unit test compiles one C++ file in 9.6 GB of
-  memory (measured in the clean-clone run of ``.ci/run``), so CI needs a machine with that much
-  free beside its other compile jobs. In an earlier run beside a whole-top synthesis the compiler
-  was killed for lack of memory and the two regionizer tests failed to build.
 * CI aims at half an hour with coverage, formal and mutants. A clean-clone run of ``.ci/run``
   with an empty HOME took 33 min 6 s on an otherwise idle machine, 1,403 s of it in
   ``make coverage``. The coverage builds of the small top-level testbench (826 s) and of the
@@ -39,12 +35,6 @@ Missed targets
 Features and sign-off steps not built yet
 =========================================
 
-* ``make coverage`` builds the large top-level testbench and the large regionizer's unit test
-  without coverage, to keep CI near its aim, so the eta rows of ``bpf_region_member.sv`` that only
-  the large build has stay missed, and the cover point ``cp_output_full`` (128 output ranks
-  filled) is excluded. ``tb_large_output_full`` fills all 128 ranks and checks them against the
-  model, but its hits are not recorded. A build of the large testbench with user coverage alone
-  would record them without the cost of line coverage, and was not tried.
 * ``make gate`` has not been run on a synthesized netlist of ``bpf_top``. The whole-top netlist
   has 1.7 million cells, while the word-level netlist of the top already took 530 s to compile and
   49 min to replay in Icarus, so no run on it was attempted. Both checks passed on that
@@ -134,10 +124,12 @@ Known weaknesses
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
   and ``bpf_region_member.sv`` were therefore written with a result variable, and their arms
-  are now counted. The one miss left in the merged run of ``make coverage`` is lines 47 to 51 and
-  61 to 65 of ``bpf_region_member.sv`` (80.4 % of its lines, 33.3 % of its branches), the eta rows
-  that only the large build elaborates. Every other file of the RTL has all its lines and
-  branches covered.
+  are now counted.
+* ``make coverage`` records only the user cover points of the large top-level testbench, because
+  line coverage would more than double its compile time. Its lines and branches come from the
+  small top-level build and the unit tests alone. A line that only the large top-level tests
+  reach would therefore show as missed. In the last full run these were the eta rows of
+  ``bpf_region_member.sv`` alone, which ``region_member_large`` now covers.
 
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for
@@ -150,18 +142,6 @@ Known weaknesses
   net of the output register starts low, so ``out_valid_o`` and ``out_data_o`` keep their random
   values until the first clock edge of the power-on reset. The top-level testbench checks the idle
   outputs and watches for events from that edge on. In silicon the reset is level sensitive.
-
-Cover holes
-===========
-
-* ``cp_output_full`` (an event with all 128 output ranks filled) is still excluded in
-  ``make coverage``, although ``tb_large_output_full`` reaches it in ``make test`` and fails unless
-  its full-store events fill all 128 ranks and match the model. The small build cannot reach it,
-  because its three regions give at most 96 candidates, and ``make coverage`` builds the large
-  top-level testbench without coverage (``COVERAGE_PLAIN``), so the large build's hits are not
-  recorded. Recording them needs ``scripts/run_tests.py`` to build that testbench with
-  ``--coverage-user`` alone and keep the data of its runs, which adds only the testbench's cover
-  points, or a second large build with coverage, which would lengthen CI.
 
 Units not laid out
 ==================

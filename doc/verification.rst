@@ -268,8 +268,8 @@ source, and each of the three rank-edge counts must occur.
 
 With seed 45 (``make test TEST_FILTER=tb_large_output_full``) 32 of the 36 events filled all 128
 ranks, namely the 24 full-store events and the 8 rank-edge events that keep 128 or 129 tracks.
-``cp_output_full`` stays excluded in ``make coverage`` all the same, because the large testbench is
-built there without coverage (see Cover holes in the known issues).
+``make coverage`` records the hits of ``cp_output_full`` from this test, because it builds the
+large testbench with user coverage (Coverage).
 
 Seeds of the large-build tests
 ------------------------------
@@ -777,8 +777,8 @@ cp_link_<kind>_<state>      ``LINK_STATE`` shows a link of that kind (track, had
                             16 points
 =========================== ============================================================ ============
 
-We ran every small-build test on a build of ``tb_small`` with ``--coverage-user`` added, and
-every point but ``cp_output_full`` was reached (see Cover holes in the known issues). The
+The small-build tests reach every point but ``cp_output_full``, which needs the 128 output ranks
+of the large build and is reached by ``tb_large_output_full`` (Full output events). The other
 large-build tests reach fewer points, because the link, timebase and memory tests run on the
 small build only. Two tests exist only to reach points that the others leave out.
 
@@ -801,12 +801,38 @@ tb_cover_apb         A commit written within 640 clocks of the flip at the first
 Coverage
 ========
 
-``make coverage`` builds every testbench of ``make test`` again with Verilator's line and user
-coverage (``--coverage-line --coverage-user``), runs the same tests with the same seeds and pass
-rules, and fails whenever ``make test`` would. Each run writes its own coverage file. The files
-of the passing runs are then merged with ``verilator_coverage`` and checked over the RTL
-(``rtl/``) by ``scripts/coverage.py``. Every point is summed over instances, builds and tests,
-so a line counts as hit when any test of any build reaches it in any instance.
+``make coverage`` builds every testbench of ``make test`` again with Verilator's coverage, runs
+the same tests with the same seeds and pass rules, and fails whenever ``make test`` would. Each
+run writes its own coverage file. The files of the passing runs are then merged with
+``verilator_coverage`` and checked by ``scripts/coverage.py``. Every point is summed over
+instances, builds and tests, so a line counts as hit when any test of any build reaches it in any
+instance.
+
+Most builds get line and user coverage (``--coverage-line --coverage-user``). Three builds are
+handled apart, to keep the run short and its memory within reach of a shared machine:
+
+========================================== =============== =====================================
+build                                      coverage        reason
+========================================== =============== =====================================
+``dv/tb/tb_large`` (``COVERAGE_USER``)     user only       Line coverage would more than double
+                                                           its compile time, which sets the
+                                                           length of the run. The user points
+                                                           cost next to nothing, and they hold
+                                                           ``cp_output_full``.
+``dv/unit/regionizer/regionizer_small``    none            ``tb_small`` alone reaches every line
+(``COVERAGE_PLAIN``)                                       and branch of the regionizer, and the
+                                                           coverage compile of this build needs
+                                                           9.6 GB.
+``dv/unit/regionizer/regionizer_large``    none            Its lines are those of the small
+(``COVERAGE_PLAIN``)                                       build and the eta rows of the region
+                                                           membership, which
+                                                           ``region_member_large`` covers.
+========================================== =============== =====================================
+
+The runs of a user-only build count for the cover points alone. In the last full run the only
+lines that no build with line coverage reached were the eta rows of ``bpf_region_member.sv``,
+which only the large build elaborates. They are now covered by ``region_member_large``, a unit
+test of that module with ``LARGE=1`` (Measured figures).
 
 Two figures are checked, and each must reach 90 % after the exclusions:
 
@@ -817,14 +843,19 @@ Two figures are checked, and each must reach 90 % after the exclusions:
 
 The test plan's cover points are the user coverage points of the top-level builds whose name
 contains ``cp_``: SVA cover statements and covergroup bins in ``dv/tb``. The target lists each
-one with its hits per build and fails on a point with no hits. It also fails when a ``cp_``
-label in the ``dv/tb`` sources has no point in the data, for example because its build ran
-without coverage.
+one with its hits per build (``tb_small 12, tb_large 3``) and fails on a point with no hits
+summed over both builds. It also fails when a ``cp_`` label in the ``dv/tb`` sources has no
+point in the data, for example because its build ran without coverage.
 
-The target fails as well on a missing or empty coverage file of a passing test, an unparsed line
-in one, data without a single RTL point, or an error of ``verilator_coverage``. Tests that fail
-are reported as in ``make test`` and leave their data out, because a simulation that stops on
-``$fatal`` writes none.
+The target fails as well when data it expects is missing:
+
+* a missing or empty coverage file of a passing test, or an unparsed line in one,
+* a build with coverage none of whose tests gave data, for example because all of them failed,
+* a run of a user-only build whose data holds no user point,
+* data without a single RTL line or branch point, or an error of ``verilator_coverage``.
+
+Tests that fail are reported as in ``make test`` and leave their data out, because a simulation
+that stops on ``$fatal`` writes none.
 
 Exclusions
 ----------
@@ -858,18 +889,64 @@ file                  contents
 ``holes.txt``         the missed places as line ranges, largest first
 ===================== =====================================================================
 
-``COVERAGE_PLAIN`` takes globs of builds (``dv/tb/tb_large``) that run their tests without
-coverage. Their tests still count for the pass or fail of the target.
+``COVERAGE_USER`` and ``COVERAGE_PLAIN`` take globs of builds (``dv/tb/tb_large``). A build
+matching neither gets line and user coverage, and one matching both fails the target. The tests
+of every build count for the pass or fail of the target.
 
 Measured figures
 ----------------
 
-In a CI run on a clean clone, ``make coverage`` ran all 195 tests of ``make test`` (190 passed,
-and five seeds of memory tests failed in their testbench as listed in the known failures). With
-the large top-level and large regionizer builds plain and five exclusions, 99.6 % of the RTL
-lines (2,529 of 2,539) and 98.9 % of the branches (736 of 744) were hit, and 54 of the 55 cover
-points. The only file with misses is ``bpf_region_member.sv``, whose eta rows only the large
-build elaborates.
+The last full run predates the builds table above. In a CI run on a clean clone, ``make coverage``
+ran all 195 tests of ``make test`` then (190 passed, and five seeds of memory tests failed in
+their testbench as listed in the known failures). With the large top-level and large regionizer
+builds plain and five exclusions, 99.6 % of the RTL lines (2,529 of 2,539) and 98.9 % of the
+branches (736 of 744) were hit, and 54 of the 55 cover points, with ``cp_output_full`` excluded.
+The only file with misses was ``bpf_region_member.sv``, whose eta rows only the large build
+elaborates.
+
+The whole target has not been run since ``tb_large`` records its cover points, the small
+regionizer runs plain and the region membership has tests of its own. We ran its parts instead,
+as filtered runs of ``make coverage`` with ``JOBS=4`` on a machine shared with layout runs, and
+merged their lists of runs with ``scripts/coverage.py --runs`` given once per run. The full
+target merges the same data from a single list.
+
+======================================================= ===================== ====================================
+``TEST_FILTER``                                         builds                result
+======================================================= ===================== ====================================
+``region_member*,common_secded*,common_pulse_sync``     four unit builds,     6 passed, ``bpf_region_member.sv``
+                                                        line and user         51 of 51 lines and 12 of 12 branches
+``tb_*,!tb_large*``                                     ``tb_small``, line    70 passed and 5 known failures, 54 of
+                                                        and user              55 cover points (``cp_output_full``
+                                                                              0), 98.7 % of the lines and 97.3 % of
+                                                                              the branches of its files, the
+                                                                              regionizer's two files at 100 %
+``tb_large_output_full``                                ``tb_large``, user    1 passed, ``cp_output_full`` 32 hits
+                                                        only
+the three merged                                        6 builds, 77 runs     no failure, 55 of 55 cover points,
+                                                                              lines 99.1 % and branches 98.4 % of
+                                                                              the files of these builds
+======================================================= ===================== ====================================
+
+Each filtered run fails the target on its own, for the reasons given below. The 32 hits of
+``cp_output_full`` are the 32 events of ``tb_large_output_full`` that fill all 128 ranks (Full
+output events). With ``region_member_small`` alone the membership keeps the miss of the last
+full run (41 of 51 lines, 4 of 12 branches), so the eta rows are recorded by
+``region_member_large``.
+
+The region membership tests (``region_member_small``, ``region_member_large`` and
+``region_member_large_seed7``) drive one ``bpf_region_member`` lane. The lane gets every phi value
+from -1024 to 1023 at 24 eta values in the large build (6 in the small one), which are both
+sides of every row edge, the ends of the range, 0 and plus and minus 600. It then gets every eta
+value at 38 phi values, which are both sides of every core and halo edge of every sector, at the
+edge and at its aliases one period away, so that every edge is also reached through the input
+wrap. 40,000 random objects follow,
+half of their coordinates from those values, with idle clocks between them. One clock later
+``phi_o``, ``core_o`` and ``halo_o`` are compared with our own implementation of the Regions
+rules of the interface, which writes the edges as numbers instead of taking them from
+``bpf_pkg``. The test also fails unless every region saw a core copy and a halo copy, phi wrapped
+from both sides, and in the large build an object reached four regions. Moving one edge of the
+implementation by a unit (the row edge -23 or 115, the core half-width 240 or a sector centre)
+or the latency by a clock made the tests fail.
 
 Three unit cases were added for the misses of an earlier run. ``link_stage_dr2`` drives
 ``bpf_link_dr2`` alone with every phi and eta difference, every pair of differences from -33 to
@@ -894,13 +971,31 @@ build                                 ``make test``    ``make coverage``
 ``formal_cfg_ctrl``, build            22 s             34 s
 ``formal_merge_fifo``, build          17 s             29 s
 ``ecc_ram_d8_l2``, build              71 s             117 s
-``tb_large``, build                   912 s to 984 s   not measured
+``tb_large``, build                   912 s to 984 s   not built with lines
 ===================================== ================ ====================
 
 The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
 for ``make test`` is the one given under Large build at the top level. With builds taking 1.5 to
 2.3 times as long, ``make coverage`` in place of ``make test`` (746 s in CI) would take very
 roughly 1,200 s to 1,700 s there, which is not measured.
+
+Build times of the filtered runs above, at ``JOBS=4`` with a load average of about 18 on the 8
+cores of the machine, are given below with the figures of the clean-clone CI run.
+
+============================================= ========================== ==========================
+build                                         filtered runs              CI run
+============================================= ========================== ==========================
+``tb_large``, user coverage alone             939 s, CPU 1,197 s         788 s, CPU 1,340 s (plain)
+``tb_small``, line and user coverage          934 s, CPU 993 s           826 s
+``regionizer_small``, plain                   30 s, CPU 48 s, 0.8 GB     460 s, 9.6 GB (coverage)
+``region_member_small`` and ``_large``, line  17 s and 24 s              new
+and user coverage
+============================================= ========================== ==========================
+
+The user points leave the compile of ``tb_large`` about as long as the plain one, and a plain
+``regionizer_small`` takes about 400 s less than its coverage build, so ``make coverage`` is
+expected to take no longer in CI than the 1,403 s of the clean-clone run. This has not been
+measured.
 
 Gate-level check
 ================

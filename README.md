@@ -48,7 +48,7 @@ make coverage weights formal mutants
 | `make lint` | Verilator `-Wall` and slang on both builds, Verible format check |
 | `make elab` | Yosys (read_slang) on both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit, formal-harness and top-level test (Verilator, assertions on, fixed seeds), builds and tests sharing the cores |
-| `make coverage` | the tests of `make test` built with line, branch and user coverage (the large top-level build without it); fails as `make test` does, below 90 % of the RTL's lines or branches after the exclusions in `dv/coverage/`, or on a test plan cover point (`cp_*`) never hit |
+| `make coverage` | the tests of `make test` built with line, branch and user coverage (the large top-level build with user coverage alone, the regionizer unit tests without coverage); fails as `make test` does, below 90 % of the RTL's lines or branches after the exclusions in `dv/coverage/`, on a test plan cover point (`cp_*`) never hit, or when coverage data it expects is missing |
 | `make weights` | the pile-up term and weights of the reference model against double precision with NumPy |
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator and commit copy |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
@@ -72,7 +72,7 @@ Every figure below names the target that measured it.
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
 | tests | all pass | 190 passed, 0 failed: unit tests of every unit, formal-harness runs, the small and large top-level builds; 5 further seeds of memory tests fail in their testbench and are listed as known failures | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.6 %, branches 98.9 % after 5 exclusions, the only miss the large-build eta rows of the region membership; 54 of 55 cover points hit, `cp_output_full` excluded with its reason | `make coverage` |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | last full run: lines 99.6 %, branches 98.9 % after 5 exclusions, the only miss the large-build eta rows of the region membership, and 54 of 55 cover points with `cp_output_full` excluded. Since the large build records its cover points, three filtered runs merged: 55 of 55 cover points hit (`cp_output_full` 32 times), the region membership at 100 % of lines and branches, no failure. The whole target has not been run again | `make coverage`, then `make coverage` with `TEST_FILTER` set and the runs merged by `scripts/coverage.py` (verification plan, Measured figures) |
 | formal proofs | all pass | 8 of 8 pass, 6 unbounded proofs, one bounded check to depth 40 and its cover run | `make formal` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | both checks pass on a word-level Yosys netlist of the top with the register-file words at X (`tb_ties` replayed, 5,767 clocks, 9,918 output words); not run on the synthesized netlist | `make gate-word-netlist`, then `make gate NETLIST=build/ci/gate/bpf_top_word.v` |
