@@ -843,9 +843,9 @@ Two figures are checked, and each must reach 90 % after the exclusions:
 
 The test plan's cover points are the user coverage points of the top-level builds whose name
 contains ``cp_``: SVA cover statements and covergroup bins in ``dv/tb``. The target lists each
-one with its hits per build (``tb_small 12, tb_large 3``) and fails on a point with no hits
-summed over both builds. It also fails when a ``cp_`` label in the ``dv/tb`` sources has no
-point in the data, for example because its build ran without coverage.
+one with its hits per build (``cp_output_full`` shows ``tb_large 32, tb_small 0``) and fails on
+a point with no hits in either build. It also fails when a ``cp_`` label in the ``dv/tb``
+sources has no point in the data, for example because its build ran without coverage.
 
 The target fails as well when data it expects is missing:
 
@@ -910,22 +910,23 @@ as filtered runs of ``make coverage`` with ``JOBS=4`` on a machine shared with l
 merged their lists of runs with ``scripts/coverage.py --runs`` given once per run. The full
 target merges the same data from a single list.
 
-======================================================= ===================== ====================================
-``TEST_FILTER``                                         builds                result
-======================================================= ===================== ====================================
-``region_member*,common_secded*,common_pulse_sync``     four unit builds,     6 passed, ``bpf_region_member.sv``
-                                                        line and user         51 of 51 lines and 12 of 12 branches
-``tb_*,!tb_large*``                                     ``tb_small``, line    70 passed and 5 known failures, 54 of
-                                                        and user              55 cover points (``cp_output_full``
-                                                                              0), 98.7 % of the lines and 97.3 % of
-                                                                              the branches of its files, the
-                                                                              regionizer's two files at 100 %
-``tb_large_output_full``                                ``tb_large``, user    1 passed, ``cp_output_full`` 32 hits
-                                                        only
-the three merged                                        6 builds, 77 runs     no failure, 55 of 55 cover points,
-                                                                              lines 99.1 % and branches 98.4 % of
-                                                                              the files of these builds
-======================================================= ===================== ====================================
+=================================================== ==============================================
+``TEST_FILTER``                                     builds and result
+=================================================== ==============================================
+``region_member*,common_secded*,common_pulse_sync`` Four unit builds with line and user coverage.
+                                                    6 passed, ``bpf_region_member.sv`` 51 of 51
+                                                    lines and 12 of 12 branches.
+``tb_*,!tb_large*``                                 ``tb_small`` with line and user coverage. 70
+                                                    passed and 5 known failures, 54 of 55 cover
+                                                    points (``cp_output_full`` 0), 98.7 % of the
+                                                    lines and 97.3 % of the branches of its
+                                                    files, the regionizer's two files at 100 %.
+``tb_large_output_full``                            ``tb_large`` with user coverage alone. 1
+                                                    passed, ``cp_output_full`` 32 hits.
+the three runs merged                               6 builds, 77 runs. No failure, 55 of 55 cover
+                                                    points, lines 99.1 % and branches 98.4 % of
+                                                    the files of these builds.
+=================================================== ==============================================
 
 Each filtered run fails the target on its own, for the reasons given below. The 32 hits of
 ``cp_output_full`` are the 32 events of ``tb_large_output_full`` that fill all 128 ranks (Full
