@@ -21,6 +21,10 @@ module tb_bpf_region_member;
   localparam int CoreReach = 240;
   localparam int ExtendedReach = 332;
   localparam int SectorCentre[3] = '{-480, 0, 480};
+  localparam int CoreLow[3] = '{EtaLow, -115, 115};
+  localparam int CoreHigh[3] = '{-115, 115, EtaHigh + 1};
+  localparam int ExtendedLow[3] = '{EtaLow, -207, 23};
+  localparam int ExtendedHigh[3] = '{-23, 207, EtaHigh + 1};
 
   typedef struct {
     int eta;
@@ -85,30 +89,17 @@ module tb_bpf_region_member;
 
   // Eta bands [low, high) of the core and extended areas of a row
   function automatic int eta_band(bit extended, bit high_end, int row);
-    int edge_value;
     if (!LARGE) return high_end ? EtaHigh + 1 : EtaLow;
-    case ({
-      row[1:0], high_end
-    })
-      {2'd0, 1'b0} : edge_value = EtaLow;
-      {2'd0, 1'b1} : edge_value = extended ? -23 : -115;
-      {2'd1, 1'b0} : edge_value = extended ? -207 : -115;
-      {2'd1, 1'b1} : edge_value = extended ? 207 : 115;
-      {2'd2, 1'b0} : edge_value = extended ? 23 : 115;
-      default: edge_value = EtaHigh + 1;
-    endcase
-    return edge_value;
+    if (extended) return high_end ? ExtendedHigh[row] : ExtendedLow[row];
+    return high_end ? CoreHigh[row] : CoreLow[row];
   endfunction
 
   function automatic bit inside_area(bit extended, int region, int eta_value, int phi_value);
-    int row = region / 3;
+    int low = eta_band(extended, 1'b0, region / 3);
+    int high = eta_band(extended, 1'b1, region / 3);
     int reach = extended ? ExtendedReach : CoreReach;
     int offset = phi_wrap(phi_value - SectorCentre[region%3]);
-    return eta_value >= eta_band(
-        extended, 1'b0, row
-    ) && eta_value < eta_band(
-        extended, 1'b1, row
-    ) && offset >= -reach && offset < reach;
+    return eta_value >= low && eta_value < high && offset >= -reach && offset < reach;
   endfunction
 
   function automatic void expect_object(object_t object);
