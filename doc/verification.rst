@@ -160,7 +160,8 @@ dv/unit/ingress       skew 0 to 8, bubbles, late frames, CRC, ID and link ID err
                       words, link down, the link state machine, masks, ECC flips and scrubbing,
                       a cut frame alone in its buffer slot, flips that must not count (masked
                       links, abandoned and rejected frames) and one that must (a silent slot)
-dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overflow, accounting
+dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overflow, accounting,
+                      and the membership of one lane over every edge, both builds
 dv/unit/vertex        histogram, window ties (within and across scan steps), floor and fraction,
                       cuts, saturation, no tracks
 dv/unit/link_stage    linking, identities, residuals, ties by input position, the clamp and the
