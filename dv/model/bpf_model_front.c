@@ -15,6 +15,7 @@ typedef struct {
   int live;
   uint64_t start;
   uint64_t deadline;
+  unsigned sequence;
   bpf_tag_t tag;
   uint64_t flags;
   int completed[BPF_MODEL_MAX_LINKS];
@@ -95,6 +96,7 @@ static struct {
   lane_t lanes[BPF_MODEL_MAX_LINKS];
   slot_t slots[SLOT_RING];
   int next_slot;
+  unsigned sequence;
 
   output_t outputs[OUTPUT_RING];
   int output_count;
@@ -192,6 +194,7 @@ void bpf_model_core_reset(void) {
   memset(model.lanes, 0, sizeof model.lanes);
   memset(model.slots, 0, sizeof model.slots);
   model.next_slot = 0;
+  model.sequence = 0;
   model.output_count = 0;
   bpf_mem_reset();
   memset(model.output_valid, 0, sizeof model.output_valid);
@@ -302,6 +305,7 @@ static int slot_step(void) {
   slot->live = 1;
   slot->start = model.clock;
   slot->deadline = model.clock + DESKEW_CLOCKS;
+  slot->sequence = model.sequence++;
   slot->tag.slot = k;
   slot->tag.crossing = (model.bx_offset + 6 * k) % CROSSINGS;
   slot->tag.orbit = model.orbit;
@@ -332,6 +336,7 @@ static void lane_step(int link, int up, int valid, int ctrl, uint64_t data) {
         lane->slot = model.recent_slot;
         lane->count = 0;
         lane->words[0] = data;
+        bpf_mem_header(link, model.slots[lane->slot].sequence & 1);
       }
     } else if (sync == 0xE7A5) {
       if (lane->open && lane->count == BPF_MODEL_ROWS) {
@@ -349,6 +354,10 @@ static void lane_step(int link, int up, int valid, int ctrl, uint64_t data) {
     if (lane->count == BPF_MODEL_ROWS) {
       lane->open = 0;
     } else {
+      const slot_t *slot = &model.slots[lane->slot];
+      if (!((model.bank[slot->tag.epoch].link_mask >> link) & 1)) {
+        bpf_mem_write(link, slot->sequence & 1, lane->count, model.clock);
+      }
       lane->words[1 + lane->count++] = data;
     }
   }
@@ -398,6 +407,7 @@ static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
     node->verdict[link] = verdict;
     node->state[link] = previous[link];
     node->delivered[link] = delivered;
+    bpf_mem_verdict(link, slot->sequence & 1, delivered, masked);
 
     // Error bits and their counters
     int bit = -1;
@@ -445,7 +455,7 @@ static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
     }
   }
 
-  error |= bpf_mem_release(slot->deadline, node->delivered, payload);
+  error |= bpf_mem_release(slot->deadline, slot->sequence & 1, node->delivered, payload);
   bpf_event_process(payload, config, &slot->tag, error, &node->result);
   bpf_mem_send(&node->result);
   for (int region = 0; region < bpf_build.regions; region++) {
@@ -864,13 +874,26 @@ typedef struct {
 static const int window_first[BPF_MEM_BUFFERS] = {0, 277, 360};
 static const int window_last[BPF_MEM_BUFFERS] = {1, 284, 396};
 
+// A payload word at the pins on clock t is stored on the edge of clock t + 3, so a flip of its
+// row lands on it from clock t + 3 on
+#define WRITE_DELAY 3
+
+// The scrubber reads every word at least once in this many clocks
+#define SCRUB_BOUND (128 * SLOT_CLOCKS)
+
 static struct {
   flip_t flips[MAX_FLIPS];
   int flip_count;
-  unsigned sequence;
+  unsigned parity;
   uint64_t deadline;
   uint32_t corrected[BPF_MEM_BUFFERS];
   uint32_t uncorrectable[BPF_MEM_BUFFERS];
+
+  // Event buffer halves: delivered frame held, first clock a flip lands on the last write of each
+  // row, and the clock by which the scrubber has counted a correction of an undelivered link
+  int holds[BPF_MODEL_MAX_LINKS][2];
+  uint64_t written[BPF_MODEL_MAX_LINKS][2][BPF_MODEL_ROWS];
+  uint64_t scrub_due[BPF_MODEL_MAX_LINKS][2];
 } mem;
 
 static void mem_ambiguity(const flip_t *flip, const char *text) {
@@ -918,6 +941,35 @@ int bpf_model_mem_flip(int buffer, int unit, int address, int bit_index,
   return 0;
 }
 
+// Delivered halves of the counting rule
+
+static void release_half(int link, unsigned parity, const char *cause) {
+  if (mem.scrub_due[link][parity] > model.clock) {
+    char text[160];
+    snprintf(text, sizeof text,
+             "%s on link %d ends the delivered half %u before the scrubber surely read a counted "
+             "word",
+             cause, link, parity);
+    ambiguity(text);
+  }
+  mem.holds[link][parity] = 0;
+  mem.scrub_due[link][parity] = 0;
+}
+
+void bpf_mem_header(int link, unsigned parity) { release_half(link, parity, "a header"); }
+
+void bpf_mem_write(int link, unsigned parity, int row, uint64_t clock) {
+  mem.written[link][parity][row] = clock + WRITE_DELAY;
+}
+
+void bpf_mem_verdict(int link, unsigned parity, int delivered, int masked) {
+  if (delivered) {
+    mem.holds[link][parity] = 1;
+  } else if (masked) {
+    release_half(link, parity, "a masked verdict");
+  }
+}
+
 // Rows 62 and 63 of an event buffer hold no event data and only the scrubber reads them
 static int scrub_only(const flip_t *flip) {
   return flip->buffer == BPF_MEM_EVENT && (flip->address & 63) >= BPF_MODEL_ROWS;
@@ -953,6 +1005,10 @@ static int claim(int buffer, uint64_t deadline, unsigned parity, word_error_t *w
       continue;
     }
     flip->done = 1;
+    if (buffer == BPF_MEM_EVENT && !scrub_only(flip) &&
+        flip->clock < mem.written[flip->unit][parity][flip->address & 63]) {
+      mem_ambiguity(flip, "lands before the last write of its row");
+    }
 
     int w = 0;
     while (w < found && !(words[w].unit == flip->unit && words[w].address == flip->address)) w++;
@@ -984,20 +1040,25 @@ static int claim(int buffer, uint64_t deadline, unsigned parity, word_error_t *w
   return found;
 }
 
-uint64_t bpf_mem_release(uint64_t deadline, const int *delivered, uint64_t *payload) {
+uint64_t bpf_mem_release(uint64_t deadline, unsigned parity, const int *delivered,
+                         uint64_t *payload) {
   static word_error_t words[MAX_FLIPS];
   uint64_t error = 0;
   int dropped = 0;
   mem.deadline = deadline;
-  int claimed = claim(BPF_MEM_EVENT, deadline, mem.sequence & 1, words);
+  mem.parity = parity;
+  int claimed = claim(BPF_MEM_EVENT, deadline, parity, words);
   for (int w = 0; w < claimed; w++) {
     int link = words[w].unit;
     int row = words[w].address & 63;
     // Rows 62 and 63 are never written and never count. The release reads only the buffers of
     // delivered links.
     if (row >= BPF_MODEL_ROWS) continue;
-    if (words[w].bits == 1) {
+    if (words[w].bits == 1 && mem.holds[link][parity]) {
       count(&mem.corrected[BPF_MEM_EVENT], 1);
+
+      // Only the scrubber reads an undelivered link, so its half must hold on until it has
+      if (!delivered[link]) mem.scrub_due[link][parity] = words[w].first->clock + SCRUB_BOUND;
     } else if (words[w].bits == 2 && delivered[link]) {
       payload[row * BPF_MODEL_MAX_LINKS + link] = 0;
       dropped = 1;
@@ -1019,10 +1080,9 @@ static void seal_trailer(uint64_t *link_words, int late) {
 void bpf_mem_send(bpf_event_result_t *result) {
   static word_error_t words[MAX_FLIPS];
   uint64_t deadline = mem.deadline;
-  unsigned parity = mem.sequence & 1;
+  unsigned parity = mem.parity;
   int late[2] = {0, 0};
   int changed = 0;
-  mem.sequence++;
 
   // Candidate buffers: lost candidates are sorted again and send nulls
   int dropped = 0;

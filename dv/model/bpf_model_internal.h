@@ -138,7 +138,11 @@ enum { BPF_MEM_EVENT, BPF_MEM_CANDIDATE, BPF_MEM_OUTPUT, BPF_MEM_BUFFERS };
 void bpf_mem_reset(void);
 void bpf_mem_clear(void);
 int bpf_mem_counter(unsigned addr, uint32_t *value);
-uint64_t bpf_mem_release(uint64_t deadline, const int *delivered, uint64_t *payload);
+void bpf_mem_header(int link, unsigned parity);
+void bpf_mem_write(int link, unsigned parity, int row, uint64_t clock);
+void bpf_mem_verdict(int link, unsigned parity, int delivered, int masked);
+uint64_t bpf_mem_release(uint64_t deadline, unsigned parity, const int *delivered,
+                         uint64_t *payload);
 void bpf_mem_send(bpf_event_result_t *result);
 
 #endif

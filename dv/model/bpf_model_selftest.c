@@ -749,6 +749,113 @@ static void test_unread_words(void) {
   check("unread no ambiguity", bpf_model_ambiguity_count() == 0);
 }
 
+// Event buffer halves, small build, bc0 at clock 10 and slot k from 10 + 66k, so the sequence
+// number of slot k is k. Every link sends good frames in slots 0 to 12, except as listed, and
+// is silent afterwards.
+//   slot 5, link 0:  delivered, row 0 flipped at W                     -> counts
+//   slot 6, link 1:  bad control word after row 19, row 5 flipped       -> abandoned, no count
+//   slot 7, link 2:  trailer CRC wrong, row 40 flipped at W + 1         -> rejected, no count
+//   slot 8, link 3:  eight bubbles, row 61 at W - 2, flipped at W + 1   -> counts (no frame
+//                    in slot 9, which would overlap)
+//   slot 9, link 4:  no frame, row 10 of slot 7's frame flipped at W    -> counts by the scrubber
+//   slot 594, link 5: masked from this orbit on, row 7 of slot 12's frame flipped at W -> no count
+// Variant 1 flips the late row 61 at W instead, before its write lands. Variant 2 lets link 4
+// send a frame in slot 11, before the scrubber has surely read its counted word.
+#define HALF_CLOCKS 1000
+static unsigned long long half_data[HALF_CLOCKS][6];
+static unsigned half_valid[HALF_CLOCKS];
+static unsigned half_ctrl[HALF_CLOCKS];
+
+static void half_place(int link, int start, int bubbles, int bad_word) {
+  int t = start;
+  for (int i = 0; i < 64; i++) {
+    if (i == 1) t += bubbles;
+    half_data[t][link] = i == bad_word ? 0x3C5Aull << 48 : frames[link][i];
+    half_valid[t] |= 1u << link;
+    if (i == 0 || i == 63 || i == bad_word) half_ctrl[t] |= 1u << link;
+    t++;
+  }
+}
+
+static void half_run(int variant, unsigned long long *corrected, int *ambiguities,
+                     unsigned long long *error_words) {
+  static const unsigned long long first_clock = 10;
+  static const unsigned long long orbit_clocks = 39204;
+  bpf_model_init(0);
+  memset(half_data, 0, sizeof half_data);
+  memset(half_valid, 0, sizeof half_valid);
+  memset(half_ctrl, 0, sizeof half_ctrl);
+  unsigned long long rows[62];
+  for (int slot = 0; slot <= 12; slot++) {
+    for (int link = 0; link < 6; link++) {
+      for (int row = 0; row < 62; row++) rows[row] = track_word(20 + row, row, slot, 0, 0, 3);
+      build_frame(link, (unsigned)(6 * slot), 0, rows);
+      if (slot == 7 && link == 2) frames[2][63] ^= 1;
+      if (link == 4 && (slot == 9 || (slot == 11 && variant != 2))) continue;
+      if (link == 3 && slot == 9) continue;
+      half_place(link, (int)first_clock + 66 * slot, slot == 8 && link == 3 ? 8 : 0,
+                 slot == 6 && link == 1 ? 21 : -1);
+    }
+  }
+
+  unsigned long long w[13];
+  for (int slot = 0; slot <= 12; slot++) w[slot] = first_clock + 72 + 66ull * slot;
+  unsigned long long w594 = first_clock + orbit_clocks + 72;
+  bpf_model_mem_flip(0, 0, 1 << 6 | 0, 17, w[5]);
+  bpf_model_mem_flip(0, 1, 0 << 6 | 5, 33, w[6]);
+  bpf_model_mem_flip(0, 2, 1 << 6 | 40, 70, w[7] + 1);
+  bpf_model_mem_flip(0, 3, 0 << 6 | 61, 2, w[8] + (variant == 1 ? 0 : 1));
+  bpf_model_mem_flip(0, 4, 1 << 6 | 10, 64, w[9]);
+  bpf_model_mem_flip(0, 5, 0 << 6 | 7, 40, w594);
+
+  int events = 0;
+  unsigned long long word0;
+  for (unsigned long long t = 0; t < w594 + 600; t++) {
+    int index = t < HALF_CLOCKS ? (int)t : -1;
+    bpf_model_clock(t == first_clock || t == first_clock + orbit_clocks, 0,
+                    index >= 0 ? half_valid[index] : 0, index >= 0 ? half_ctrl[index] : 0, 0x3F,
+                    index >= 0 ? half_data[index] : link_data);
+
+    // Link 5 masked from the second orbit on
+    if (t == 2000) {
+      bpf_model_apb_write(0x010, 1u << 5);
+      bpf_model_apb_write(0x008, 1);
+    }
+    if (t == 3000) check("halves commit determined", bpf_model_commit_complete() == 0);
+    while (bpf_model_event_ready()) {
+      bpf_model_pop_event(&word0, words, tag);
+      if (tag[2] == 0 && tag[0] >= 5 && tag[0] <= 9) error_words[tag[0] - 5] = words[66];
+      events++;
+    }
+  }
+  check("halves events", events > 594);
+  int pslverr;
+  *corrected = bpf_model_apb_read(0x720, &pslverr);
+  *ambiguities = bpf_model_ambiguity_count();
+}
+
+static void test_event_buffer_halves(void) {
+  unsigned long long corrected;
+  int ambiguities;
+  unsigned long long error_words[5];
+  memset(link_data, 0, sizeof link_data);
+
+  half_run(0, &corrected, &ambiguities, error_words);
+  check_value("halves EB_CORRECTED", corrected, 3);
+  check_value("halves no ambiguity", (unsigned long long)ambiguities, 0);
+  check_value("halves delivered slot", error_words[0] & 0xFFFFFFFFFFFFull, 0);
+  check_value("halves abandoned frame", error_words[1] & 0xFFFFFFFFFFFFull, 1ull << (32 + 1));
+  check_value("halves rejected frame", error_words[2] & 0xFFFFFFFFFFFFull, 1ull << 2);
+  check_value("halves late row", error_words[3] & 0xFFFFFFFFFFFFull, 0);
+  check_value("halves silent link", error_words[4] & 0xFFFFFFFFFFFFull, 3ull << (32 + 3));
+
+  half_run(1, &corrected, &ambiguities, error_words);
+  check_value("halves flip before the write", (unsigned long long)ambiguities, 1);
+
+  half_run(2, &corrected, &ambiguities, error_words);
+  check_value("halves header before the scrubber", (unsigned long long)ambiguities, 1);
+}
+
 int bpf_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -762,6 +869,7 @@ int bpf_model_selftest(void) {
   test_wrap_invalid_vertex();
   test_lost_candidates();
   test_unread_words();
+  test_event_buffer_halves();
   test_vertex_floor();
   test_linking_tie();
   test_clock_level();
