@@ -369,13 +369,22 @@ A flip changes the data of event ``k`` only when it lands while the word holds t
 and before the word is read. The windows below follow the schedule table and are inside that
 period for every word of the event. They move with the schedule.
 
-================== ================================================
+================== ================================================================================
 buffer             flip window
-================== ================================================
-event buffer       ``W + 0`` to ``W + 1`` (row_release - 1)
+================== ================================================================================
+event buffer       last write of the row, no earlier than ``W + 0``, to ``W + 1`` (row_release - 1)
 candidate buffer   ``W + 277`` to ``W + 284`` (merge - 8 to merge - 1)
 output buffer      ``W + 360`` to ``W + 396`` (frame to out - 1)
-================== ================================================
+================== ================================================================================
+
+An event buffer row holds the event's data once the lane's last write of it has landed. A payload
+word that is on the pins on clock ``t`` is written on the edge of clock ``t + 3``, so a flip of its
+row lands on the stored word from clock ``t + 3`` on, and the window of the row opens on the later
+of ``t + 3`` and ``W + 0``. Most frames have written every row before ``W``. A frame that uses its
+spare clocks until its last payload word arrives at ``W - 2`` writes row 61 on the edge of
+``W + 1``, so a flip of that row at ``W + 0`` is overwritten and the row's window is ``W + 1``
+alone. A row that the frame of slot ``k`` did not write, because the frame was abandoned, the
+link was masked or sent nothing, opens at ``W + 0``.
 
 Synthesis
 =========

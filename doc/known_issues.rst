@@ -10,13 +10,7 @@ without failing it.
 Failing tests
 =============
 
-The tests below come from a batch of 20 new seeds per small-build test (Verification, section
-Resets, clock phases and seeds), and fail in their testbench.
-
-* ``tb_mem_single_seed1011``, ``tb_mem_double_seed1011`` and ``tb_mem_middle_seed1011`` (source
-  slot 16), and ``tb_mem_banks_seed1010`` and ``tb_mem_banks_seed1020`` (slot 19), fail in the
-  testbench. Their generated event has no region with 8 candidates, which the candidate flip
-  needs. Everything else in these runs passes.
+No test fails at present.
 
 Missed targets
 ==============
@@ -66,15 +60,10 @@ Known weaknesses
   interface specification says. The count depends on where the scrubber is, which an event-level
   model cannot follow, so the tests flip such a word only where the link stays silent for a whole
   sweep.
-* The reference model in ``dv/model`` counts every single-bit flip in rows 0 to 61 of an event
-  buffer. The interface specification now leaves out the words of masked links and of abandoned
-  or rejected frames, which the RTL does not count. No top-level test flips a single bit in such a
-  word, so none fails, but the model must follow the rule before one does.
-* The flip window of the event buffer in the microarchitecture starts at ``W + 0``. A frame whose
-  last payload word arrives at ``W - 2`` has that row written on the clock edge after ``W + 0``,
-  so a flip of the row at ``W + 0`` is overwritten. A probe in the ingress unit testbench saw the
-  lane write row 61 on clock ``W`` in about 1,150 of 2,570 events of ``ingress_small``, whose
-  frames often use all eight spare clocks. No test checks a flip of that row at ``W + 0`` yet.
+* The event buffer's flip window opens three clocks after a payload word was on the pins
+  (microarchitecture, Fault injection in simulation). ``tb_mem_late_row`` checks that a flip of a
+  late row 61 at ``W + 1`` lands on the stored word. That a flip one clock earlier is overwritten
+  is not checked by any test, because such a flip lies outside the reference model.
 * The event buffer follows the protected RAM's scrub address with a counter of its own, which an
   assertion checks against the RAM's, to decide in which half a scrub correction lies. An address
   output of ``bpf_ecc_ram`` would make the copy unnecessary. The RAM's quiet bits are still set at

@@ -73,6 +73,20 @@ first flip and write it back over the second. The candidate flips of most tests 
 with the most candidates, found by running the model on the source payload, so that the flipped
 word reaches the output. Flips below a null rank are made on purpose by ``tb_mem_below_null``.
 
+The events that take these candidate flips come from the generator's busy-regions mode
+(``GEN_BUSY_REGIONS``). It puts ten tracks at the vertex into the core of every region ahead of a
+physics event, with pT from 2000 up in steps of 40 and each region 4 above the one before.
+Physics objects rarely reach that pT, so every region ranks these tracks near its top, and in the
+output any two of them from one region have a track of another region between them, which
+``tb_mem_middle`` needs. Generated physics alone left some seeds without a region of 8
+candidates.
+
+The event buffer window of a row opens once the lane's last write of the row has landed, three
+clocks after the word was on the pins, and never before ``W``. The PHY model keeps the clock of
+every payload word of the frame it sent last, so the testbench computes each row's window and
+fails a plan that flips before it. Only ``tb_mem_late_row`` has frames whose row 61 opens at
+``W + 1``.
+
 ============================ ================================================== =====================
 test                         flips                                              counters read
 ============================ ================================================== =====================
@@ -108,10 +122,30 @@ tb_mem_unread                two bits of an object of link 0 while it           
 tb_large_mem_unplaced        two bits of a candidate that is sorted below       CB uncorrectable 1
                              output rank 127, in the first full-load event of
                              the large build from slot 10 on that has one
+tb_mem_masked                one bit of a random row of a link on the first     EB corrected 1,
+                             verdict after its mask takes effect (slot 594),    all others 0
+                             in the frame the link delivered two slots before,
+                             while the link sends nothing, and one bit of a
+                             delivered link in slot 12
+tb_mem_abandoned             one bit of a row written by an abandoned frame     EB corrected 1,
+                             (short frame, bad control word or a second         all others 0
+                             header, drawn from the seed) and one bit of a row
+                             it left unwritten, at ``W`` or ``W + 1``, and one
+                             bit of a delivered link in slot 12
+tb_mem_rejected              one bit of a random row of a frame with a crc or   EB corrected 1,
+                             id verdict, one bit of a frame of a link still     all others 0
+                             qualifying (slot 2), and one bit of a delivered
+                             link in slot 12
+tb_mem_late_row              one bit of row 61 of a link whose frames all       EB corrected 1,
+                             start 8 clocks late, at ``W + 1``, the first       EB uncorrectable 1
+                             clock of the row's window, and two bits of it in
+                             another event
 ============================ ================================================== =====================
 
 ``tb_mem_single_seed22``, ``tb_mem_double_seed27``, ``tb_mem_banks_seed28`` and
-``tb_mem_middle_seed36`` run the same tests with other seeds. In ``tb_mem_double`` the touched
+``tb_mem_middle_seed36`` run the same tests with other seeds, and so do the seeds 1010, 1011 and
+1020 of the seed batch (section Seeds), which had no region of 8 candidates before the busy-regions
+mode. In ``tb_mem_double`` the touched
 events must carry the ``ecc`` bit (event and candidate buffers) or the late error bit of the
 touched link (output buffer), the lost candidate must leave a null rank with candidates after it,
 and the touched output words must be sent as nulls. In ``tb_mem_middle`` the null must directly
@@ -130,12 +164,31 @@ the last. ``tb_mem_below_null_seed38``, ``tb_mem_unread_seed40`` and
 built with ``+define+BPF_TB_FLIP`` as well, for ``tb_large_mem_unplaced``, which uses full-load
 events because they rank more than 128 candidates.
 
+A single-bit error in an event buffer counts only while its half holds a delivered frame, so
+``tb_mem_masked``, ``tb_mem_abandoned`` and ``tb_mem_rejected`` expect no count from the words
+they flip, and one from a control flip on a delivered link. The abandoned or rejected frame's own
+header ends the delivered half, and its event must carry the missing, crc or id bit of its link
+alone. The masked link sends nothing from slot 594 on, so in ``tb_mem_masked`` only the masked
+verdict ends the half. The scrubber of an undelivered link reads every word within two slots, and
+a count it should not make would show. The mask is committed at ``first_bc0 + 2000`` and takes
+effect at the second orbit start, so the test runs a little over one orbit of mostly empty
+events. ``tb_mem_late_row`` holds every frame of one link at 8 clocks of skew without bubbles,
+so row 61 arrives at ``W - 2``. Its flips land on ``W + 1``, and the test fails unless all three
+have a window that opens after ``W``. ``tb_mem_abandoned_seed49`` and ``tb_mem_rejected_seed51``
+draw other faults and links.
+
 The model self-test works the placement of lost words by hand on one event with six photons in
 three regions. It loses a rank 0, a rank in the middle of a list, the null word just below a
 region's last candidate, rank 0 and 1 of one region together, and words below a null, which
 leave the output unchanged.
 It also runs empty events with flips in null ranks, in a link that is not delivered and in
 rows 62 and 63, and checks the ``ecc`` bit and the four event and candidate buffer counters.
+A clock-level case follows the delivered halves over one orbit: a delivered word counts, words
+of an abandoned and of a rejected frame do not, a late row 61 flipped at ``W + 1`` counts, a
+silent link's word counts through the scrubber, and a masked link's word flipped on its first
+masked verdict does not (``EB_CORRECTED`` 3). Two more runs of it expect one ambiguity each, for
+the late row flipped at ``W`` and for a header of the silent link less than 128 slots after its
+counted flip.
 
 Tests
 =====
@@ -479,7 +532,8 @@ test                         failing seeds            seen
 tb_mem_unread                1003, 1005, 1007, 1012,  ``EB_CORRECTED`` 2 where the model counts 1
                              1016 to 1020
 tb_mem_single                1011                     no region with 8 candidates in the event
-                                                      chosen for the candidate flip (testbench)
+                                                      chosen for the candidate flip (testbench),
+                                                      passes since the test builds that event
 tb_mem_double                1011                     the same
 tb_mem_middle                1011                     the same
 tb_mem_banks                 1010, 1020               the same

@@ -584,6 +584,21 @@ static void generate_rank_edge(void) {
   }
 }
 
+// Busy regions: ten tracks at the vertex in the core of every region, with pT from 2000 up in
+// steps of 40 and each region 4 higher than the one before, so that between two ranks of one
+// region there is always a candidate of another. They go first on the links, where nothing drops
+// them, and the physics event follows.
+static void generate_busy_regions(void) {
+  int regions = gen.large ? 9 : 3;
+  for (int n = 0; n < 10; n++) {
+    for (int region = 0; region < regions; region++) {
+      add_object(KIND_TRACK, 2000 + 40 * n + 4 * region + random_range(0, 3),
+                 eta_in_row(region / 3), core_phi(region % 3), gen.pv_z + random_range(-1, 1),
+                 random_charge(), random_range(1, 7));
+    }
+  }
+}
+
 // Alpha of one neutral from its neighbours, following the weighting steps, to steer the inputs
 
 static void build_tables(void) {
@@ -807,6 +822,16 @@ static void shuffle(object_list_t *list) {
   }
 }
 
+// Shuffles entries first to end - 1 only
+static void shuffle_part(object_list_t *list, int first, int end) {
+  for (int i = end - 1; i > first; i--) {
+    int j = random_range(first, i);
+    object_t t = list->items[i];
+    list->items[i] = list->items[j];
+    list->items[j] = t;
+  }
+}
+
 static int place(unsigned long long *payload, int gaps) {
   int placed = 0;
   for (int i = 0; i < BPF_GEN_ROWS * BPF_GEN_LINKS; i++) payload[i] = null_word();
@@ -883,6 +908,17 @@ int bpf_gen_event(int mode, unsigned long long *payload) {
       for (int kind = 0; kind < KINDS; kind++) shuffle(&gen.lists[kind]);
       gaps = 1;
       break;
+    case BPF_GEN_BUSY_REGIONS: {
+      generate_busy_regions();
+      int directed = gen.lists[KIND_TRACK].count;
+      generate_physics(1);
+      move_phi_outside();
+      shuffle_part(&gen.lists[KIND_TRACK], 0, directed);
+      shuffle_part(&gen.lists[KIND_TRACK], directed, gen.lists[KIND_TRACK].count);
+      for (int kind = KIND_HAD; kind < KINDS; kind++) shuffle(&gen.lists[kind]);
+      gaps = 1;
+      break;
+    }
     case BPF_GEN_EMPTY: break;
     case BPF_GEN_EDGES: generate_edges(); break;
     case BPF_GEN_FULL_REGION: generate_full_region(); break;

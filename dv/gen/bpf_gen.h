@@ -23,7 +23,8 @@ enum {
   BPF_GEN_FULL_LOAD = 9,    // every track word used and a full hadronic store in every region
   BPF_GEN_FULL_STORES = 10, // every store of every region at capacity, a quarter of the tracks off the vertex
   BPF_GEN_RANK_EDGE = 11,   // tracks only, about 128 of them kept by the pile-up cut
-  BPF_GEN_MODES = 12
+  BPF_GEN_BUSY_REGIONS = 12, // physics behind ten vertex tracks in every region, pT interleaved
+  BPF_GEN_MODES = 13
 };
 
 void bpf_gen_init(int large, int seed);

@@ -10,7 +10,8 @@ typedef enum int {
 // within the event's half of the buffer, bit, and clock counted from W(k). An event buffer row
 // below zero picks a valid object of the link instead: -1 the first, -2 the second. A candidate
 // unit below zero picks bank -1 - unit of the region with the most candidates, and a candidate
-// word below zero picks the rank of that region that mem_middle_rank finds.
+// word below zero picks the rank of that region that mem_middle_rank finds. The clock
+// MEM_WINDOW_START is the first clock of the word's window.
 typedef struct {
   int index;
   mem_buffer_e buffer;
@@ -34,10 +35,15 @@ mem_flip_t mem_plan[$];
 word_t mem_middle_above;
 mem_due_t mem_due[$];
 int mem_flips_done = 0;
+int mem_late_windows = 0;
 
 localparam int unsigned REG_EB_CORRECTED = 'h720;
 localparam int MEM_WINDOW_FIRST[3] = '{0, 277, 360};
 localparam int MEM_WINDOW_LAST[3] = '{1, 284, 396};
+localparam int MEM_WINDOW_START = -1000;
+
+// A payload word at the pins on clock t is written into the event buffer on the edge of t + 3
+localparam int MEM_WRITE_DELAY = 3;
 
 function automatic int mem_address_bits(mem_buffer_e buffer);
   return buffer == MEM_CANDIDATE ? 4 : 6;
@@ -52,6 +58,18 @@ function automatic int mem_valid_row(source_slot s, int link, int n);
     end
   end
   return -1;
+endfunction
+
+// First clock of a word's window, counted from W(k). A row that the slot's own frame wrote late
+// opens once the write has landed.
+function automatic int mem_window_first(source_slot s, mem_buffer_e buffer, int unit, int word);
+  longint landed;
+  if (buffer != MEM_EVENT || word >= ROWS) return MEM_WINDOW_FIRST[buffer];
+  if (phy[unit].frame_nominal != s.start || word >= phy[unit].rows_sent) begin
+    return MEM_WINDOW_FIRST[buffer];
+  end
+  landed = phy[unit].row_time[word] + MEM_WRITE_DELAY - (s.start + DESKEW);
+  return landed > MEM_WINDOW_FIRST[buffer] ? int'(landed) : MEM_WINDOW_FIRST[buffer];
 endfunction
 
 // Region with the most candidates in the event, from a run of the model on the source payload
@@ -115,6 +133,7 @@ function automatic void mem_slot_prepared(source_slot s);
     mem_flip_t plan;
     mem_due_t due;
     int word;
+    int first;
     plan = mem_plan[i];
     if (plan.index != s.index) continue;
     word = plan.word;
@@ -140,10 +159,19 @@ function automatic void mem_slot_prepared(source_slot s);
         continue;
       end
     end
-    if (plan.offset < MEM_WINDOW_FIRST[plan.buffer] || plan.offset > MEM_WINDOW_LAST[plan.buffer])
-    begin
+    first = mem_window_first(s, plan.buffer, plan.unit, word);
+    if (first > MEM_WINDOW_FIRST[plan.buffer]) mem_late_windows++;
+    if (plan.offset == MEM_WINDOW_START) plan.offset = first;
+    if (plan.offset < first || plan.offset > MEM_WINDOW_LAST[plan.buffer]) begin
       fail($sformatf(
-           "flip at W + %0d lies outside the window of buffer %0d", plan.offset, plan.buffer));
+           "flip at W + %0d outside W + %0d to W + %0d (buffer %0d unit %0d word %0d)",
+           plan.offset,
+           first,
+           MEM_WINDOW_LAST[plan.buffer],
+           plan.buffer,
+           plan.unit,
+           word
+           ));
     end
     due.clock = s.start + DESKEW + plan.offset;
     due.buffer = plan.buffer;
@@ -287,6 +315,7 @@ task automatic test_mem_single();
   tb_config cfg;
   int empty[$];
   cfg = new();
+  mode_plan[16] = GEN_BUSY_REGIONS;
   mem_flip(mem_flip_t'{12, MEM_EVENT, $urandom_range(LARGE ? 12 : 3, 0), -1, mem_random_bit(), 0});
   mem_flip(mem_flip_t'{16, MEM_CANDIDATE, -1, 0, mem_random_bit(), 277});
   mem_flip(mem_flip_t
@@ -308,6 +337,7 @@ task automatic test_mem_double();
   int second;
   seen_event e;
   cfg = new();
+  mode_plan[16] = GEN_BUSY_REGIONS;
 
   // Event buffer: two objects of event 12, one on each of two links. The two bits of a word land
   // on one clock, because the scrubber may correct a first flip before a second one.
@@ -376,6 +406,7 @@ task automatic test_mem_middle();
   int second;
   seen_event e;
   cfg = new();
+  mode_plan[16] = GEN_BUSY_REGIONS;
   mem_random_pair(first, second);
   mem_flip(mem_flip_t'{16, MEM_CANDIDATE, 0, -1, first, 280});
   mem_flip(mem_flip_t'{16, MEM_CANDIDATE, 0, -1, second, 280});
@@ -440,6 +471,8 @@ task automatic test_mem_banks();
   tb_config cfg;
   int empty[$];
   cfg = new();
+  mode_plan[14] = GEN_BUSY_REGIONS;
+  mode_plan[19] = GEN_BUSY_REGIONS;
   mem_flip(mem_flip_t'{14, MEM_CANDIDATE, -1, 0, mem_random_bit(), 281});
   mem_flip(mem_flip_t'{14, MEM_CANDIDATE, -2, 0, mem_random_bit(), 281});
   mem_flip(mem_flip_t'{19, MEM_CANDIDATE, -1, 1, mem_random_bit(), 278});
@@ -452,6 +485,167 @@ task automatic test_mem_banks();
   expect_no_link_errors(6, 32, "flips in both banks");
 endtask
 
+// The event of a faulted slot carries the one link error bit of its fault
+function automatic void mem_expect_link_error(int index, int error_bit);
+  seen_event e;
+  e = seen_of(index);
+  if (e == null) fail($sformatf("no event for source slot %0d", index));
+  else if (e.error_word() [47:0] != 48'(64'd1 << error_bit)) begin
+    fail($sformatf(
+         "source slot %0d: error word %016h, expected bit %0d alone among the link bits",
+         index,
+         e.error_word(),
+         error_bit
+         ));
+  end
+endfunction
+
+// One bit of an event buffer row, on its own clock
+function automatic void mem_flip_row(int index, int link, int row, int offset);
+  mem_flip(mem_flip_t'{index, MEM_EVENT, link, row, mem_random_bit(), offset});
+endfunction
+
+// One bit in a word that a link delivered just before its mask takes effect, flipped on the first
+// masked verdict of that half. The link sends nothing from then on, so only the verdict ends the
+// delivered half, and the scrubber corrects the word without counting it.
+task automatic test_mem_masked();
+  tb_config cfg;
+  tb_config masked_cfg;
+  int empty[$];
+  int link;
+  int first_masked;
+  cfg = new();
+  link = $urandom_range(NL - 1, 0);
+  first_masked = SLOTS_PER_ORBIT;
+  mem_flip_row(12, (link + 1) % NL, $urandom_range(ROWS - 1, 0), 0);
+  mem_flip_row(first_masked, link, $urandom_range(ROWS - 1, 0), $urandom_range(1, 0));
+  for (int i = 24; i < first_masked + 40; i++) mode_plan[i] = GEN_EMPTY;
+  for (int i = first_masked; i < first_masked + 40; i++) injection_plan[i*16+link] = INJ_DROP;
+  $display("link %0d masked from source slot %0d on", link, first_masked);
+  standard_start(cfg, 2);
+
+  // The mask is committed early in the first orbit and takes effect at the second orbit start
+  wait_clock(first_bc0 + 2000);
+  masked_cfg = cfg.clone();
+  masked_cfg.link_mask = 1 << link;
+  program_config(masked_cfg, 0);
+  commit_config();
+  if (cycle > orbit_plan[1].start - 1000) fail("mask committed too close to the orbit start");
+
+  max_cycles = orbit_plan[1].start + 8000;
+  min_events = first_masked;
+  finish_checks_at(slot_end(first_masked + 24));
+  mem_check_counters('{1, 0, 0, 0, 0, 0});
+  mem_check_flags(empty, empty, empty);
+  expect_no_link_errors(6, first_masked + 24, "masked link");
+endtask
+
+// One bit in a word written by an abandoned frame and one in a row that the frame left unwritten,
+// which still holds the frame delivered two slots before. The abandoned frame's header ended the
+// delivered half, so neither counts.
+task automatic test_mem_abandoned();
+  tb_config cfg;
+  int empty[$];
+  int link;
+  int choice;
+  int written;
+  injection_e fault;
+  cfg = new();
+  link = $urandom_range(NL - 1, 0);
+  choice = $urandom_range(2, 0);
+  case (choice)
+    0: begin
+      fault   = INJ_SHORT;
+      written = ROWS - 1;
+    end
+    1: begin
+      fault   = INJ_BAD_CTRL;
+      written = 20;
+    end
+    default: begin
+      fault   = INJ_EXTRA_HEADER;
+      written = 40;
+    end
+  endcase
+  injection_plan[14*16+link] = fault;
+  mem_flip_row(12, (link + 1) % NL, $urandom_range(ROWS - 1, 0), 0);
+  mem_flip_row(14, link, $urandom_range(written - 1, 0), $urandom_range(1, 0));
+  mem_flip_row(14, link, $urandom_range(ROWS - 1, written), $urandom_range(1, 0));
+  $display("link %0d: %s in source slot 14, rows 0 to %0d written", link, fault.name(),
+           written - 1);
+  mem_start(cfg, 24);
+  min_events = 20;
+  finish_checks_at(slot_end(26));
+  mem_check_counters('{1, 0, 0, 0, 0, 0});
+  mem_check_flags(empty, empty, empty);
+  mem_expect_link_error(14, ERR_MISSING + link);
+  expect_no_link_errors(6, 14, "abandoned frame");
+  expect_no_link_errors(15, 26, "abandoned frame");
+endtask
+
+// One bit in a word of a complete frame with a crc or id verdict, and one in a frame of a link
+// that is still qualifying. Neither frame is delivered, so neither word counts.
+task automatic test_mem_rejected();
+  tb_config cfg;
+  int empty[$];
+  int link;
+  int choice;
+  int error_bit;
+  injection_e fault;
+  cfg = new();
+  link = $urandom_range(NL - 1, 0);
+  choice = $urandom_range(4, 0);
+  case (choice)
+    0: fault = INJ_CRC_PAYLOAD;
+    1: fault = INJ_CRC_TRAILER;
+    2: fault = INJ_CROSSING;
+    3: fault = INJ_ORBIT;
+    default: fault = INJ_LINK_ID;
+  endcase
+  error_bit = (fault inside {INJ_CRC_PAYLOAD, INJ_CRC_TRAILER} ? ERR_CRC : ERR_ID) + link;
+  injection_plan[14*16+link] = fault;
+  mem_flip_row(2, (link + 2) % NL, $urandom_range(ROWS - 1, 0), $urandom_range(1, 0));
+  mem_flip_row(12, (link + 1) % NL, $urandom_range(ROWS - 1, 0), 0);
+  mem_flip_row(14, link, $urandom_range(ROWS - 1, 0), $urandom_range(1, 0));
+  $display("link %0d: %s in source slot 14", link, fault.name());
+  mem_start(cfg, 24);
+  min_events = 20;
+  finish_checks_at(slot_end(26));
+  mem_check_counters('{1, 0, 0, 0, 0, 0});
+  mem_check_flags(empty, empty, empty);
+  mem_expect_link_error(14, error_bit);
+  expect_no_link_errors(6, 14, "rejected frame");
+  expect_no_link_errors(15, 26, "rejected frame");
+endtask
+
+// Every frame of one link starts eight clocks late, so row 61 arrives at W - 2 and is written on
+// the edge after W. Row 61 gets one bit on the first clock of its window in one event and two
+// bits in another.
+task automatic test_mem_late_row();
+  tb_config cfg;
+  int empty[$];
+  int link;
+  int first;
+  int second;
+  cfg = new();
+  link = $urandom_range(NL - 1, 0);
+  phy[link].skew = HEADER_WINDOW;
+  mem_flip_row(12, link, ROWS - 1, MEM_WINDOW_START);
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{16, MEM_EVENT, link, ROWS - 1, first, MEM_WINDOW_START});
+  mem_flip(mem_flip_t'{16, MEM_EVENT, link, ROWS - 1, second, MEM_WINDOW_START});
+  $display("link %0d sends every frame %0d clocks late", link, HEADER_WINDOW);
+  mem_start(cfg, 24);
+  min_events = 20;
+  finish_checks_at(slot_end(26));
+  if (mem_late_windows != 3) begin
+    fail($sformatf("%0d of 3 flips have a window that opens after W", mem_late_windows));
+  end
+  mem_check_counters('{1, 1, 0, 0, 0, 0});
+  mem_check_flags('{16}, empty, empty);
+  expect_link_errors_only_ecc(6, 26);
+endtask
+
 // Returns 0 when the name is not a memory test
 task automatic mem_run_test(input string name, output bit known);
   known = 1;
@@ -461,6 +655,10 @@ task automatic mem_run_test(input string name, output bit known);
     "tb_mem_scrub": test_mem_scrub();
     "tb_mem_banks": test_mem_banks();
     "tb_mem_middle": test_mem_middle();
+    "tb_mem_masked": test_mem_masked();
+    "tb_mem_abandoned": test_mem_abandoned();
+    "tb_mem_rejected": test_mem_rejected();
+    "tb_mem_late_row": test_mem_late_row();
     default: known = 0;
   endcase
 endtask

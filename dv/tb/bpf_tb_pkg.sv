@@ -43,7 +43,8 @@ package bpf_tb_pkg;
     GEN_TIES         = 8,
     GEN_FULL_LOAD    = 9,
     GEN_FULL_STORES  = 10,
-    GEN_RANK_EDGE    = 11
+    GEN_RANK_EDGE    = 11,
+    GEN_BUSY_REGIONS = 12
   } gen_mode_e;
 
   // Frame faults injected by the PHY
@@ -270,12 +271,20 @@ package bpf_tb_pkg;
     int offset_seen[16];
     int full_budget_frames;
 
+    // Clock of each payload word of the last frame sent, up to a control word that breaks it,
+    // and the frame's nominal start (-1 when the last call sent nothing)
+    longint frame_nominal;
+    longint row_time[ROWS];
+    int rows_sent;
+
     function new(int link);
       this.link = link;
       skew = 0;
       bubble_max = 0;
       idle_noise = 0;
       next_free = 0;
+      frame_nominal = -1;
+      rows_sent = 0;
     endfunction
 
     // Queues a frame for nominal slot start `nominal`. Returns 1 when the frame was sent; the
@@ -289,7 +298,10 @@ package bpf_tb_pkg;
       int slots_after_header;
       bit bubble_before[66];
       longint t;
+      bit rows_open;
 
+      frame_nominal = -1;
+      rows_sent = 0;
       case (injection)
         INJ_LATE9: start = nominal + 9;
         INJ_LATE8_BUBBLE: start = nominal + 8;
@@ -327,13 +339,17 @@ package bpf_tb_pkg;
       end
 
       t = start;
+      rows_open = 1;
       for (int i = 0; i < count; i++) begin
         if (bubble_before[i]) t++;
         beat_time.push_back(t);
         beat_data.push_back(words[i]);
         beat_ctrl.push_back(ctrl[i]);
+        if (i > 0 && ctrl[i]) rows_open = 0;
+        else if (i > 0 && rows_open && rows_sent < ROWS) row_time[rows_sent++] = t;
         t++;
       end
+      frame_nominal = nominal;
       first = start;
       last = t - 1;
       next_free = t + ((bubbles >= 2) ? 0 : 2 - bubbles);
