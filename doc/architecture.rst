@@ -378,13 +378,14 @@ output buffer      ``W + 360`` to ``W + 396`` (frame to out - 1)
 ================== ================================================================================
 
 An event buffer row holds the event's data once the lane's last write of it has landed. A payload
-word that is on the pins on clock ``t`` is written on the edge of clock ``t + 3``, so a flip of its
-row lands on the stored word from clock ``t + 3`` on, and the window of the row opens on the later
-of ``t + 3`` and ``W + 0``. Most frames have written every row before ``W``. A frame that uses its
-spare clocks until its last payload word arrives at ``W - 2`` writes row 61 on the edge of
-``W + 1``, so a flip of that row at ``W + 0`` is overwritten and the row's window is ``W + 1``
-alone. A row that the frame of slot ``k`` did not write, because the frame was abandoned, the
-link was masked or sent nothing, opens at ``W + 0``.
+word that is on the pins on clock ``t`` is stored by the edge of clock ``t + 2``, so the window of
+its row opens on the later of ``t + 2`` and ``W + 0``. A delivered frame's last payload word
+arrives by ``W - 2``, so every row of it is stored by the edge of ``W`` and its window opens at
+``W + 0``. For example, a frame that uses all eight spare clocks has row 61 on the pins at
+``W - 2``, and a flip of that row at ``W + 0`` lands on the stored word. Only a frame whose trailer
+misses the deadline can write a row later, and it is never delivered. A row that the frame of
+slot ``k`` did not write, because the frame was abandoned, the link was masked or it sent
+nothing, opens at ``W + 0``.
 
 Synthesis
 =========

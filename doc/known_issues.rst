@@ -60,10 +60,11 @@ Known weaknesses
   interface specification says. The count depends on where the scrubber is, which an event-level
   model cannot follow, so the tests flip such a word only where the link stays silent for a whole
   sweep.
-* The event buffer's flip window opens three clocks after a payload word was on the pins
-  (microarchitecture, Fault injection in simulation). ``tb_mem_late_row`` checks that a flip of a
-  late row 61 at ``W + 1`` lands on the stored word. That a flip one clock earlier is overwritten
-  is not checked by any test, because such a flip lies outside the reference model.
+* The event buffer's flip window takes a payload word as stored by the edge of ``t + 2`` after
+  it was on the pins on clock ``t`` (microarchitecture, Fault injection in simulation). The top
+  level shows only that row 61 on the pins at ``W - 2`` is stored by the edge of ``W``
+  (``tb_mem_late_row``). Whether the lane stores a word earlier than ``t + 2`` is not seen,
+  because no delivered row is written after ``W``.
 * The event buffer follows the protected RAM's scrub address with a counter of its own, which an
   assertion checks against the RAM's, to decide in which half a scrub correction lies. An address
   output of ``bpf_ecc_ram`` would make the copy unnecessary. The RAM's quiet bits are still set at

@@ -81,11 +81,11 @@ output any two of them from one region have a track of another region between th
 ``tb_mem_middle`` needs. Generated physics alone left some seeds without a region of 8
 candidates.
 
-The event buffer window of a row opens once the lane's last write of the row has landed, three
+The event buffer window of a row opens once the lane's last write of the row has landed, two
 clocks after the word was on the pins, and never before ``W``. The PHY model keeps the clock of
 every payload word of the frame it sent last, so the testbench computes each row's window and
-fails a plan that flips before it. Only ``tb_mem_late_row`` has frames whose row 61 opens at
-``W + 1``.
+fails a plan that flips before it. ``tb_mem_late_row`` flips a row stored on the edge of ``W``
+itself, the latest that a delivered row can be stored.
 
 ============================ ================================================== =====================
 test                         flips                                              counters read
@@ -137,20 +137,19 @@ tb_mem_rejected              one bit of a random row of a frame with a crc or   
                              qualifying (slot 2), and one bit of a delivered
                              link in slot 12
 tb_mem_late_row              one bit of row 61 of a link whose frames all       EB corrected 1,
-                             start 8 clocks late, at ``W + 1``, the first       EB uncorrectable 1
-                             clock of the row's window, and two bits of it in
-                             another event
+                             start 8 clocks late, at ``W``, the first clock of  EB uncorrectable 1
+                             the row's window, and two bits of it in another
+                             event
 ============================ ================================================== =====================
 
 ``tb_mem_single_seed22``, ``tb_mem_double_seed27``, ``tb_mem_banks_seed28`` and
 ``tb_mem_middle_seed36`` run the same tests with other seeds, and so do the seeds 1010, 1011 and
 1020 of the seed batch (section Seeds), which had no region of 8 candidates before the busy-regions
-mode. In ``tb_mem_double`` the touched
-events must carry the ``ecc`` bit (event and candidate buffers) or the late error bit of the
-touched link (output buffer), the lost candidate must leave a null rank with candidates after it,
-and the touched output words must be sent as nulls. In ``tb_mem_middle`` the null must directly
-follow the rank above the lost word, because the lost word is sorted with that rank's pT. Every
-other event must be bit-exact with no memory bit set.
+mode. In ``tb_mem_double`` the touched events must carry the ``ecc`` bit (event and candidate
+buffers) or the late error bit of the touched link (output buffer), the lost candidate must leave a
+null rank with candidates after it, and the touched output words must be sent as nulls. In
+``tb_mem_middle`` the null must directly follow the rank above the lost word, because the lost word
+is sorted with that rank's pT. Every other event must be bit-exact with no memory bit set.
 
 The interface specification has every rank of every region read for every event, so a flip in
 a rank below a null or below output rank 127 counts like any other, and a double-bit error there
@@ -173,9 +172,17 @@ verdict ends the half. The scrubber of an undelivered link reads every word with
 a count it should not make would show. The mask is committed at ``first_bc0 + 2000`` and takes
 effect at the second orbit start, so the test runs a little over one orbit of mostly empty
 events. ``tb_mem_late_row`` holds every frame of one link at 8 clocks of skew without bubbles,
-so row 61 arrives at ``W - 2``. Its flips land on ``W + 1``, and the test fails unless all three
-have a window that opens after ``W``. ``tb_mem_abandoned_seed49`` and ``tb_mem_rejected_seed51``
-draw other faults and links.
+so row 61 arrives at ``W - 2``. Its flips land on ``W``, and the test fails unless all three hit
+a row stored on the edge of ``W``. The single flip must count and the double flip must drop the
+word, so a write landing after the flip would show. ``tb_mem_abandoned_seed49`` and
+``tb_mem_rejected_seed51`` draw other faults and links.
+
+Row 61 of such a frame is stored by the edge of ``W``, not on the edge after it. In a run of
+``tb_mem_late_row`` (seed 52) with the flips at ``W + 0`` while the model still took a write on
+``t + 3``, the model reported all three flips as landing before the write, but the block's
+``EB_CORRECTED`` and ``EB_UNCORRECTABLE`` of 1, its ``ecc`` bit and every output word were those
+of flips that land on the stored word. With the flips at ``W + 1`` the test passed, and so
+did every memory test at the 20 seeds 1001 to 1020 (220 runs on one build of ``tb_small``).
 
 The model self-test works the placement of lost words by hand on one event with six photons in
 three regions. It loses a rank 0, a rank in the middle of a list, the null word just below a
@@ -184,11 +191,11 @@ leave the output unchanged.
 It also runs empty events with flips in null ranks, in a link that is not delivered and in
 rows 62 and 63, and checks the ``ecc`` bit and the four event and candidate buffer counters.
 A clock-level case follows the delivered halves over one orbit: a delivered word counts, words
-of an abandoned and of a rejected frame do not, a late row 61 flipped at ``W + 1`` counts, a
+of an abandoned and of a rejected frame do not, a late row 61 flipped at ``W`` counts, a
 silent link's word counts through the scrubber, and a masked link's word flipped on its first
 masked verdict does not (``EB_CORRECTED`` 3). Two more runs of it expect one ambiguity each, for
-the late row flipped at ``W`` and for a header of the silent link less than 128 slots after its
-counted flip.
+row 61 of a frame whose trailer misses the deadline, flipped at ``W`` before its write lands, and
+for a header of the silent link less than 128 slots after its counted flip.
 
 Tests
 =====

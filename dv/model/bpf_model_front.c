@@ -874,9 +874,9 @@ typedef struct {
 static const int window_first[BPF_MEM_BUFFERS] = {0, 277, 360};
 static const int window_last[BPF_MEM_BUFFERS] = {1, 284, 396};
 
-// A payload word at the pins on clock t is stored on the edge of clock t + 3, so a flip of its
-// row lands on it from clock t + 3 on
-#define WRITE_DELAY 3
+// A payload word at the pins on clock t is stored by the edge of clock t + 2, so a flip of its
+// row lands on it from clock t + 2 on
+#define WRITE_DELAY 2
 
 // The scrubber reads every word at least once in this many clocks
 #define SCRUB_BOUND (128 * SLOT_CLOCKS)

@@ -755,12 +755,13 @@ static void test_unread_words(void) {
 //   slot 5, link 0:  delivered, row 0 flipped at W                     -> counts
 //   slot 6, link 1:  bad control word after row 19, row 5 flipped       -> abandoned, no count
 //   slot 7, link 2:  trailer CRC wrong, row 40 flipped at W + 1         -> rejected, no count
-//   slot 8, link 3:  eight bubbles, row 61 at W - 2, flipped at W + 1   -> counts (no frame
+//   slot 8, link 3:  eight bubbles, row 61 at W - 2, flipped at W       -> counts (no frame
 //                    in slot 9, which would overlap)
 //   slot 9, link 4:  no frame, row 10 of slot 7's frame flipped at W    -> counts by the scrubber
 //   slot 594, link 5: masked from this orbit on, row 7 of slot 12's frame flipped at W -> no count
-// Variant 1 flips the late row 61 at W instead, before its write lands. Variant 2 lets link 4
-// send a frame in slot 11, before the scrubber has surely read its counted word.
+// Variant 1 gives link 3 a ninth bubble, so its trailer misses the deadline and row 61, at W - 1,
+// is stored only after the flip. Variant 2 lets link 4 send a frame in slot 11, before the
+// scrubber has surely read its counted word.
 #define HALF_CLOCKS 1000
 static unsigned long long half_data[HALF_CLOCKS][6];
 static unsigned half_valid[HALF_CLOCKS];
@@ -793,7 +794,8 @@ static void half_run(int variant, unsigned long long *corrected, int *ambiguitie
       if (slot == 7 && link == 2) frames[2][63] ^= 1;
       if (link == 4 && (slot == 9 || (slot == 11 && variant != 2))) continue;
       if (link == 3 && slot == 9) continue;
-      half_place(link, (int)first_clock + 66 * slot, slot == 8 && link == 3 ? 8 : 0,
+      half_place(link, (int)first_clock + 66 * slot,
+                 slot == 8 && link == 3 ? (variant == 1 ? 9 : 8) : 0,
                  slot == 6 && link == 1 ? 21 : -1);
     }
   }
@@ -804,7 +806,7 @@ static void half_run(int variant, unsigned long long *corrected, int *ambiguitie
   bpf_model_mem_flip(0, 0, 1 << 6 | 0, 17, w[5]);
   bpf_model_mem_flip(0, 1, 0 << 6 | 5, 33, w[6]);
   bpf_model_mem_flip(0, 2, 1 << 6 | 40, 70, w[7] + 1);
-  bpf_model_mem_flip(0, 3, 0 << 6 | 61, 2, w[8] + (variant == 1 ? 0 : 1));
+  bpf_model_mem_flip(0, 3, 0 << 6 | 61, 2, w[8]);
   bpf_model_mem_flip(0, 4, 1 << 6 | 10, 64, w[9]);
   bpf_model_mem_flip(0, 5, 0 << 6 | 7, 40, w594);
 
@@ -851,6 +853,7 @@ static void test_event_buffer_halves(void) {
 
   half_run(1, &corrected, &ambiguities, error_words);
   check_value("halves flip before the write", (unsigned long long)ambiguities, 1);
+  check_value("halves row of a late frame", corrected, 2);
 
   half_run(2, &corrected, &ambiguities, error_words);
   check_value("halves header before the scrubber", (unsigned long long)ambiguities, 1);

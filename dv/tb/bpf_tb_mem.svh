@@ -35,15 +35,15 @@ mem_flip_t mem_plan[$];
 word_t mem_middle_above;
 mem_due_t mem_due[$];
 int mem_flips_done = 0;
-int mem_late_windows = 0;
+int mem_edge_rows = 0;
 
 localparam int unsigned REG_EB_CORRECTED = 'h720;
 localparam int MEM_WINDOW_FIRST[3] = '{0, 277, 360};
 localparam int MEM_WINDOW_LAST[3] = '{1, 284, 396};
 localparam int MEM_WINDOW_START = -1000;
 
-// A payload word at the pins on clock t is written into the event buffer on the edge of t + 3
-localparam int MEM_WRITE_DELAY = 3;
+// A payload word at the pins on clock t is in the event buffer from the edge of t + 2
+localparam int MEM_WRITE_DELAY = 2;
 
 function automatic int mem_address_bits(mem_buffer_e buffer);
   return buffer == MEM_CANDIDATE ? 4 : 6;
@@ -60,16 +60,21 @@ function automatic int mem_valid_row(source_slot s, int link, int n);
   return -1;
 endfunction
 
-// First clock of a word's window, counted from W(k). A row that the slot's own frame wrote late
-// opens once the write has landed.
-function automatic int mem_window_first(source_slot s, mem_buffer_e buffer, int unit, int word);
-  longint landed;
-  if (buffer != MEM_EVENT || word >= ROWS) return MEM_WINDOW_FIRST[buffer];
-  if (phy[unit].frame_nominal != s.start || word >= phy[unit].rows_sent) begin
-    return MEM_WINDOW_FIRST[buffer];
+// Clock from W(k) on which the slot's own frame stored an event buffer row, or a large negative
+// number when the frame did not write it
+function automatic int mem_row_stored(source_slot s, int link, int row);
+  if (row >= ROWS || phy[link].frame_nominal != s.start || row >= phy[link].rows_sent) begin
+    return -SLOT_CLOCKS;
   end
-  landed = phy[unit].row_time[word] + MEM_WRITE_DELAY - (s.start + DESKEW);
-  return landed > MEM_WINDOW_FIRST[buffer] ? int'(landed) : MEM_WINDOW_FIRST[buffer];
+  return int'(phy[link].row_time[row] + MEM_WRITE_DELAY - (s.start + DESKEW));
+endfunction
+
+// First clock of a word's window, counted from W(k)
+function automatic int mem_window_first(source_slot s, mem_buffer_e buffer, int unit, int word);
+  int stored;
+  if (buffer != MEM_EVENT) return MEM_WINDOW_FIRST[buffer];
+  stored = mem_row_stored(s, unit, word);
+  return stored > MEM_WINDOW_FIRST[buffer] ? stored : MEM_WINDOW_FIRST[buffer];
 endfunction
 
 // Region with the most candidates in the event, from a run of the model on the source payload
@@ -160,7 +165,7 @@ function automatic void mem_slot_prepared(source_slot s);
       end
     end
     first = mem_window_first(s, plan.buffer, plan.unit, word);
-    if (first > MEM_WINDOW_FIRST[plan.buffer]) mem_late_windows++;
+    if (plan.buffer == MEM_EVENT && mem_row_stored(s, plan.unit, word) == 0) mem_edge_rows++;
     if (plan.offset == MEM_WINDOW_START) plan.offset = first;
     if (plan.offset < first || plan.offset > MEM_WINDOW_LAST[plan.buffer]) begin
       fail($sformatf(
@@ -618,9 +623,9 @@ task automatic test_mem_rejected();
   expect_no_link_errors(15, 26, "rejected frame");
 endtask
 
-// Every frame of one link starts eight clocks late, so row 61 arrives at W - 2 and is written on
-// the edge after W. Row 61 gets one bit on the first clock of its window in one event and two
-// bits in another.
+// Every frame of one link starts eight clocks late, so row 61 arrives at W - 2 and is stored on
+// the edge of W itself, the latest a delivered row can be. Row 61 gets one bit on the first clock
+// of its window in one event and two bits in another.
 task automatic test_mem_late_row();
   tb_config cfg;
   int empty[$];
@@ -638,8 +643,8 @@ task automatic test_mem_late_row();
   mem_start(cfg, 24);
   min_events = 20;
   finish_checks_at(slot_end(26));
-  if (mem_late_windows != 3) begin
-    fail($sformatf("%0d of 3 flips have a window that opens after W", mem_late_windows));
+  if (mem_edge_rows != 3) begin
+    fail($sformatf("%0d of 3 flips hit a row stored on the edge of W", mem_edge_rows));
   end
   mem_check_counters('{1, 1, 0, 0, 0, 0});
   mem_check_flags('{16}, empty, empty);

@@ -64,7 +64,7 @@ reading below, one per line. A test that depends on one of these points should s
 - A single-bit error adds one to its counter whichever read finds it. Tests flip single bits only in words that are read before they are rewritten, or in words that nothing rewrites (the event buffer of a link that is down), because the count of a word rewritten unread is left open.
 - An event buffer half holds a delivered frame from a delivering verdict of its parity until a header opens a frame of that parity (a header outside the header window or on a clock with link_up_i low does not count), a masked verdict of that parity or a core reset. A single-bit flip in rows 0 to 61 counts when its half holds a delivered frame after the verdict of its event, and never otherwise, because the word is then rewritten or read by the scrubber while the half does not hold one.
 - On a link that is not delivered, only the scrubber can find such a flip. The model counts it at the verdict and flags an ambiguity when a header or a masked verdict of that parity ends the half less than 128 slots after the flip, since the scrubber may not have read the word by then.
-- A payload word at the pins on clock t lands in the buffer on the edge of clock t + 3 (unless the lane is masked, which writes nothing), and a flip of its row before clock t + 3 is an ambiguity.
+- A payload word at the pins on clock t is in the buffer from the edge of clock t + 2 (unless the lane is masked, which writes nothing), and a flip of its row before clock t + 2 is an ambiguity. Every row of a delivered frame is stored by the edge of W, so this only meets a frame whose trailer comes too late.
 - A double-bit error in rows 0 to 61 of a delivered link drops the word, sets the ecc bit and counts the event once, also when the word was a null word, since the release cannot tell.
 - A double-bit error on a link that is not delivered has no effect, because the release reads only the buffers of delivered links (architecture, Link ingress) and the scrubber never counts a double-bit error.
 - The region sorter writes all 32 ranks of every event and the merge reads all of them, so a flip in any candidate buffer word counts, whether or not the word reaches the output ranks. A double-bit error sets the ecc bit and counts the event in CB_UNCORRECTABLE also when the word is sorted as a null or below rank 127.
