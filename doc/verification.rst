@@ -181,8 +181,10 @@ Row 61 of such a frame is stored by the edge of ``W``, not on the edge after it.
 ``tb_mem_late_row`` (seed 52) with the flips at ``W + 0`` while the model still took a write on
 ``t + 3``, the model reported all three flips as landing before the write, but the block's
 ``EB_CORRECTED`` and ``EB_UNCORRECTABLE`` of 1, its ``ecc`` bit and every output word were those
-of flips that land on the stored word. With the flips at ``W + 1`` the test passed, and so
-did every memory test at the 20 seeds 1001 to 1020 (220 runs on one build of ``tb_small``).
+of flips that land on the stored word. The test passed with its flips at ``W + 1`` as well.
+Every small-build memory test of the table passed at the 20 seeds 1001 to 1020, with the
+simulator's random initial state drawn from the same seed (220 runs on one build of
+``tb_small``).
 
 The model self-test works the placement of lost words by hand on one event with six photons in
 three regions. It loses a rank 0, a rank in the middle of a list, the null word just below a
