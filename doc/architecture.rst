@@ -390,13 +390,23 @@ A flip changes the data of event ``k`` only when it lands while the word holds t
 and before the word is read. The windows below follow the schedule table and are inside that
 period for every word of the event. They move with the schedule.
 
-================== ================================================
+================== ================================================================================
 buffer             flip window
-================== ================================================
-event buffer       ``W + 0`` to ``W + 1`` (row_release - 1)
+================== ================================================================================
+event buffer       last write of the row, no earlier than ``W + 0``, to ``W + 1`` (row_release - 1)
 candidate buffer   ``W + 277`` to ``W + 284`` (merge - 8 to merge - 1)
 output buffer      ``W + 360`` to ``W + 396`` (frame to out - 1)
-================== ================================================
+================== ================================================================================
+
+An event buffer row holds the event's data once the lane's last write of it has landed. A payload
+word that is on the pins on clock ``t`` is stored by the edge of clock ``t + 2``, so the window of
+its row opens on the later of ``t + 2`` and ``W + 0``. A delivered frame's last payload word
+arrives by ``W - 2``, so every row of it is stored by the edge of ``W`` and its window opens at
+``W + 0``. For example, a frame that uses all eight spare clocks has row 61 on the pins at
+``W - 2``, and a flip of that row at ``W + 0`` lands on the stored word. Only a frame whose trailer
+misses the deadline can write a row later, and it is never delivered. A row that the frame of
+slot ``k`` did not write, because the frame was abandoned, the link was masked or it sent
+nothing, opens at ``W + 0``.
 
 Synthesis
 =========
