@@ -537,7 +537,8 @@ pass rule of ``scripts/run_tests.py``. The tests were those with generated event
 ``tb_mem_below_null``, ``tb_mem_unread``), ``tb_commit_after_reset`` and ``tb_apb_reset_window``.
 426 runs passed. The 14 failures stay in as tests. The nine of ``tb_mem_unread`` came from a
 scrub write-back of a word never written since the core reset, which the protected RAM no longer
-makes, and they pass now (``make coverage``). The other five are listed in the known issues.
+makes, and they pass now (``make coverage``). The other five failed in their testbench and pass
+now that their tests build a busy-regions event (section Memory errors at the top level).
 
 ============================ ======================== ==============================================
 test                         failing seeds            seen
