@@ -8,7 +8,11 @@
 
 module bpf_pu_weight
   import bpf_pkg::*;
-(
+#(
+    // Pair lanes built. Fewer than CAP_TRACK is only for a reduced-size layout, where the tracks
+    // above the last lane get no term.
+    parameter int unsigned LANES = CAP_TRACK
+) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  bpf_cfg_t    [                 1:0] cfg_i,
@@ -24,7 +28,8 @@ module bpf_pu_weight
     output bpf_tag_t                           cands_tag_o
 );
 
-  localparam int unsigned NumLanes = CAP_TRACK;
+  localparam int unsigned NumSlots = CAP_TRACK;
+  localparam int unsigned NumLanes = LANES;
   localparam int unsigned NumNeutrals = NUM_NEUTRALS;
   localparam int unsigned IndexW = $clog2(NumNeutrals);
   localparam int unsigned BinW = $clog2(PU_ETA_BINS);
@@ -33,7 +38,7 @@ module bpf_pu_weight
   localparam int unsigned MantissaW = 13;
   localparam int unsigned LengthW = 5;
   localparam int unsigned SquareW = 2 * PtSatW;
-  localparam int unsigned TermW = PU_SUM_W - $clog2(NumLanes);
+  localparam int unsigned TermW = PU_SUM_W - $clog2(NumSlots);
   localparam int unsigned ZW = Z0_W + 2;
   localparam int unsigned CountW = 7;
 
@@ -51,6 +56,10 @@ module bpf_pu_weight
 
   if (LastWrite > CopyCount) begin : g_latency_check
     $error("pile-up pipeline too long for the handoff at T_SORT");
+  end
+
+  if (NumLanes < 2 || NumLanes > NumSlots || (NumLanes & (NumLanes - 1)) != 0) begin : g_lane_check
+    $error("bpf_pu_weight: LANES must be a power of two from 2 to CAP_TRACK");
   end
 
   // Event control
@@ -113,8 +122,8 @@ module bpf_pu_weight
   bpf_pt_t                                      pt_min_q;
   logic        [PU_ETA_BINS-1:0][  ALPHA_W-1:0] median_q;
   logic        [PU_ETA_BINS-1:0][         15:0] invrms_q;
-  logic        [   NumLanes-1:0][   PtSatW-1:0] track_norm_q;
-  logic        [   NumLanes-1:0][PtLengthW-1:0] track_p_length_q;
+  logic        [   NumSlots-1:0][   PtSatW-1:0] track_norm_q;
+  logic        [   NumSlots-1:0][PtLengthW-1:0] track_p_length_q;
 
   always_ff @(posedge clk_i) begin
     if (start) begin
@@ -130,7 +139,7 @@ module bpf_pu_weight
       pt_min_q    <= cfg_i[linked_tag_i.epoch].neutral_pt_min;
       median_q    <= cfg_i[linked_tag_i.epoch].pu_median;
       invrms_q    <= cfg_i[linked_tag_i.epoch].pu_invrms;
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      for (int unsigned lane = 0; lane < NumSlots; lane++) begin
         logic [   PtSatW-1:0] p;
         logic [PtLengthW-1:0] length;
 
@@ -154,13 +163,13 @@ module bpf_pu_weight
   // known from p alone (2896^2 < 2^23 <= 2897^2), so the rounding constant enters the product.
   localparam int unsigned SquareHalf = 2897;
 
-  logic [NumLanes-1:0]                kept_q;
-  logic [NumLanes-1:0][MantissaW-1:0] track_mantissa_q;
-  logic [NumLanes-1:0][  LengthW-1:0] track_length_q;
+  logic [NumSlots-1:0]                kept_q;
+  logic [NumSlots-1:0][MantissaW-1:0] track_mantissa_q;
+  logic [NumSlots-1:0][  LengthW-1:0] track_length_q;
 
   always_ff @(posedge clk_i) begin
     if (running_q && count_q == CountW'(1)) begin
-      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+      for (int unsigned lane = 0; lane < NumSlots; lane++) begin
         logic signed [     ZW-1:0] z0;
         logic                      upper;
         logic        [SquareW-1:0] square;
@@ -341,7 +350,7 @@ module bpf_pu_weight
   // Candidate assembly and handoff
   always_ff @(posedge clk_i) begin
     if (copy) begin
-      for (int unsigned slot = 0; slot < NumLanes; slot++) begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
         cands_o[slot] <= '0;
         if (kept_q[slot] && linked_i.trk[slot].core) begin
           cands_o[slot] <= '{
@@ -358,9 +367,9 @@ module bpf_pu_weight
         end
       end
       for (int unsigned index = 0; index < NumNeutrals; index++) begin
-        cands_o[NumLanes+index] <= '0;
+        cands_o[NumSlots+index] <= '0;
         if (neutral_keep_q[index]) begin
-          cands_o[NumLanes+index] <= '{
+          cands_o[NumSlots+index] <= '{
               valid: 1'b1,
               pt: neutral_pt_q[index],
               eta: linked_i.neu[index].eta,

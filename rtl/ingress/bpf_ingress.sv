@@ -9,30 +9,32 @@
 module bpf_ingress
   import bpf_pkg::*;
 #(
-    parameter bit LARGE = 1'b0
+    parameter bit LARGE = 1'b0,
+    // Links built. Fewer than num_links(LARGE) is only for a reduced-size layout.
+    parameter int unsigned LINKS = num_links(LARGE)
 ) (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
-    input  bpf_word_t           [num_links(LARGE)-1:0] link_data_i,
-    input  logic                [num_links(LARGE)-1:0] link_valid_i,
-    input  logic                [num_links(LARGE)-1:0] link_ctrl_i,
-    input  logic                [num_links(LARGE)-1:0] link_up_i,
-    input  bpf_sched_t                                 sched_i,
-    input  bpf_cfg_t            [                 1:0] cfg_i,
-    input  logic                                       requalify_i,
-    output logic                                       row_valid_o,
-    output logic                [                 5:0] row_index_o,
-    output bpf_word_t           [num_links(LARGE)-1:0] row_data_o,
-    output bpf_tag_t                                   row_tag_o,
-    output logic                                       report_valid_o,
-    output bpf_ingress_report_t                        report_o,
-    output bpf_tag_t                                   report_tag_o,
-    output bpf_link_state_e     [num_links(LARGE)-1:0] link_state_o,
-    output bpf_link_state_e     [num_links(LARGE)-1:0] link_state_now_o,
-    output logic                [num_links(LARGE)-1:0] scrub_corrected_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  bpf_word_t           [LINKS-1:0] link_data_i,
+    input  logic                [LINKS-1:0] link_valid_i,
+    input  logic                [LINKS-1:0] link_ctrl_i,
+    input  logic                [LINKS-1:0] link_up_i,
+    input  bpf_sched_t                      sched_i,
+    input  bpf_cfg_t            [      1:0] cfg_i,
+    input  logic                            requalify_i,
+    output logic                            row_valid_o,
+    output logic                [      5:0] row_index_o,
+    output bpf_word_t           [LINKS-1:0] row_data_o,
+    output bpf_tag_t                        row_tag_o,
+    output logic                            report_valid_o,
+    output bpf_ingress_report_t             report_o,
+    output bpf_tag_t                        report_tag_o,
+    output bpf_link_state_e     [LINKS-1:0] link_state_o,
+    output bpf_link_state_e     [LINKS-1:0] link_state_now_o,
+    output logic                [LINKS-1:0] scrub_corrected_o
 );
 
-  localparam int unsigned NumLinks = num_links(LARGE);
+  localparam int unsigned NumLinks = LINKS;
   localparam logic [5:0] LastRow = 6'(PAYLOAD_WORDS - 1);
   localparam int unsigned CountWidth = $clog2(NumLinks + 1);
 
