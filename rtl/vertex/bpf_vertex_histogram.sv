@@ -11,21 +11,24 @@ module bpf_vertex_histogram
 #(
     parameter int unsigned LANES  = 2,
     parameter int unsigned HIST_W = 23,
-    parameter int unsigned FINE_W = 26
+    parameter int unsigned FINE_W = 26,
+    // Bins built. Fewer than VTX_BINS is only for a reduced-size layout, where tracks in the bins
+    // above are not counted.
+    parameter int unsigned BINS   = VTX_BINS
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               row_valid_i,
-    input  logic                               row_first_i,
-    input  logic                               row_last_i,
-    input  logic    [   LANES-1:0]             accept_i,
-    input  logic    [   LANES-1:0][       6:0] bin_i,
-    input  bpf_pt_t [   LANES-1:0]             weight_i,
-    input  logic    [   LANES-1:0][  PT_W+2:0] fine_i,
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            row_valid_i,
+    input  logic                            row_first_i,
+    input  logic                            row_last_i,
+    input  logic    [LANES-1:0]             accept_i,
+    input  logic    [LANES-1:0][       6:0] bin_i,
+    input  bpf_pt_t [LANES-1:0]             weight_i,
+    input  logic    [LANES-1:0][  PT_W+2:0] fine_i,
     // Sums of the last completed event, replaced with done_o
-    output logic                               done_o,
-    output logic    [VTX_BINS-1:0][HIST_W-1:0] weight_o,
-    output logic    [VTX_BINS-1:0][FINE_W-1:0] fine_o
+    output logic                            done_o,
+    output logic    [ BINS-1:0][HIST_W-1:0] weight_o,
+    output logic    [ BINS-1:0][FINE_W-1:0] fine_o
 );
 
   localparam int unsigned Groups = (LANES + 2) / 3;
@@ -34,6 +37,10 @@ module bpf_vertex_histogram
   localparam int unsigned RowFineW = $clog2(LANES * 65535 * 7 + 1);
 
   typedef logic [6:0] bin_t;
+
+  if (BINS < 1 || BINS > VTX_BINS) begin : g_bins_check
+    $error("bpf_vertex_histogram: BINS must be from 1 to VTX_BINS");
+  end
 
   // Bin mates within the row
   logic                           match_valid_q;
@@ -175,10 +182,10 @@ module bpf_vertex_histogram
   //
   // One set of sums is enough because the last row's sums go straight into the held copy. The
   // next event clears the running sums while the copy is still being read.
-  logic                done_q;
-  logic [VTX_BINS-1:0] bin_hits_ok;
+  logic            done_q;
+  logic [BINS-1:0] bin_hits_ok;
 
-  for (genvar bin = 0; bin < VTX_BINS; bin++) begin : g_bin
+  for (genvar bin = 0; bin < BINS; bin++) begin : g_bin
     logic [     LANES-1:0] hits;
     logic [RowWeightW-1:0] weight_add;
     logic [  RowFineW-1:0] fine_add;
