@@ -416,20 +416,58 @@ Layout
 synthesis, floorplan, placement, clock tree, global and detailed routing, and finishing. It reads
 the same ``syn/config.mk`` and ``syn/constraints.sdc`` as ``make synth``, so a unit is laid out
 with exactly the port delays and clock crossings that it is synthesized with, and the file list
-and parameters are chosen as for synthesis (``PNR_LIST``, ``PNR_PARAMS``). The target runs
-outside the per-landing CI. A run resumes after its last finished step, so we clean
-``build/ci/pnr/<module>`` after a change of RTL, config or constraints.
+and parameters are chosen as for synthesis (``PNR_LIST``, ``PNR_PARAMS``). Two runs of the same
+unit with different parameters need their own ``PNR_DIR``. The target runs outside the
+per-landing CI. A run resumes after its last finished step, so we clean ``PNR_DIR/<module>``
+after a change of RTL, config or constraints.
 
-Every unit is laid out flat and on its own. A block past 40,000 cells is signed off at reduced
-sizes or unit by unit, because the flow routes about 30,000 cells an hour and needs 18 GB for
-60,000 cells on ASAP7, and the whole block is far beyond that (the region engine of the small
-build alone has 349,788 cells after synthesis).
+Units and reduced sizes
+-----------------------
+
+The block is laid out unit by unit, never as a whole. Each unit is laid out flat and on its own,
+with the large-build file list and parameters where it has them (``PNR_LIST=rtl/bpf_large.f``). On
+the shared machine the flow took a few minutes for 500 cells, 40 minutes for 7,000 and 50 minutes
+for 11,000, most of it in detailed routing, and the whole block is far beyond that (the region
+engine alone has 349,788 cells after synthesis). A unit of up to about 50,000 cells is laid out
+whole. A larger one is laid out through its children and a reduced-size run of its own logic, which
+keeps every kind of path but builds fewer copies of the repeated parts. The parameters below exist
+for that purpose only, and their defaults give the product.
+
+======================== ========== ========================= ================
+unit                     parameter  product value             layout value
+======================== ========== ========================= ================
+``bpf_ingress``          ``LINKS``  ``num_links(LARGE)``, 16  2 (running)
+``bpf_vertex_histogram`` ``BINS``   ``VTX_BINS``, 128         8 (not yet run)
+``bpf_pu_weight``        ``LANES``  ``CAP_TRACK``, 32         2 (not yet run)
+======================== ========== ========================= ================
+
+For example, the ingress with two links still has both link lanes with their state machines,
+CRC and event buffers, the lockstep read of the buffers and the event report, so only the
+width of the per-link loops is smaller. The histogram with 8 bins keeps all nine lanes, the
+bin-mate match and the partial sums, and only builds fewer running sums. In a reduced pile-up
+weighting the tracks above the last lane get no term, so it is not the product's function.
+
+A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
+of the period each way, so a path through two units is timed only against that budget.
+
+Floorplan, repair and constraints
+---------------------------------
 
 The floorplan is square with 40 % core utilization and a 2 µm margin, and the register-file
 macros keep a 2 µm halo. Placement density is the flow's lower bound plus 0.20. Timing repair
-after floorplan, placement, clock tree and global routing works on every failing endpoint, and
-hold is repaired with a 5 ps margin. After routing, the clocks are propagated and the parasitics
-are extracted with OpenRCX before the final timing.
+after floorplan, placement, clock tree and global routing works on every failing endpoint.
+The clocks carry uncertainty (``clk_i`` 40 ps for setup and 10 ps for hold, ``pclk_i`` 100 ps
+and 10 ps), so every slack below is on top of it. After routing, the clocks are propagated and
+the parasitics are extracted with OpenRCX before the final timing.
+
+Hold is repaired to 30 ps beyond the constraints (``HOLD_SLACK_MARGIN``). With a 5 ps margin the
+output framer missed hold at BC by 4.7 ps on ``wen_in`` of one register-file macro, driven from
+the ``writeback_q`` flop of the link 0 output buffer. The macros hang on a clock branch of their
+own, which reaches them 35 ps after this flop at BC, and they ask for 50 ps of hold. With
+estimated wires that path still had +9.4 ps after the clock tree, so repair left it alone, and
+the extracted wires after detailed routing took the rest. With the 30 ps margin the framer gets
+655 hold buffers and passes with +28.7 ps at BC. The margin costs buffers on units with many
+short port paths (267 of the divider's 3,465 cells).
 
 The port delays of ``syn/constraints.sdc`` are measured from the clock pin of one of the unit's
 own flops (``-reference_pin``), not from the clock port. The flop that drives or captures a port
@@ -448,6 +486,9 @@ into the tree, the worst hold slack was -160 ps at WC, and hold repair put 1,669
 paths. With the delays measured from a flop, the same netlist needs no hold buffer after the
 clock tree.
 
+Check
+-----
+
 ``syn/pnr_report.tcl`` writes the figures of the finished layout and ``syn/pnr_check.py`` decides.
 A run passes only if all of the following hold:
 
@@ -459,35 +500,37 @@ A run passes only if all of the following hold:
 A missing report or log, a clock without a constrained path, or a line that the check cannot
 parse fails the run. The check prints one line per run with the cell count (fillers and tap
 cells left out), the hold buffers among them, the cell area, the worst slacks, the DRC count, the
-unrouted nets and the flow time, which is the sum of the flow's own step times. The table gives
-setup at WC and hold at both corners, and setup at BC is in the printed line. For a unit with
+unrouted nets and the flow time, which is the sum of the flow's own step times. For a unit with
 two clocks, the worst bounded path each way between them goes to ``7_pnr_crossings.txt`` in the
 reports of the run.
 
-====================== ====== ========== ========= ======== ======== ==== ======== =========
-unit                   cells  area (µm²) setup WC  hold WC  hold BC  DRC  unrouted flow time
-====================== ====== ========== ========= ======== ======== ==== ======== =========
-``bpf_pu_lane``        3,144  370.2      +275.8 ps +12.9 ps +29.1 ps 0    0        46 min
-``bpf_vertex_divider`` 3,450  539.2      +795.4 ps +20.1 ps +29.3 ps 0    0        33 min
-``bpf_output_framer``  9,062  2,415.7    +730.3 ps +37.4 ps -4.7 ps  0    0        52 min
-====================== ====== ========== ========= ======== ======== ==== ======== =========
+Results
+-------
 
-The figures come from ``make pnr PNR_TOP=<unit>`` on the small-build file list. The pile-up lane
-and the vertex divider pass, and the output framer fails on hold at BC. The cell counts include
-the buffers that placement, clock tree and hold repair add, and the area of the framer includes
-its four register-file macros. The machine was shared with other jobs, so the flow times are
-only a guide.
+Every run below is ``make pnr PNR_TOP=<unit> JOBS=3`` with the parameters given in the README
+(Measured results), and every one ended with no DRC violation and no unrouted net. The cell
+counts include the buffers that placement, clock tree and hold repair add. The machine was
+shared with other jobs, so the flow times are only a guide.
 
-The lane and the divider were laid out while the port delays were still measured from the clock
-port, and have not been run again since. In the lane the worst setup path still runs from
-``track_mantissa_i`` into the ``term_o`` register, as after synthesis. In both units the worst
-hold path at BC starts at an input port, so their hold figures will change with the port delays
-as they are now.
+======================== ====== ============ ========== =========== =========== ======== ======== =========
+unit                     cells  hold buffers area (µm²) setup WC    setup BC    hold WC  hold BC  flow time
+======================== ====== ============ ========== =========== =========== ======== ======== =========
+``bpf_link_fsm``         551    0            59.3       +226.0 ps   +571.7 ps   +75.1 ps +55.0 ps 6 min
+``bpf_event_buffer``     3,647  232          1,062.6    +603.8 ps   +1,089.7 ps +31.8 ps +24.8 ps 17 min
+``bpf_region_member``    330    2            38.9       +961.8 ps   +1,283.9 ps +37.3 ps +39.7 ps 7 min
+``bpf_vertex_divider``   3,465  267          539.7      +717.4 ps   +1,168.5 ps +31.8 ps +28.4 ps 13 min
+``bpf_link_dr2``         539    3            69.1       +1,068.5 ps +1,323.6 ps +54.1 ps +31.7 ps 3 min
+``bpf_pu_lane``          3,136  4            369.8      +173.0 ps   +914.6 ps   +31.1 ps +32.3 ps 24 min
+``bpf_merge_fifo``       7,079  0            1,105.0    +635.1 ps   +1,137.2 ps +80.2 ps +34.8 ps 40 min
+``bpf_output_buffer``    3,441  224          1,012.1    +744.4 ps   +1,150.6 ps +65.9 ps +24.7 ps 18 min
+``bpf_output_framer``    11,031 655          2,651.6    +652.0 ps   +1,141.8 ps +50.4 ps +28.7 ps 49 min
+``bpf_core_read_bridge`` 293    3            37.5       +1,243.3 ps +1,408.0 ps +58.5 ps +32.7 ps 7 min
+======================== ====== ============ ========== =========== =========== ======== ======== =========
 
-The framer needs no hold buffer, and its routing ends with no DRC violation. Its one failing
-path runs from the write-back flag of the link 0 output buffer (``writeback_q`` in its ECC RAM)
-into ``wen_in`` of a macro. The macros hang on a clock branch of their own, which reaches them
-35 ps after this flop at BC, and they ask for 50 ps of hold. With estimated wires the worst hold
-slack was +9.4 ps after the clock tree and +11.1 ps after global routing, so hold repair had
-nothing to do, and the extracted wires after detailed routing took the rest. The next path, into
-``raddr_in`` of the same macro, has +1.9 ps.
+In the pile-up lane the worst setup path still runs from ``track_mantissa_i`` into the ``term_o``
+register, now with +173.0 ps against +275.8 ps in its first layout, which had no clock
+uncertainty and the older port delays. The link state machine has little slack for its size
+(+226.0 ps) because its worst path runs straight from ``qual_count_ahead_i`` to
+``state_ahead_o`` and pays both port budgets of 680 ps. In the framer the worst setup path starts
+at a macro read and ends in the write-back data of its ECC RAM. Most hold buffers go on short
+paths from the input ports (267 in the divider, 224 in the output buffer, 655 in the framer).

@@ -115,9 +115,11 @@ Known weaknesses
 * The large build has no whole-top synthesis. Its units with large-build parameters were
   synthesized alone, each with 30 % of the period for the neighbouring unit at its ports, so paths
   that cross units, such as ``cfg_i`` into the ingress, are timed only against that budget.
-* Placement, routing and hold analysis have been run only on the units listed in the Layout
-  section of the microarchitecture. The synthesis figures have no wire load, and neither the
-  synthesis nor the layout constraints give any clock uncertainty.
+* Placement, routing and hold analysis have been run only unit by unit, on the units and
+  reduced-size runs listed in the Layout section of the microarchitecture, never on the whole
+  block. The synthesis figures have no wire load. The clock uncertainty of the constraints
+  (40 ps for setup and 10 ps for hold on ``clk_i``) is an estimate and has not been checked
+  against a real clock source.
 * One mutant row survives its test and is waived (see the Mutants section of the verification
   plan). M28 swaps the lanes of a merge node on equal keys, which no test reaches. The node alone
   is not equal to its mutant, and its eqy proof over the small build's global sorter was stopped
@@ -166,42 +168,43 @@ Cover holes
 Units not laid out
 ==================
 
-Only the units in the results table of the Layout section of the microarchitecture have been
-through ``make pnr``, and the output framer among them misses hold at BC. The whole block has not
-been laid out in either build, and nor has any reduced-size build of it. The units below have a
-synthesis cell count (``make synth``) but no layout. Those past 40,000 cells need a reduced-size
-build or a layout of their parts, and the others did not fit in the time, because a layout of
-about 3,000 cells took 46 minutes on the shared machine.
+The block has been laid out only unit by unit, and some units only at a reduced size (Layout
+section of the microarchitecture). The units below have no layout. Those marked "size" are too
+large for a whole run on the shared machine and have no reduced-size run yet. Those marked
+"time" were not reached in the time given to the layouts. The cell counts are from synthesis
+(``make synth``) where one exists.
 
-========================= ====== ========= ======================================================
-unit                      build  cells     reason
-========================= ====== ========= ======================================================
-``bpf_regionizer``        large  512,277   size
-``bpf_region_engine``     small  349,788   size
-``bpf_vertex_finder``     large  209,004   size
-``bpf_vertex_finder``     small  148,918   size
-``bpf_global_sorter``     small  54,013    size
-``bpf_region_sorter``     small  50,185    size
-``bpf_ingress``           large  48,742    size, and 32 register-file macros
-``bpf_error_ctrl``        large  37,830    time
-``bpf_register_block``    small  26,375    time, stopped in detailed routing
-``bpf_tkcalo_linker``     either 13,975    time
-``bpf_pu_alpha``          either 9,639     time
-``bpf_merge_node``        either 9,237     time
-========================= ====== ========= ======================================================
+========================== ====== ========= ======================================================
+unit                       build  cells     reason
+========================== ====== ========= ======================================================
+``bpf_regionizer``         large  512,277   size, needs a reduced-size parameter (fewer regions)
+``bpf_region_engine``      either 349,788   size, its children are laid out on their own
+``bpf_vertex_finder``      large  209,004   size, needs a reduced-size parameter (fewer bins)
+``bpf_global_sorter``      large  174,198   size, needs a reduced-size parameter (fewer regions)
+``bpf_ingress``            large  63,492    time, reduced-size run with ``LINKS`` 2 not finished
+``bpf_vertex_histogram``   large            time, reduced-size run with ``BINS`` 8 not started
+``bpf_pu_weight``          either           time, reduced-size run with ``LANES`` 2 not started
+``bpf_region_sorter``      either 50,185    time
+``bpf_error_ctrl``         large  37,830    time
+``bpf_register_block``     large            time, the small build stopped in detailed routing
+``bpf_link_stage``         either           time
+``bpf_tkcalo_linker``      either 14,018    time
+``bpf_timebase``           large            time
+``bpf_pu_alpha``           either 9,639     time
+``bpf_merge_node``         either 9,237     time
+``bpf_muem_linker``        either           time
+``bpf_closest_match``      either           time
+``bpf_region_slots``       large            time, all four kinds
+``bpf_vertex_window_max``  large            time
+``bpf_link_lane``          either           time, run not finished
+``bpf_cand_buffer``        either           time
+========================== ====== ========= ======================================================
 
-The output framer (``make pnr PNR_TOP=bpf_output_framer``, 7,905 cells after synthesis) routes
-with no DRC violation and no unrouted net, but fails the check with -4.7 ps of hold slack at BC,
-its best figure after two layouts. The failing endpoint is ``wen_in`` of one register-file macro,
-driven from the ``writeback_q`` flop of the link 0 output buffer. After the clock tree the worst
-hold slack on estimated wires was +9.4 ps, so hold repair added nothing, and the extracted wires
-after detailed routing took the rest, because the macro clock pins arrive 35 ps after the flop at
-BC and ask for 50 ps of hold. A larger hold margin for the layout would cover this, but the framer has not been laid
-out a third time to try it.
-
-The pile-up lane and the vertex divider passed with the port delays measured from the clock
-port, before they were changed to a flop clock pin, and have not been laid out again with the
-present constraints.
+The reduced-size runs leave out the width of the repeated parts. The ingress with two links does
+not time the fan-in of sixteen links into the event report and the link counts, and the
+histogram with 8 bins does not time the load of 128 bin compares on each lane's bin number.
+The pile-up weighting has its lane count ready (``LANES``), but its run with two lanes was not
+started for time.
 
 The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its
@@ -210,23 +213,21 @@ the three-bin add into ``window_sum_q``. The run took 31 min on the shared machi
 in ABC. The small build's finder (``make synth SYNTH_TOP=bpf_vertex_finder``) has +618.8 ps, with
 its worst path from the histogram's first-row flag into a bin's running sum, and took 13 min.
 
-Every other unit (the linkers other than the track-calorimeter one, the buffers, the timebase and
-the register sub-units) has no synthesis count of its own and has not been laid out either.
+The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its earlier layout in
+the small build (``make pnr PNR_TOP=bpf_register_block``, 26,375 cells after synthesis, before
+the clock uncertainty and the 30 ps hold margin) was stopped for time half way through the first
+pass of detailed routing, with 1,488 violations still open, so it has no sign-off figures. After
+the clock tree, with both clocks propagated and the wires estimated from placement, it needed no
+hold buffer, and the worst slacks were +665.6 ps for setup at WC and +30.5 ps for hold at BC. The
+crossing buses met their bounds there with a wide margin. The shadow set
+(``u_apb_regs.shadow_o``) reaches the commit staging register (``u_cfg_ctrl.stage_q``) with
++2,011.2 ps of its 2,268 ps bound, and the core read data reaches ``prdata_o`` with +6,563.8 ps of
+the 7,000 ps left by its 10 ns bound after the 3,000 ps output delay. These are flow estimates,
+and the bounds have not been checked on extracted wires.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
-``bpf_ingress`` in the missed targets above, are not timed by any layout so far.
-
-The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its layout (``make pnr
-PNR_TOP=bpf_register_block``, 26,375 cells after synthesis) was stopped for time half way
-through the first pass of detailed routing, with 1,488 violations still open, so it has no
-sign-off figures. After the clock tree, with both clocks propagated and
-the wires estimated from placement, it needed no hold buffer, and the worst slacks were +665.6 ps
-for setup at WC and +30.5 ps for hold at BC. The crossing buses met their bounds there with a
-wide margin. The shadow set (``u_apb_regs.shadow_o``) reaches the commit staging register
-(``u_cfg_ctrl.stage_q``) with +2,011.2 ps of its 2,268 ps bound, and the core read data reaches
-``prdata_o`` with +6,563.8 ps of the 7,000 ps left by its 10 ns bound after the 3,000 ps output
-delay. These are flow estimates, and the bounds have not been checked on extracted wires.
+``bpf_ingress`` in the known weaknesses above, are not timed by any layout so far.
 
 The fast-corner libraries of the ASAP7 platform carry some arcs of the XOR, XNOR and half-adder
 cells that the slow-corner ones lack (OpenSTA warning STA-1111 at every load), so the timing

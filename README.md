@@ -136,18 +136,33 @@ multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout b
 on the synthesized netlist. The output framer gives 7,905 cells in the synthesis step of its
 layout (`make pnr PNR_TOP=bpf_output_framer`), against 6,462 in the earlier run of the table.
 
-Layout with the stock OpenROAD flow (`make pnr PNR_TOP=<module>`, small-build file list), checked
-at both corners. The pile-up lane and the vertex divider pass. They were laid out before the
-port delays of the constraints were taken from a flop clock pin of the unit rather than from the
-ideal clock, so their hold figures at the ports would change in a new run. The output framer,
-laid out with the corrected port delays, misses hold at the fast corner by 4.7 ps on one macro
-write enable. The register block was stopped in detailed routing, and the other units have not
-been laid out. All of these are listed in `doc/known_issues.rst`.
+The block has not been laid out as a whole. Every unit was laid out on its own with the stock
+OpenROAD flow and checked at both corners (`make pnr PNR_TOP=<module> JOBS=3`, decided by
+`syn/pnr_check.py`), with the large-build file list and parameters where the unit has them
+(`PNR_LIST=rtl/bpf_large.f`, and `PNR_PARAMS` as in the table). We went unit by unit because
+the flow on the shared machine needs about 50 minutes for an 11,000-cell unit, and the larger
+units reach hundreds of thousands of cells. A unit of more than about 50,000 cells needs a
+reduced-size run through parameters of its own (fewer links, bins or lanes, with defaults that
+give the product), which places, routes and times every kind of path in it but not every copy.
+Every run has the clock uncertainty of the constraints and repairs hold to 30 ps beyond them.
+The cell counts include the hold buffers and the register-file macros.
 
-| module | cells after layout | worst setup slack, WC | worst hold slack, WC / BC | DRC | unrouted nets | result |
-|---|---|---|---|---|---|---|
-| bpf_pu_lane | 3,144 | +275.8 ps | +12.9 ps / +29.1 ps | 0 | 0 | pass |
-| bpf_vertex_divider | 3,450 | +795.4 ps | +20.1 ps / +29.3 ps | 0 | 0 | pass |
-| bpf_output_framer | 9,062 (4 register-file macros) | +730.3 ps | +37.4 ps / -4.7 ps | 0 | 0 | fails hold at BC |
+| module | parameters | reduced | cells after layout | worst setup slack, WC | worst hold slack, WC / BC | DRC | unrouted nets | result |
+|---|---|---|---|---|---|---|---|---|
+| `bpf_link_fsm` | none | whole | 551 | +226.0 ps | +75.1 ps / +55.0 ps | 0 | 0 | pass |
+| `bpf_event_buffer` | none | whole | 3,647 | +603.8 ps | +31.8 ps / +24.8 ps | 0 | 0 | pass |
+| `bpf_region_member` | LARGE 1 | whole | 330 | +961.8 ps | +37.3 ps / +39.7 ps | 0 | 0 | pass |
+| `bpf_vertex_divider` | DEN_W 28, QUOT_W 10 | whole | 3,465 | +717.4 ps | +31.8 ps / +28.4 ps | 0 | 0 | pass |
+| `bpf_link_dr2` | none | whole | 539 | +1,068.5 ps | +54.1 ps / +31.7 ps | 0 | 0 | pass |
+| `bpf_pu_lane` | none | whole | 3,136 | +173.0 ps | +31.1 ps / +32.3 ps | 0 | 0 | pass |
+| `bpf_merge_fifo` | DEPTH 16, LIMIT 16 (leaf of the large sorter) | whole | 7,079 | +635.1 ps | +80.2 ps / +34.8 ps | 0 | 0 | pass |
+| `bpf_output_buffer` | none | whole | 3,441 | +744.4 ps | +65.9 ps / +24.7 ps | 0 | 0 | pass |
+| `bpf_output_framer` | none | whole | 11,031 | +652.0 ps | +50.4 ps / +28.7 ps | 0 | 0 | pass |
+| `bpf_core_read_bridge` | none | whole | 293 | +1,243.3 ps | +58.5 ps / +32.7 ps | 0 | 0 | pass |
+
+The output framer, which missed hold at BC by 4.7 ps with the earlier 5 ps hold margin, passes
+with +28.7 ps. The pile-up lane and the vertex divider were laid out again with the port delays
+taken from a flop clock pin, and both pass. The units without a layout, too large for a whole run
+or not reached in the time, are listed in the known issues (section Units not laid out).
 
 What is not built yet, and every failing test, is listed in `doc/known_issues.rst`.
