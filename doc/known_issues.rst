@@ -83,8 +83,8 @@ Known weaknesses
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
   error, because either counts it once.
-* The large-build tests at the top level run at one seed each, two for the generated occupancy and
-  edge events.
+* The large-build tests at the top level run at three seeds each in ``make test``. Seeds 101 to
+  115 were run by hand as well and passed, but only two of those runs are tests.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,

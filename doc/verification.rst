@@ -185,17 +185,17 @@ end. Several tests also place objects themselves and check a result that they co
 specification, without the model. In those directed events the testbench applies the region
 store rules (capacity per kind, core copies before halo copies, eviction of the newest halo copy)
 to every one of the nine regions and checks the overflow bits of the error word against them.
+Every test runs at three seeds at least (see Seeds of the large-build tests below).
 
 ========================= ===========================================================================
 test                      what it checks
 ========================= ===========================================================================
 tb_large_smoke            generated events at 30 pile-up vertices per event
 tb_large_occupancy        empty events and 0 to 140 pile-up vertices with 2 to 16 jets, at least one
-                          event with a region over capacity and one with 64 candidates or more, at
-                          two seeds
+                          event with a region over capacity and one with 64 candidates or more
 tb_large_edges            the generator's edge mode: objects on both sides of every eta and phi edge
                           of the grid and of every halo, the phi seam, raw phi values outside -720 to
-                          719, and links across the seam, at two seeds
+                          719, and links across the seam
 tb_large_corners          36 directed events: tracks at every eta value next to a row or halo edge
                           (18 values) times every phi value next to a core or halo edge of the three
                           sectors and at the seam (44 values), so every corner of the grid is hit,
@@ -274,40 +274,49 @@ built there without coverage (see Cover holes in the known issues).
 Seeds of the large-build tests
 ------------------------------
 
-Most large-build tests run at one seed, and ``tb_large_occupancy``, ``tb_large_edges`` and
-``tb_large_mem_unplaced`` at two. We ran every large-build test at five more seeds, 101 to 105, with
-``+verilator+seed`` set to the same value. All 75 runs used one build of ``tb_large`` and ran its
-simulation binary directly, with the arguments and the pass rule of ``scripts/run_tests.py``. The
-seed draws the generated events, the bit flips and the random initial state. The directed events of
+Every large-build test runs at three seeds in ``make test``. The first line of each test keeps its
+original seed, and the others are named after their seed (for example ``tb_large_smoke_seed116``).
+The seed draws the generated events, the bit flips and, through
+``+verilator+seed`` set to the same value, the random initial state. The directed events of
 ``tb_large_corners``, ``tb_large_full_halo`` and ``tb_large_clamp_chain`` do not depend on it, but
-their other slots do.
+their other slots do. The seeds 116 to 140 were new when they were added, one per test line. The
+results below are from one build of ``tb_large`` (``make test TEST_FILTER='tb_large_*'
+JOBS=4``), with the wall time of each simulation as Verilator reports it.
 
-========================= ========== ==================
-test                      result     wall time per run
-========================= ========== ==================
-tb_large_smoke            5 passed   7 s to 11 s
-tb_large_occupancy        5 passed   8 s to 12 s
-tb_large_edges            5 passed   6 s to 9 s
-tb_large_corners          5 passed   12 s to 15 s
-tb_large_full_region      5 passed   6 s to 7 s
-tb_large_full_halo        5 passed   13 s to 15 s
-tb_large_clamp_chain      5 passed   9 s to 16 s
-tb_large_link_faults      5 passed   7 s to 11 s
-tb_large_skew_sweep       5 passed   8 s to 10 s
-tb_large_commit_traffic   5 passed   58 s to 76 s
-tb_large_core_reset       5 passed   8 s to 15 s
-tb_large_apb_reset        5 passed   6 s to 11 s
-tb_large_reset_reads      5 passed   15 s to 18 s
-tb_large_mem_unplaced     5 passed   9 s to 12 s
-tb_large_output_full      5 passed   9 s to 10 s
-========================= ========== ==================
+========================= ============= ========== ==================
+test                      seeds         result     wall time per run
+========================= ============= ========== ==================
+tb_large_smoke            20, 116, 117  3 passed   7 s to 8 s
+tb_large_occupancy        21, 32, 118   3 passed   7 s to 8 s
+tb_large_edges            22, 33, 119   3 passed   6 s to 9 s
+tb_large_corners          23, 120, 121  3 passed   8 s to 9 s
+tb_large_full_region      24, 101, 122  3 passed   6 s to 8 s
+tb_large_full_halo        25, 123, 124  3 passed   7 s to 8 s
+tb_large_clamp_chain      26, 125, 126  3 passed   5 s to 8 s
+tb_large_link_faults      27, 103, 127  3 passed   8 s to 10 s
+tb_large_skew_sweep       28, 128, 129  3 passed   8 s to 10 s
+tb_large_commit_traffic   29, 130, 131  3 passed   38 s to 52 s
+tb_large_core_reset       30, 132, 133  3 passed   11 s to 12 s
+tb_large_apb_reset        31, 134, 135  3 passed   8 s to 9 s
+tb_large_reset_reads      34, 136, 137  3 passed   10 s to 13 s
+tb_large_mem_unplaced     43, 44, 138   3 passed   7 s to 9 s
+tb_large_output_full      45, 139, 140  3 passed   7 s to 8 s
+========================= ============= ========== ==================
 
-The wall times are from a machine loaded about twice over. The twelve tests other than the three
-directed ones then ran at ten further seeds, 106 to 115, in the same way, and all 120 runs passed.
-Two of the runs at seeds 101 to 105 are now tests of their own. ``tb_large_full_region_seed101``
-puts its full regions in regions 4, 5 and 6 of the middle row among others, which seed 24 never
-picks, and ``tb_large_link_faults_seed103`` draws its CRC bit flips and its generated events from
-another seed.
+The build took 874 s of wall time and 1,091 s of CPU time, with the machine loaded about twice
+over. The 25 runs at seeds 116 to 140 took 294 s of wall time and 207 s of CPU time together, and
+all 45 runs finished 142 s after the build at four jobs. ``tb_large_commit_traffic`` is the
+longest run at every seed. The added runs have not been timed inside ``.ci/run``. There they share
+the cores with the other tests, so they should lengthen CI by well under the 294 s they take one
+after another.
+
+Before these lines were added, every large-build test was also run by hand at seeds 101 to 105
+(75 runs), and the twelve tests other than the three directed ones at seeds 106 to 115 (120 runs),
+calling the simulation binary directly with the arguments and the pass rule of
+``scripts/run_tests.py``. All of those runs passed. Two of them stay as tests.
+``tb_large_full_region_seed101`` puts its full regions in regions 4, 5 and 6 of the middle row
+among others, which seed 24 never picks, and ``tb_large_link_faults_seed103`` draws its CRC bit
+flips and its generated events from another seed.
 
 Recovery and load tests
 =======================
