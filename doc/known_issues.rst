@@ -10,13 +10,20 @@ without failing it.
 Failing tests
 =============
 
-The tests below come from a batch of 20 new seeds per small-build test (Verification, section
-Resets, clock phases and seeds), and fail in their testbench.
+Every test below fails in its testbench. The memory tests come from a batch of 20 new seeds per
+small-build test (Verification, section Resets, clock phases and seeds).
 
 * ``tb_mem_single_seed1011``, ``tb_mem_double_seed1011`` and ``tb_mem_middle_seed1011`` (source
   slot 16), and ``tb_mem_banks_seed1010`` and ``tb_mem_banks_seed1020`` (slot 19), fail in the
   testbench. Their generated event has no region with 8 candidates, which the candidate flip
   needs. Everything else in these runs passes.
+* ``tb_bc0_late_past`` and ``tb_bc0_late_past_skip`` fail in the side checks of the testbench's
+  source, which expect every frame sent intact to get the verdict good in the model and the
+  model's orbit ID to be the one the source sent. After a bc0 that comes half an orbit or more
+  late, neither holds, as the specification requires. These checks give all 4,158 and 4,151
+  failures of the two runs (seven per event of the orbit after the late bc0). With the side checks
+  told which slot starts run one orbit ahead, a trial build passed both tests, with every event
+  equal to the model and every check of the tests themselves met.
 
 Missed targets
 ==============
@@ -90,8 +97,8 @@ Known weaknesses
 * A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
   so the orbit number is incremented at both orbit starts and runs one above the upstream count.
   Every frame then has an ID error and no link qualifies until the next ``ocr_i``. This follows
-  the specification, and no top-level test covers it. The late bc0 itself is tested at 3 and at
-  19,601 clocks.
+  the specification. ``tb_bc0_late_past`` covers it at 19,602 and 26,000 clocks, and fails in the
+  testbench for now (see Failing tests). The late bc0 itself is tested at 3 and at 19,601 clocks.
 * The register-file macros' liberty views say nothing about a read and a write of one word on
   the same clock. Their simulation models return the old data there, as the RAM wrapper
   promises, but the real macros may not, and the buffers' scrub reads can meet a write this way.

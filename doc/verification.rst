@@ -359,6 +359,13 @@ tb_bc0_late_ocr       The same with an ``ocr_i`` pulse between the missed orbit 
 tb_bc0_late_far       The same with the bc0 19,601 clocks late, the latest that still counts
                       as the late bc0 of its orbit, so about 300 old-phase slots carry the
                       orbit ID of the missed orbit start.
+tb_bc0_late_past      The bc0 of the second orbit is 19,602 clocks late, half an orbit, so it
+                      is not the late bc0 of its orbit. The missed orbit start and the
+                      resynchronization on the bc0 both increment the orbit number, which
+                      then runs one above the source's count, until an ``ocr_i`` pulse in the
+                      middle of that orbit brings both back to 0 at the next orbit start.
+tb_bc0_late_past_skip The same with the bc0 26,000 clocks late, so the first new-phase slot
+                      would start 62 clocks after the last old-phase one and is skipped.
 tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
                       region, 72 over links 2 and 3, and a track on every word of links 0
                       and 1. Every event must be bit-exact.
@@ -372,10 +379,24 @@ tb_commit_after_reset Four core resets, each with a new link masked in the shado
                       after the restart show which bank they use.
 ===================== ===================================================================
 
-The recovery figures below were measured with ``make test TEST_FILTER='tb_re*'``. Each one is the
-number of slots against the target of 594. With ``QUAL_COUNT`` at 4 a link is delivered again in
-the fifth slot, and at 255 in the 256th, so even the largest qualification count stays well within
-one orbit.
+The two tests of a bc0 past half an orbit work out the timebase's orbit starts and numbers from
+the source's orbit plan and the ``ocr_i`` pulse, and check the trailer orbit ID of every event
+against them. Between the late bc0 and the orbit start after the ``ocr_i``, every event must carry
+one more than the source sent and the model must give the verdict id on every frame that arrived
+intact. ``LINK_STATE`` is read once in every slot of that orbit, between two verdicts, and must
+show every link ``HUNTING``, so a single good frame would be seen as ``QUALIFYING``. The error
+bits of every event are worked out from the link rules with these verdicts. Every event of that
+orbit must carry the resync bit and the missing bit of every link, each link must count one lock
+loss (in the old-phase slots without frames before the late bc0) and no id error, and
+``CORE_STATUS`` must show the resynchronization in progress until the links qualify again after
+the ``ocr_i``.
+
+The recovery figures below were measured with ``make test TEST_FILTER='tb_re*'``, and the last one
+with ``make test TEST_FILTER='tb_bc0_late_past*'``. Each one is the number of slots against the
+target of 594. With ``QUAL_COUNT`` at 4 a link is delivered again in the fifth slot, and at 255 in
+the 256th, so even the largest qualification count stays well within one orbit. After the
+``ocr_i`` it takes one slot more, because the last slot before the orbit start still gets the
+verdict id and does not count towards the qualification.
 
 ===================== ========================================== =======
 test                  recovery                                   slots
@@ -387,6 +408,8 @@ tb_recover_bx_slip    link 0 after the crossing ID slip          5
 tb_recover_orbit_slip link 3 after the orbit ID slip             5
 tb_resync_ctrl        all links after ``CTRL.RESYNC``            5
 tb_resync_bc0_error   all links after the misplaced bc0          5
+tb_bc0_late_past      all links after the orbit start that       6
+                      follows ``ocr_i``
 ===================== ========================================== =======
 
 Resets, clock phases and seeds

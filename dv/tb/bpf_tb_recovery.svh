@@ -3,8 +3,9 @@
 // Target of the recovery tests: realigned within one orbit
 localparam int RECOVERY_SLOTS = SLOTS_PER_ORBIT;
 
-// Model delivery of each link, by source slot index * 16 + link
+// Model delivery and verdict of each link, by source slot index * 16 + link
 bit model_delivered[longint];
+int model_verdict[longint];
 
 function automatic void recovery_popped(expected_event e, source_slot s);
   if (s == null) return;
@@ -14,6 +15,7 @@ function automatic void recovery_popped(expected_event e, source_slot s);
     int delivered;
     bpf_model_event_link(link, verdict, state, delivered);
     model_delivered[longint'(s.index)*16+link] = delivered != 0;
+    model_verdict[longint'(s.index)*16+link]   = verdict;
   end
 endfunction
 
@@ -520,6 +522,373 @@ function automatic void check_source_orbits();
   $display("orbit IDs: %0d events checked against the source's bc0 count", checked);
 endfunction
 
+// Late bc0 past half an orbit. The bc0 of orbit 1 comes 19,602 clocks or more after the orbit
+// start that missed it, so both orbit starts count and the expected orbit ID runs one above the
+// source's count until an ocr_i pulse zeroes both.
+
+typedef struct {
+  longint start;
+  int number;
+} orbit_start_t;
+
+function automatic bit ocr_between(longint from, longint to);
+  foreach (ocr_at[t]) if (t > from && t <= to) return 1;
+  return 0;
+endfunction
+
+// Orbit starts of the timebase and their numbers, from the orbit plan. A plan entry later than
+// its due start leaves a start without bc0, and the bc0 then resynchronizes. That second start
+// keeps the number only when it is less than half an orbit after the first.
+function automatic void timebase_starts(output orbit_start_t starts[$]);
+  starts.delete();
+  foreach (orbit_plan[e]) begin
+    longint due;
+    orbit_start_t previous;
+    orbit_start_t next;
+    if (e == 0) begin
+      starts.push_back('{orbit_plan[0].start, 0});
+      continue;
+    end
+    previous = starts[$];
+    due = previous.start + ORBIT_CLOCKS;
+    if (orbit_plan[e].start > due) begin
+      next.start  = due;
+      next.number = ocr_between(previous.start, due) ? 0 : (previous.number + 1) & 24'hFFFFFF;
+      starts.push_back(next);
+      previous = next;
+    end
+    next.start = orbit_plan[e].start;
+    if (ocr_between(previous.start, next.start)) next.number = 0;
+    else if (next.start > previous.start && next.start - previous.start < ORBIT_CLOCKS / 2)
+      next.number = previous.number;
+    else next.number = (previous.number + 1) & 24'hFFFFFF;
+    starts.push_back(next);
+  end
+endfunction
+
+function automatic int timebase_orbit(const ref orbit_start_t starts[$], longint start);
+  int number;
+  number = -1;
+  foreach (starts[i]) if (starts[i].start <= start) number = starts[i].number;
+  return number;
+endfunction
+
+// Every link's error bits and the resync bit of every event, from what the source sent and the
+// timebase's orbit numbers. Resynchronizations are performed at `resyncs`, and a clean frame
+// whose orbit ID is not the expected one gets the verdict id.
+function automatic void past_error_bits(
+    const ref orbit_start_t starts[$], input longint resyncs[$], int qual_count, int err_limit,
+    output longint unsigned bits[$], output int lost[16], output int id_frames);
+  state_e state[16];
+  int run[16];
+  longint resync_from[$];
+  longint resync_to[$];
+  int next_resync;
+  int qual = qual_count == 0 ? 1 : qual_count;
+  int limit = err_limit == 0 ? 1 : err_limit;
+  bits.delete();
+  id_frames   = 0;
+  next_resync = 0;
+  foreach (lost[l]) lost[l] = 0;
+  foreach (state[l]) begin
+    state[l] = STATE_HUNTING;
+    run[l]   = 0;
+  end
+
+  // Verdicts in slot order
+  foreach (sb.seen[i]) begin
+    seen_event e;
+    source_slot s;
+    longint verdict_at;
+    longint unsigned word;
+    bit all_active;
+    e = sb.seen[i];
+    word = 0;
+    if (!e.matched) begin
+      bits.push_back(word);
+      continue;
+    end
+    s = source_of(e);
+    verdict_at = e.start + DESKEW;
+    while (next_resync < resyncs.size() && resyncs[next_resync] < verdict_at) begin
+      foreach (state[l]) begin
+        if (state[l] inside {STATE_QUALIFYING, STATE_ACTIVE}) state[l] = STATE_HUNTING;
+      end
+      resync_from.push_back(resyncs[next_resync]);
+      resync_to.push_back(-1);
+      next_resync++;
+    end
+    all_active = 1;
+    for (int link = 0; link < NL; link++) begin
+      verdict_e verdict;
+      verdict = s == null ? VERDICT_MISSING : source_verdict(s, link);
+      if (verdict == VERDICT_GOOD && s.orbit != timebase_orbit(starts, e.start)) begin
+        verdict = VERDICT_ID;
+        id_frames++;
+      end
+      if (!link_is_up(link, verdict_at)) begin
+        word[ERR_MISSING+link] = 1;
+        state[link] = STATE_DOWN;
+        all_active = 0;
+        continue;
+      end
+      if (state[link] != STATE_ACTIVE) word[ERR_MISSING+link] = 1;
+      else if (verdict == VERDICT_MISSING) word[ERR_MISSING+link] = 1;
+      else if (verdict == VERDICT_CRC) word[ERR_CRC+link] = 1;
+      else if (verdict == VERDICT_ID) word[ERR_ID+link] = 1;
+
+      case (state[link])
+        STATE_DOWN: state[link] = STATE_HUNTING;
+        STATE_HUNTING, STATE_QUALIFYING: begin
+          if (verdict != VERDICT_GOOD) begin
+            state[link] = STATE_HUNTING;
+          end else begin
+            run[link]   = state[link] == STATE_HUNTING ? 1 : run[link] + 1;
+            state[link] = run[link] >= qual ? STATE_ACTIVE : STATE_QUALIFYING;
+            if (state[link] == STATE_ACTIVE) run[link] = 0;
+          end
+        end
+        default: begin
+          if (verdict == VERDICT_GOOD) begin
+            run[link] = 0;
+          end else begin
+            run[link]++;
+            if (run[link] >= limit) begin
+              state[link] = STATE_HUNTING;
+              run[link]   = 0;
+              lost[link]++;
+            end
+          end
+        end
+      endcase
+      if (state[link] != STATE_ACTIVE) all_active = 0;
+    end
+    if (all_active && resync_to.size() > 0 && resync_to[$] < 0) resync_to[$] = verdict_at;
+    bits.push_back(word);
+  end
+
+  // A slot started during a resynchronization carries the resync bit
+  foreach (sb.seen[i]) begin
+    if (!sb.seen[i].matched) continue;
+    foreach (resync_from[r]) begin
+      if (sb.seen[i].start >= resync_from[r] &&
+          (resync_to[r] < 0 || sb.seen[i].start < resync_to[r])) begin
+        bits[i][ERR_RESYNC] = 1;
+      end
+    end
+  end
+endfunction
+
+task automatic expect_all_links(input longint at, input state_e want);
+  int unsigned value;
+  bit error;
+  wait_clock(at);
+  apb_read(REG_LINK_STATE, value, error);
+  for (int link = 0; link < NL; link++) begin
+    if (error || value[2*link+:2] != 2'(want)) begin
+      fail($sformatf(
+           "clock %0d: link %0d state %0d, expected %s", at, link, value[2*link+:2], want.name()));
+    end
+  end
+endtask
+
+task automatic expect_resync_status(input longint at, input bit want);
+  int unsigned value;
+  bit error;
+  wait_clock(at);
+  apb_read(REG_CORE_STATUS, value, error);
+  if (error || value[2] != want) begin
+    fail($sformatf("clock %0d: CORE_STATUS %08h, resync in progress expected %0d", at, value, want
+         ));
+  end
+endtask
+
+task automatic test_bc0_late_past();
+  tb_config cfg;
+  int delay;
+  longint missed;
+  longint resync_at;
+  longint ocr_clock;
+  longint recover_at;
+  longint resyncs[$];
+  longint previous_start;
+  orbit_start_t starts[$];
+  longint unsigned bits[$];
+  int lost[16];
+  int id_frames;
+  int skips;
+  int skipped;
+  int ahead;
+  int flagged;
+  int realigned;
+  int verdicts;
+  int polls;
+  int id_count;
+  if (!$value$plusargs("late=%d", delay)) delay = ORBIT_CLOCKS / 2;
+  if (delay < ORBIT_CLOCKS / 2 || delay >= ORBIT_CLOCKS) begin
+    fail($sformatf("+late=%0d is not past half an orbit and within one orbit", delay));
+  end
+  cfg = new();
+  bpf_gen_set("pileup_x10", 20);
+  standard_start(cfg, 3);
+
+  // bc0 of orbit 1 late, ocr in the middle of orbit 1
+  missed = orbit_plan[1].start;
+  shift_orbits(1, delay);
+  resync_at = orbit_plan[1].start;
+  recover_at = orbit_plan[2].start;
+  ocr_clock = resync_at + ORBIT_CLOCKS / 2 + 33;
+  ocr_at[ocr_clock] = 1;
+  renumber_orbits();
+  timebase_starts(starts);
+  resyncs.push_back(first_bc0);
+  resyncs.push_back(resync_at);
+  $display("late bc0 %0d clocks after the missed orbit start at %0d, ocr at %0d", delay, missed,
+           ocr_clock);
+  foreach (starts[i])
+    $display("timebase orbit start at %0d, number %0d", starts[i].start, starts[i].number);
+
+  // No link qualifies between the late bc0 and the orbit start after the ocr. Each read falls
+  // between two verdicts, so a single good frame would show as QUALIFYING.
+  polls = 0;
+  for (
+      longint t = resync_at + src_frame_offset + SLOT_CLOCKS; t < recover_at; t += SLOT_CLOCKS
+  ) begin
+    expect_all_links(t + 10, STATE_HUNTING);
+    if (cycle >= t + DESKEW)
+      fail($sformatf("LINK_STATE read of the slot at %0d ends at %0d", t, cycle));
+    if (polls == 10) expect_resync_status(t + 30, 1);
+    polls++;
+  end
+  expect_resync_status(recover_at - 30, 1);
+  expect_all_links(recover_at + src_frame_offset + (cfg.qual_count + 1) * SLOT_CLOCKS + 40,
+                   STATE_ACTIVE);
+  expect_resync_status(recover_at + src_frame_offset + (cfg.qual_count + 2) * SLOT_CLOCKS, 0);
+
+  min_events = 1000;
+  max_cycles = recover_at + 15000;
+  finish_checks_at(recover_at + (cfg.qual_count + 20) * SLOT_CLOCKS + DESKEW + LATENCY + OUT_WORDS);
+
+  // Trailer orbit IDs against the timebase rules, and one above the source between the late bc0
+  // and the orbit start after the ocr
+  ahead = 0;
+  foreach (sb.seen[i]) begin
+    seen_event e;
+    source_slot s;
+    int want;
+    e = sb.seen[i];
+    if (!e.matched) continue;
+    want = timebase_orbit(starts, e.start);
+    for (int l = 0; l < 2; l++) begin
+      if (int'(e.words[l][65][7:0]) != (want & 255)) begin
+        fail($sformatf(
+             "slot %0d starting at %0d: link %0d trailer orbit %0d, timebase rules give %0d",
+             e.slot,
+             e.start,
+             l,
+             e.words[l][65][7:0],
+             want
+             ));
+      end
+    end
+    s = source_of(e);
+    if (s == null || e.start < resync_at || e.start >= recover_at) continue;
+    if (want != ((s.orbit + 1) & 24'hFFFFFF)) begin
+      fail($sformatf("slot start %0d: orbit %0d expected, source count %0d", e.start, want, s.orbit
+           ));
+    end
+    ahead++;
+  end
+  if (ahead < SLOTS_PER_ORBIT - 2)
+    fail($sformatf("only %0d events ran ahead of the source", ahead));
+
+  // Model verdict id on every clean frame of orbit 1
+  verdicts = 0;
+  foreach (sb.seen[i]) begin
+    source_slot s;
+    s = source_of(sb.seen[i]);
+    if (s == null || sb.seen[i].start < resync_at || sb.seen[i].start >= recover_at) continue;
+    for (int link = 0; link < NL; link++) begin
+      longint key;
+      int verdict;
+      key = longint'(s.index) * 16 + link;
+      if (source_verdict(s, link) != VERDICT_GOOD) continue;
+      verdict = model_verdict.exists(key) ? model_verdict[key] : -1;
+      if (verdict != int'(VERDICT_ID)) begin
+        fail($sformatf(
+             "source slot %0d link %0d: model verdict %0d, expected id", s.index, link, verdict));
+      end
+      verdicts++;
+    end
+  end
+
+  // Error bits of every event against the link rules
+  past_error_bits(starts, resyncs, cfg.qual_count, cfg.err_limit, bits, lost, id_frames);
+  flagged   = 0;
+  realigned = -1;
+  foreach (sb.seen[i]) begin
+    seen_event e;
+    word_t want;
+    word_t got;
+    e = sb.seen[i];
+    if (!e.matched) continue;
+    got = e.error_word();
+    want = bits[i];
+    got[63:59] = 0;
+    got[57:48] = 0;
+    if (got != want) begin
+      fail($sformatf(
+           "slot %0d starting at %0d: error word %016h, the link rules give %016h",
+           e.slot,
+           e.start,
+           e.error_word(),
+           want
+           ));
+    end
+    if (e.start >= resync_at && e.start < recover_at && got[ERR_RESYNC] &&
+        got[ERR_MISSING+:NL] == {NL{1'b1}}) begin
+      flagged++;
+    end
+    if (realigned < 0 && e.start >= recover_at && exact(e)) begin
+      realigned = int'((e.start - recover_at) / SLOT_CLOCKS) + 1;
+    end
+  end
+  if (flagged != ahead)
+    fail($sformatf("%0d of %0d events ahead of the source flagged", flagged, ahead));
+  if (id_frames != verdicts)
+    fail($sformatf("%0d id frames in the link rules, %0d in the model", id_frames, verdicts));
+
+  // Skip at the late bc0 when the new slot 0 follows an old slot start within 66 clocks
+  previous_start = -1;
+  for (longint t = missed + src_frame_offset; t < resync_at; t += SLOT_CLOCKS) previous_start = t;
+  skips   = resync_at + src_frame_offset - previous_start < SLOT_CLOCKS ? 1 : 0;
+  skipped = 0;
+  foreach (sb.seen[i]) skipped += sb.seen[i].error_word() [ERR_SKIPPED];
+  if (skipped != skips)
+    fail($sformatf("%0d events carry the skipped bit, expected %0d", skipped, skips));
+
+  // Id and lock-lost counters
+  expect_counter(REG_RESYNCS, 2);
+  expect_counter(REG_SKIPPED, skips);
+  for (int link = 0; link < NL; link++) begin
+    id_count = 0;
+    foreach (bits[i]) id_count += int'(bits[i][ERR_ID+link]);
+    expect_counter(REG_LINK_COUNT + 16 * link + 4, id_count);
+    expect_counter(REG_LINK_COUNT + 16 * link + 12, lost[link]);
+  end
+
+  if (realigned < 0 || realigned > RECOVERY_SLOTS) begin
+    fail($sformatf(
+         "output not realigned within %0d slots of the orbit start after the ocr", RECOVERY_SLOTS));
+  end
+  $display(
+      "late bc0 past half an orbit: %0d events one orbit ahead of the source, %0d flagged resync with every link missing, %0d clean frames with verdict id in the model",
+      ahead, flagged, verdicts);
+  $display(
+      "recovery: ocr_i, bit-exact again %0d slots after the orbit start that follows it (target %0d)",
+      realigned, RECOVERY_SLOTS);
+endtask
+
 task automatic run_recovery(output bit found);
   found = 1;
   case (test_name)
@@ -532,6 +901,7 @@ task automatic run_recovery(output bit found);
     "tb_resync_bc0_error": test_resync(1);
     "tb_load_hadronic": test_load_hadronic();
     "tb_bc0_late_far": test_bc0_shift(ORBIT_CLOCKS / 2 - 1);
+    "tb_bc0_late_past": test_bc0_late_past();
     default: found = 0;
   endcase
 endtask
