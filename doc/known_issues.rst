@@ -21,7 +21,8 @@ small-build test (Verification, section Resets, clock phases and seeds).
   source, which expect every frame sent intact to get the verdict good in the model and the
   model's orbit ID to be the one the source sent. After a bc0 that comes half an orbit or more
   late, neither holds, as the specification requires. These checks give all 4,158 and 4,151
-  failures of the two runs (seven per event of the orbit after the late bc0). With the side checks
+  failures of the two runs (seven per event of the orbit after the late bc0) in
+  ``make test TEST_FILTER='tb_bc0_late_past*'``. With the side checks
   told which slot starts run one orbit ahead, a trial build passed both tests, with every event
   equal to the model and every check of the tests themselves met.
 
