@@ -389,7 +389,9 @@ bits of every event are worked out from the link rules with these verdicts. Ever
 orbit must carry the resync bit and the missing bit of every link, each link must count one lock
 loss (in the old-phase slots without frames before the late bc0) and no id error, and
 ``CORE_STATUS`` must show the resynchronization in progress until the links qualify again after
-the ``ocr_i``.
+the ``ocr_i``. In a trial with the test's own rule changed to take a bc0 exactly half an orbit
+late as a late bc0, ``tb_bc0_late_past`` failed on the trailer orbit ID of every event of that
+orbit.
 
 The recovery figures below were measured with ``make test TEST_FILTER='tb_re*'``, and the last one
 with ``make test TEST_FILTER='tb_bc0_late_past*'``. Each one is the number of slots against the
