@@ -59,15 +59,15 @@ Known weaknesses
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
   error, because either counts it once.
-* The large-build tests at the top level run at one seed each, two for the generated occupancy and
-  edge events.
+* The large-build tests at the top level run at three seeds each in ``make test``. Seeds 101 to
+  115 were run by hand as well and passed, but only two of those runs are tests.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
   so the orbit number is incremented at both orbit starts and runs one above the upstream count.
   Every frame then has an ID error and no link qualifies until the next ``ocr_i``. This follows
-  the specification, and no top-level test covers it. The late bc0 itself is tested at 3 and at
-  19,601 clocks.
+  the specification. ``tb_bc0_late_past`` covers it at 19,602 and 26,000 clocks. The late bc0
+  itself is tested at 3 and at 19,601 clocks.
 * The macro tiling of the RAM wrapper has no ``flip_bit`` hook, so memory errors are injected
   only on the behavioural RAM model that every test but the tiling test uses.
 * The timebase reads each link's state on the pins' clock from ``link_state_now_o`` of

@@ -251,17 +251,17 @@ end. Several tests also place objects themselves and check a result that they co
 specification, without the model. In those directed events the testbench applies the region
 store rules (capacity per kind, core copies before halo copies, eviction of the newest halo copy)
 to every one of the nine regions and checks the overflow bits of the error word against them.
+Every test runs at three seeds at least (see Seeds of the large-build tests below).
 
 ========================= ===========================================================================
 test                      what it checks
 ========================= ===========================================================================
 tb_large_smoke            generated events at 30 pile-up vertices per event
 tb_large_occupancy        empty events and 0 to 140 pile-up vertices with 2 to 16 jets, at least one
-                          event with a region over capacity and one with 64 candidates or more, at
-                          two seeds
+                          event with a region over capacity and one with 64 candidates or more
 tb_large_edges            the generator's edge mode: objects on both sides of every eta and phi edge
                           of the grid and of every halo, the phi seam, raw phi values outside -720 to
-                          719, and links across the seam, at two seeds
+                          719, and links across the seam
 tb_large_corners          36 directed events: tracks at every eta value next to a row or halo edge
                           (18 values) times every phi value next to a core or halo edge of the three
                           sectors and at the seam (44 values), so every corner of the grid is hit,
@@ -303,8 +303,9 @@ and the regionizer. Its build line has Verilator split the C++ into files of abo
 in 24 groups and compile the groups on four jobs, with the usual optimisation (``-Os``) on the
 fast path. Three such builds took 912 s to 984 s of CPU time (user and system) and 1,106 s to
 1,236 s of wall time, on the 8-core machine while other builds kept it loaded two to four times
-over (``make test``). Each large-build test then runs in under a minute, the commit test in
-about 50 s and the others in under 10 s.
+over (``make test``), and a fourth took 1,091 s of CPU time and 874 s of wall time. Each
+large-build test then runs in under a minute, the commit test in 38 s to 52 s and the others in
+5 s to 13 s.
 
 Full output events
 ------------------
@@ -340,40 +341,48 @@ large testbench with user coverage (Coverage).
 Seeds of the large-build tests
 ------------------------------
 
-Most large-build tests run at one seed, and ``tb_large_occupancy``, ``tb_large_edges`` and
-``tb_large_mem_unplaced`` at two. We ran every large-build test at five more seeds, 101 to 105, with
-``+verilator+seed`` set to the same value. All 75 runs used one build of ``tb_large`` and ran its
-simulation binary directly, with the arguments and the pass rule of ``scripts/run_tests.py``. The
-seed draws the generated events, the bit flips and the random initial state. The directed events of
+Every large-build test runs at three seeds in ``make test``. The first line of each test keeps its
+original seed, and the others are named after their seed (for example ``tb_large_smoke_seed116``).
+The seed draws the generated events, the bit flips and, through
+``+verilator+seed`` set to the same value, the random initial state. The directed events of
 ``tb_large_corners``, ``tb_large_full_halo`` and ``tb_large_clamp_chain`` do not depend on it, but
-their other slots do.
+their other slots do. The seeds 116 to 140 were new when they were added, one per test line. The
+results below are from one build of ``tb_large`` (``make test TEST_FILTER='tb_large_*'
+JOBS=4``), with the wall time of each simulation as Verilator reports it.
 
-========================= ========== ==================
-test                      result     wall time per run
-========================= ========== ==================
-tb_large_smoke            5 passed   7 s to 11 s
-tb_large_occupancy        5 passed   8 s to 12 s
-tb_large_edges            5 passed   6 s to 9 s
-tb_large_corners          5 passed   12 s to 15 s
-tb_large_full_region      5 passed   6 s to 7 s
-tb_large_full_halo        5 passed   13 s to 15 s
-tb_large_clamp_chain      5 passed   9 s to 16 s
-tb_large_link_faults      5 passed   7 s to 11 s
-tb_large_skew_sweep       5 passed   8 s to 10 s
-tb_large_commit_traffic   5 passed   58 s to 76 s
-tb_large_core_reset       5 passed   8 s to 15 s
-tb_large_apb_reset        5 passed   6 s to 11 s
-tb_large_reset_reads      5 passed   15 s to 18 s
-tb_large_mem_unplaced     5 passed   9 s to 12 s
-tb_large_output_full      5 passed   9 s to 10 s
-========================= ========== ==================
+========================= ============= ========== ==================
+test                      seeds         result     wall time per run
+========================= ============= ========== ==================
+tb_large_smoke            20, 116, 117  3 passed   7 s to 8 s
+tb_large_occupancy        21, 32, 118   3 passed   7 s to 8 s
+tb_large_edges            22, 33, 119   3 passed   6 s to 9 s
+tb_large_corners          23, 120, 121  3 passed   8 s to 9 s
+tb_large_full_region      24, 101, 122  3 passed   6 s to 8 s
+tb_large_full_halo        25, 123, 124  3 passed   7 s to 8 s
+tb_large_clamp_chain      26, 125, 126  3 passed   5 s to 8 s
+tb_large_link_faults      27, 103, 127  3 passed   8 s to 10 s
+tb_large_skew_sweep       28, 128, 129  3 passed   8 s to 10 s
+tb_large_commit_traffic   29, 130, 131  3 passed   38 s to 52 s
+tb_large_core_reset       30, 132, 133  3 passed   11 s to 12 s
+tb_large_apb_reset        31, 134, 135  3 passed   8 s to 9 s
+tb_large_reset_reads      34, 136, 137  3 passed   10 s to 13 s
+tb_large_mem_unplaced     43, 44, 138   3 passed   7 s to 9 s
+tb_large_output_full      45, 139, 140  3 passed   7 s to 8 s
+========================= ============= ========== ==================
 
-The wall times are from a machine loaded about twice over. The twelve tests other than the three
-directed ones then ran at ten further seeds, 106 to 115, in the same way, and all 120 runs passed.
-Two of the runs at seeds 101 to 105 are now tests of their own. ``tb_large_full_region_seed101``
-puts its full regions in regions 4, 5 and 6 of the middle row among others, which seed 24 never
-picks, and ``tb_large_link_faults_seed103`` draws its CRC bit flips and its generated events from
-another seed.
+The build took 874 s of wall time and 1,091 s of CPU time, with the machine loaded about twice
+over. The 25 runs at seeds 116 to 140 took 294 s of wall time and 207 s of CPU time together, and
+all 45 runs finished 142 s after the build at four jobs. ``tb_large_commit_traffic`` is the
+longest run at every seed. The added runs have not been timed inside ``.ci/run``, where they
+share the cores with the other tests.
+
+Before these lines were added, every large-build test was also run by hand at seeds 101 to 105
+(75 runs), and the twelve tests other than the three directed ones at seeds 106 to 115 (120 runs),
+calling the simulation binary directly with the arguments and the pass rule of
+``scripts/run_tests.py``. All of those runs passed. Two of them stay as tests.
+``tb_large_full_region_seed101`` puts its full regions in regions 4, 5 and 6 of the middle row
+among others, which seed 24 never picks, and ``tb_large_link_faults_seed103`` draws its CRC bit
+flips and its generated events from another seed.
 
 Recovery and load tests
 =======================
@@ -416,6 +425,13 @@ tb_bc0_late_ocr       The same with an ``ocr_i`` pulse between the missed orbit 
 tb_bc0_late_far       The same with the bc0 19,601 clocks late, the latest that still counts
                       as the late bc0 of its orbit, so about 300 old-phase slots carry the
                       orbit ID of the missed orbit start.
+tb_bc0_late_past      The bc0 of the second orbit is 19,602 clocks late, half an orbit, so it
+                      is not the late bc0 of its orbit. The missed orbit start and the
+                      resynchronization on the bc0 both increment the orbit number, which
+                      then runs one above the source's count, until an ``ocr_i`` pulse in the
+                      middle of that orbit brings both back to 0 at the next orbit start.
+tb_bc0_late_past_skip The same with the bc0 26,000 clocks late, so the first new-phase slot
+                      would start 62 clocks after the last old-phase one and is skipped.
 tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
                       region, 72 over links 2 and 3, and a track on every word of links 0
                       and 1. Every event must be bit-exact.
@@ -429,10 +445,26 @@ tb_commit_after_reset Four core resets, each with a new link masked in the shado
                       after the restart show which bank they use.
 ===================== ===================================================================
 
-The recovery figures below were measured with ``make test TEST_FILTER='tb_re*'``. Each one is the
-number of slots against the target of 594. With ``QUAL_COUNT`` at 4 a link is delivered again in
-the fifth slot, and at 255 in the 256th, so even the largest qualification count stays well within
-one orbit.
+The two tests of a bc0 past half an orbit work out the timebase's orbit starts and numbers from
+the source's orbit plan and the ``ocr_i`` pulse, and check the trailer orbit ID of every event
+against them. Between the late bc0 and the orbit start after the ``ocr_i``, every event must carry
+one more than the source sent and the model must give the verdict id on every frame that arrived
+intact. ``LINK_STATE`` is read once in every slot of that orbit, between two verdicts, and must
+show every link ``HUNTING``, so a single good frame would be seen as ``QUALIFYING``. The error
+bits of every event are worked out from the link rules with these verdicts. Every event of that
+orbit must carry the resync bit and the missing bit of every link, each link must count one lock
+loss (in the old-phase slots without frames before the late bc0) and no id error, and
+``CORE_STATUS`` must show the resynchronization in progress until the links qualify again after
+the ``ocr_i``. In a trial with the test's own rule changed to take a bc0 exactly half an orbit
+late as a late bc0, ``tb_bc0_late_past`` failed on the trailer orbit ID of every event of that
+orbit.
+
+The recovery figures below were measured with ``make test TEST_FILTER='tb_re*'``, and the last one
+with ``make test TEST_FILTER='tb_bc0_late_past*'``. Each one is the number of slots against the
+target of 594. With ``QUAL_COUNT`` at 4 a link is delivered again in the fifth slot, and at 255 in
+the 256th, so even the largest qualification count stays well within one orbit. After the
+``ocr_i`` it takes one slot more, because the last slot before the orbit start still gets the
+verdict id and does not count towards the qualification.
 
 ===================== ========================================== =======
 test                  recovery                                   slots
@@ -444,6 +476,8 @@ tb_recover_bx_slip    link 0 after the crossing ID slip          5
 tb_recover_orbit_slip link 3 after the orbit ID slip             5
 tb_resync_ctrl        all links after ``CTRL.RESYNC``            5
 tb_resync_bc0_error   all links after the misplaced bc0          5
+tb_bc0_late_past      all links after the orbit start that       6
+                      follows ``ocr_i``
 ===================== ========================================== =======
 
 Resets, clock phases and seeds

@@ -105,6 +105,8 @@ module bpf_tb;
   orbit_t orbit_plan[$];
   bit bc0_extra[longint];
   bit ocr_at[longint];
+  // Orbit IDs that the timebase expects above the source's count, by slot start
+  int orbit_ahead[longint];
 
   // Source slot state
   longint first_bc0 = -1;
@@ -390,13 +392,15 @@ module bpf_tb;
     int delivered[16];
     int objects;
     int next_object;
+    int ahead;
 
     foreach (truncated[r, k]) truncated[r][k] = 0;
     s = src_by_start.exists(e.start) ? src_by_start[e.start] : null;
+    ahead = orbit_ahead.exists(e.start) ? orbit_ahead[e.start] : 0;
 
     for (int link = 0; link < NL; link++) begin
       bpf_model_event_link(link, verdict[link], state[link], delivered[link]);
-      if (s != null && s.clean[link] && verdict[link] != 3) begin
+      if (s != null && s.clean[link] && verdict[link] != (ahead != 0 ? 2 : 3)) begin
         side_errors++;
         fail($sformatf(
              "slot %0d link %0d: clean on-time frame got verdict %0d in the model",
@@ -406,7 +410,7 @@ module bpf_tb;
              ));
       end
     end
-    if (s != null && (s.crossing != e.crossing || s.orbit != e.orbit)) begin
+    if (s != null && (s.crossing != e.crossing || ((s.orbit + ahead) & 24'hFFFFFF) != e.orbit)) begin
       side_errors++;
       fail($sformatf(
            "slot start %0d: model tag crossing %0d orbit %0d, source sent %0d %0d",
