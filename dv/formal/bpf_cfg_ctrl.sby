@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 40
+mode prove
+depth 8
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS -I . bpf_pkg.sv bpf_sync_2ff.sv bpf_cfg_ctrl.sv bpf_cfg_ctrl_formal.sv --top bpf_cfg_ctrl_formal

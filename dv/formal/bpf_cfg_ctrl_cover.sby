@@ -1,12 +1,12 @@
 [options]
 mode cover
-depth 40
+depth 50
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . bpf_pkg.sv bpf_sync_2ff.sv bpf_cfg_ctrl.sv bpf_cfg_ctrl_formal.sv --top bpf_cfg_ctrl_formal
+read_slang -D FORMAL -D SYNTHESIS -I . -G FLIP_GUARD=24 bpf_pkg.sv bpf_sync_2ff.sv bpf_cfg_ctrl.sv bpf_cfg_ctrl_formal.sv --top bpf_cfg_ctrl_formal
 prep -top bpf_cfg_ctrl_formal
 
 [files]

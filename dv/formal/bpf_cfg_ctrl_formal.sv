@@ -4,17 +4,21 @@
 
 module bpf_cfg_ctrl_formal
   import bpf_pkg::*;
-(
+#(
+    parameter int unsigned FLIP_GUARD = 640
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic [31:0] stim_i,
     output logic [31:0] checks_o
 );
 
-  localparam int unsigned FlipGuard = 640;
+  localparam int unsigned FlipGuard = FLIP_GUARD;
+  localparam int unsigned GuardW = $clog2(FlipGuard + 1);
   localparam int unsigned Settle = 8;
 
   typedef logic [1:0] tag_t;
+  typedef logic [GuardW-1:0] guard_t;
 
   function automatic bpf_cfg_t with_tag(input tag_t tag);
     bpf_cfg_t cfg;
@@ -95,7 +99,9 @@ module bpf_cfg_ctrl_formal
     end
   end
 
-  bpf_cfg_ctrl u_ctrl (
+  bpf_cfg_ctrl #(
+      .FLIP_GUARD(FLIP_GUARD)
+  ) u_ctrl (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .apb_rst_ni    (1'b1),
@@ -116,24 +122,33 @@ module bpf_cfg_ctrl_formal
       .abort_apb_o   (abort_apb)
   );
 
-  // Bank writes of the current request, flips and the clocks between them
+  // Bank writes of the current request, flips, the clocks between them and copies held by the guard
   logic     [1:0] writes_q;
   logic           ack_q;
   logic           epoch_q;
   logic           pending_q;
-  logic     [9:0] since_flip_q;
+  guard_t         since_flip_q;
   bpf_cfg_t [1:0] cfg_q;
   logic           past_valid_q;
+  logic           held_q;
+  logic           guard_open_q;
+  logic           early_write_q;
+  logic           flip;
+
+  assign flip = epoch != u_ctrl.epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      writes_q     <= '0;
-      ack_q        <= 1'b0;
-      epoch_q      <= 1'b0;
-      pending_q    <= 1'b0;
-      since_flip_q <= 10'(FlipGuard);
-      cfg_q        <= {CFG_RESET, CFG_RESET};
-      past_valid_q <= 1'b0;
+      writes_q      <= '0;
+      ack_q         <= 1'b0;
+      epoch_q       <= 1'b0;
+      pending_q     <= 1'b0;
+      since_flip_q  <= guard_t'(FlipGuard);
+      cfg_q         <= {CFG_RESET, CFG_RESET};
+      past_valid_q  <= 1'b0;
+      held_q        <= 1'b0;
+      guard_open_q  <= 1'b1;
+      early_write_q <= 1'b0;
     end else begin
       past_valid_q <= 1'b1;
       ack_q        <= ack;
@@ -150,9 +165,21 @@ module bpf_cfg_ctrl_formal
         pending_q <= 1'b0;
       end
       if (orbit_start && pending_q) begin
-        since_flip_q <= 10'd1;
-      end else if (since_flip_q != 10'(FlipGuard)) begin
+        since_flip_q <= guard_t'(1);
+      end else if (since_flip_q != guard_t'(FlipGuard)) begin
         since_flip_q <= since_flip_q + 1'b1;
+      end
+
+      guard_open_q <= since_flip_q == guard_t'(FlipGuard);
+      if (u_ctrl.write || u_ctrl.state_q == 2'd0) begin
+        held_q <= 1'b0;
+      end else if (u_ctrl.state_q == 2'd2 && !u_ctrl.guard_ok) begin
+        held_q <= 1'b1;
+      end
+      if (u_ctrl.write && held_q && !guard_open_q) begin
+        early_write_q <= 1'b1;
+      end else if (flip) begin
+        early_write_q <= 1'b0;
       end
     end
   end
@@ -176,9 +203,16 @@ module bpf_cfg_ctrl_formal
   assign active_kept = cfg[u_ctrl.epoch_q] == cfg_q[u_ctrl.epoch_q] || !past_valid_q;
   assign written_bank_ok = cfg[!u_ctrl.epoch_q] == with_tag(tag_q);
 
-  // The copy states COPY_WAIT and COPY_ACK are the two with the top bit set
+  // Copy states by their encoding in the unit, COPY_IDLE to COPY_ACK as 0 to 3
+  logic copy_idle;
+  logic copy_busy;
   logic staged;
+  logic copy_done;
+
+  assign copy_idle = u_ctrl.state_q == 2'd0;
+  assign copy_busy = u_ctrl.state_q == 2'd1 || u_ctrl.state_q == 2'd2;
   assign staged = u_ctrl.state_q[1];
+  assign copy_done = u_ctrl.state_q == 2'd3;
 
 `ifdef FORMAL
   logic started = 1'b0;
@@ -196,7 +230,7 @@ module bpf_cfg_ctrl_formal
   ActiveBankKept :
   assert property (@(posedge clk_i) !rst_ni || u_ctrl.epoch_q != epoch_q || active_kept);
   WriteAfterGuard :
-  assert property (@(posedge clk_i) !rst_ni || !u_ctrl.write || since_flip_q == 10'(FlipGuard));
+  assert property (@(posedge clk_i) !rst_ni || !u_ctrl.write || since_flip_q == guard_t'(FlipGuard));
   FlipOnlyPending :
   assert property (@(posedge clk_i) !rst_ni || epoch == u_ctrl.epoch_q || pending_q);
   NoWriteDuringNotice :
@@ -210,12 +244,34 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) !rst_ni || u_ctrl.flip_pending_q == pending_q);
   StagedRequested :
   assert property (@(posedge clk_i) !rst_ni || !staged || u_ctrl.stage_q == with_tag(tag_q));
+  GuardInRange :
+  assert property (@(posedge clk_i)
+      !rst_ni || (since_flip_q != '0 && since_flip_q <= guard_t'(FlipGuard)));
+  RequestWhileWaiting :
+  assert property (@(posedge clk_i)
+      !rst_ni || (commit_q <= COMMIT_RELEASE && req_q == (commit_q == COMMIT_WAIT)));
+  ShadowHeld :
+  assert property (@(posedge clk_i) !rst_ni || commit_q != COMMIT_WAIT || shadow_tag_q == tag_q);
+  AckWhenDone :
+  assert property (@(posedge clk_i) !rst_ni || ack == copy_done);
+  IdleDuringNotice :
+  assert property (@(posedge clk_i)
+      !rst_ni || !notice || (copy_idle && commit_q == COMMIT_IDLE && writes_q == '0));
+  BusyBeforeWrite :
+  assert property (@(posedge clk_i) !rst_ni || !copy_busy || writes_q == '0);
+  DoneAfterWrite :
+  assert property (@(posedge clk_i) !rst_ni || !copy_done || writes_q == 2'd1);
+  QuietBounded :
+  assert property (@(posedge clk_i) !rst_ni || quiet_q <= 4'(Settle));
 
   // A bounded proof holds vacuously if no commit completes within its depth
   AckSeen :
   cover property (@(posedge clk_i) rst_ni && ack_rise);
   FlipSeen :
-  cover property (@(posedge clk_i) rst_ni && epoch != u_ctrl.epoch_q && writes_q == 2'd1);
+  cover property (@(posedge clk_i) rst_ni && flip && writes_q == 2'd1);
+  // A flip of a copy that the guard held back and that was written on the first clock allowed
+  GuardedFlipSeen :
+  cover property (@(posedge clk_i) rst_ni && flip && early_write_q);
 `else
   OneWritePerCommit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_ctrl.write |-> writes_q == '0);
@@ -226,7 +282,7 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_ctrl.epoch_q == epoch_q |-> active_kept);
   WriteAfterGuard :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      u_ctrl.write |-> since_flip_q == 10'(FlipGuard));
+      u_ctrl.write |-> since_flip_q == guard_t'(FlipGuard));
   FlipOnlyPending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) epoch != u_ctrl.epoch_q |-> pending_q);
   NoWriteDuringNotice :
@@ -244,6 +300,27 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) staged |-> u_ctrl.stage_q == with_tag(
       tag_q
   ));
+  GuardInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      since_flip_q != '0 && since_flip_q <= guard_t'(FlipGuard));
+  RequestWhileWaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_q <= COMMIT_RELEASE && req_q == (commit_q == COMMIT_WAIT));
+  ShadowHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_q == COMMIT_WAIT |-> shadow_tag_q == tag_q);
+  AckWhenDone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ack == copy_done);
+  IdleDuringNotice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      notice |-> copy_idle && commit_q == COMMIT_IDLE && writes_q == '0);
+  BusyBeforeWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy |-> writes_q == '0);
+  DoneAfterWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) copy_done |-> writes_q == 2'd1);
+  QuietBounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q <= 4'(Settle));
+
 `endif
 
 endmodule

@@ -9,7 +9,10 @@
 
 module bpf_cfg_ctrl
   import bpf_pkg::*;
-(
+#(
+    // Shortened only by the formal cover run, which could not reach a flip after 640 clocks
+    parameter int unsigned FLIP_GUARD = 640
+) (
     input  logic           clk_i,
     input  logic           rst_ni,
     input  logic           apb_rst_ni,
@@ -30,7 +33,7 @@ module bpf_cfg_ctrl
     output logic           abort_apb_o
 );
 
-  localparam int unsigned FlipGuard = 640;
+  localparam int unsigned FlipGuard = FLIP_GUARD;
   localparam int unsigned GuardW = $clog2(FlipGuard + 1);
   localparam int unsigned CheckClocks = 4;
   localparam int unsigned PulseDelay = 2;
