@@ -122,6 +122,19 @@ module bpf_cfg_ctrl_formal
       .abort_apb_o   (abort_apb)
   );
 
+  // Copy states by their encoding in the unit, COPY_IDLE to COPY_ACK as 0 to 3
+  logic copy_idle;
+  logic copy_busy;
+  logic copy_wait;
+  logic staged;
+  logic copy_done;
+
+  assign copy_idle = u_ctrl.state_q == 2'd0;
+  assign copy_busy = u_ctrl.state_q == 2'd1 || u_ctrl.state_q == 2'd2;
+  assign copy_wait = u_ctrl.state_q == 2'd2;
+  assign staged = u_ctrl.state_q[1];
+  assign copy_done = u_ctrl.state_q == 2'd3;
+
   // Bank writes of the current request, flips, the clocks between them and copies held by the guard
   logic     [1:0] writes_q;
   logic           ack_q;
@@ -171,9 +184,9 @@ module bpf_cfg_ctrl_formal
       end
 
       guard_open_q <= since_flip_q == guard_t'(FlipGuard);
-      if (u_ctrl.write || u_ctrl.state_q == 2'd0) begin
+      if (u_ctrl.write || copy_idle) begin
         held_q <= 1'b0;
-      end else if (u_ctrl.state_q == 2'd2 && !u_ctrl.guard_ok) begin
+      end else if (copy_wait && !u_ctrl.guard_ok) begin
         held_q <= 1'b1;
       end
       if (u_ctrl.write && held_q && !guard_open_q) begin
@@ -203,17 +216,6 @@ module bpf_cfg_ctrl_formal
   assign active_kept = cfg[u_ctrl.epoch_q] == cfg_q[u_ctrl.epoch_q] || !past_valid_q;
   assign written_bank_ok = cfg[!u_ctrl.epoch_q] == with_tag(tag_q);
 
-  // Copy states by their encoding in the unit, COPY_IDLE to COPY_ACK as 0 to 3
-  logic copy_idle;
-  logic copy_busy;
-  logic staged;
-  logic copy_done;
-
-  assign copy_idle = u_ctrl.state_q == 2'd0;
-  assign copy_busy = u_ctrl.state_q == 2'd1 || u_ctrl.state_q == 2'd2;
-  assign staged = u_ctrl.state_q[1];
-  assign copy_done = u_ctrl.state_q == 2'd3;
-
 `ifdef FORMAL
   logic started = 1'b0;
 
@@ -238,6 +240,7 @@ module bpf_cfg_ctrl_formal
   WriteOnlyRequested :
   assert property (@(posedge clk_i) !rst_ni || !u_ctrl.write || u_ctrl.stage_q == with_tag(tag_q));
 
+  // Invariants that close the induction
   GuardCounted :
   assert property (@(posedge clk_i) !rst_ni || u_ctrl.guard_q == since_flip_q);
   PendingCounted :
@@ -264,7 +267,7 @@ module bpf_cfg_ctrl_formal
   QuietBounded :
   assert property (@(posedge clk_i) !rst_ni || quiet_q <= 4'(Settle));
 
-  // A bounded proof holds vacuously if no commit completes within its depth
+  // Commits and flips that the proof relies on being reachable
   AckSeen :
   cover property (@(posedge clk_i) rst_ni && ack_rise);
   FlipSeen :
@@ -292,6 +295,7 @@ module bpf_cfg_ctrl_formal
       tag_q
   ));
 
+  // Invariants that close the induction
   GuardCounted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_ctrl.guard_q == since_flip_q);
   PendingCounted :

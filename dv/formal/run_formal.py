@@ -3,6 +3,7 @@
 
 A proof passes only when sby reports PASS. A failed, undecided, errored or timed-out proof fails
 the run, unless dv/formal/known_failures.txt lists it, in which case it is reported as XFAIL.
+Proofs listed in dv/formal/long_proofs.txt run only when the filter names them in full.
 """
 
 import argparse
@@ -10,6 +11,7 @@ import concurrent.futures
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -29,6 +31,18 @@ def read_known_failures(path):
             if words:
                 known[words[0]] = reason.strip()
     return known
+
+
+def read_long_proofs(path):
+    """Name to (time-out in seconds, reason)."""
+    long_proofs = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            text, _, reason = line.partition("#")
+            words = text.split()
+            if words:
+                long_proofs[words[0]] = (int(words[1]), reason.strip())
+    return long_proofs
 
 
 def describe(sby_file):
@@ -63,12 +77,20 @@ def run_proof(sby_file, out_dir, timeout):
     start = time.time()
     try:
         with open(log, "w") as out:
-            completed = subprocess.run(["sby", "-f", "-d", os.path.relpath(work, FORMAL_DIR),
+            # sby runs in its own process group, so a time-out also stops the solvers under it
+            process = subprocess.Popen(["sby", "-f", "-d", os.path.relpath(work, FORMAL_DIR),
                                         sby_file.name], cwd=FORMAL_DIR, stdout=out,
-                                       stderr=subprocess.STDOUT, timeout=timeout)
-        returncode = completed.returncode
-    except subprocess.TimeoutExpired:
-        return name, "TIMEOUT", f"no result after {timeout} s", time.time() - start, log
+                                       stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                returncode = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGTERM)
+                try:
+                    process.wait(timeout=30)
+                except subprocess.TimeoutExpired:
+                    os.killpg(process.pid, signal.SIGKILL)
+                    process.wait()
+                return name, "TIMEOUT", f"no result after {timeout} s", time.time() - start, log
     except OSError as error:
         return name, "ERROR", str(error), time.time() - start, log
     statuses = DONE_LINE.findall(log.read_text(errors="replace"))
@@ -91,7 +113,10 @@ def main():
     if shutil.which("sby") is None:
         print("FAIL formal: sby is not on PATH")
         return 1
-    proofs = sorted(path for path in FORMAL_DIR.glob("*.sby") if Path(path.stem).match(options.filter))
+    long_proofs = read_long_proofs(FORMAL_DIR / "long_proofs.txt")
+    matched = sorted(path for path in FORMAL_DIR.glob("*.sby") if Path(path.stem).match(options.filter))
+    proofs = [path for path in matched if path.stem not in long_proofs or path.stem == options.filter]
+    left_out = [path.stem for path in matched if path not in proofs]
     if not proofs:
         print(f"FAIL formal: no proof matches '{options.filter}'")
         return 1
@@ -101,7 +126,9 @@ def main():
 
     start = time.time()
     with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        futures = [pool.submit(run_proof, proof, out_dir, options.timeout) for proof in proofs]
+        futures = [pool.submit(run_proof, proof, out_dir,
+                               long_proofs.get(proof.stem, (options.timeout, ""))[0])
+                   for proof in proofs]
         results = [future.result() for future in futures]
 
     passed = failed = known_failed = 0
@@ -118,9 +145,13 @@ def main():
         else:
             failed += 1
             print(f"FAIL {name} ({status}, {detail}, {method}, {log})")
+    for name in left_out:
+        seconds, reason = long_proofs[name]
+        print(f"NOT RUN {name} (long proof, {reason}, up to {seconds} s, "
+              f"run with FORMAL_FILTER={name})")
     print(f"elapsed {time.time() - start:.0f} s, logs in {os.path.relpath(out_dir, ROOT)}")
     print(f"known failures: {known_failed} failed as listed in dv/formal/known_failures.txt")
-    print(f"formal: {passed} passed, {failed} failed")
+    print(f"formal: {passed} passed, {failed} failed, {len(left_out)} long proofs not run")
     return 1 if failed else 0
 
 
