@@ -125,12 +125,16 @@ Known weaknesses
 * A mutant row whose fault changes the model's header still compiles its whole testbench, and the
   three rows of the error controller each compile half of its model, because that testbench
   concatenates its fast code into two files.
-* ``make formal`` proves six units at small sizes only and checks a seventh to a bound
-  (Verification, section Formal proofs). The merge node is proved with queues of 2 and with
-  streams that are whole before the window opens, because a queue depth of 4 did not finish
-  within 10 minutes. The commit copy of ``bpf_cfg_ctrl`` is checked only to a depth of 40 clocks,
-  which does not reach the end of its flip guard. The global sorter as a whole and separate
-  resets of the two clock domains are not proved.
+* ``make formal`` proves seven units at small sizes only (Verification, section Formal proofs).
+  The merge node is proved with queues of 2 and with streams that are whole before the window
+  opens. With queues of 4 the long proof ``bpf_merge_node_queue4`` is undecided after 1,500 s.
+  There abc pdr proves four of the six properties, but ``AllWordsOut`` and ``NoWordInvented`` are
+  still open at frames 16 and 23. It is left out of the default run and listed in
+  ``dv/formal/known_failures.txt``. The commit copy of ``bpf_cfg_ctrl`` is proved unbounded at its
+  real flip guard of 640 clocks, but the default cover run reaches a flip after the guard only
+  with the guard shortened to 24 clocks. The same cover at 640 clocks (``bpf_cfg_ctrl_cover_640``)
+  passes in 274 s and is left out of the default run to keep CI short. The global sorter as a
+  whole and separate resets of the two clock domains are not proved.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
   and ``bpf_region_member.sv`` were therefore written with a result variable, and their arms

@@ -501,8 +501,13 @@ reference state, such as a queue, a count of words or a run of verdicts, and sta
 properties against it. ``make formal`` runs every proof, two at a time, and prints one line per
 proof. Any result other than a pass fails the target, so a failed, undecided, errored or
 timed-out proof (400 s each) is never counted as a pass. A proof listed in
-``dv/formal/known_failures.txt`` would be reported as ``XFAIL`` without failing the target, the
-way ``dv/known_failures.txt`` works for tests. The list is empty.
+``dv/formal/known_failures.txt`` is reported as ``XFAIL`` without failing the target, the way
+``dv/known_failures.txt`` works for tests.
+
+Proofs that take longer than CI can afford are listed in ``dv/formal/long_proofs.txt`` with their
+own time-out. ``make formal`` leaves them out and prints a ``NOT RUN`` line for each, and runs one
+only when ``FORMAL_FILTER`` gives its name in full, for example
+``make formal FORMAL_FILTER=bpf_merge_node_queue4``.
 
 Yosys reads the harnesses with ``read_slang`` and accepts only a clocked assertion of one
 expression, so every property is written that way for the proof and again as a concurrent SVA
@@ -511,12 +516,12 @@ assertion with an implication without a message. The units are read with ``SYNTH
 so their own assertions are not part of the proofs. The first step of every proof is in reset,
 and reset can be asserted again at any later step.
 
-The proofs below were run with ``make formal``. In the last run the whole target took 131 s on
-two cores of a shared machine, and the slowest proof, the merge node, took 109 s. Under heavier
-load the merge node has taken up to 198 s.
+The proofs below were run with ``make formal``. In the last run the whole target took 53 s on
+two cores of a shared machine, and the slowest proofs were the merge node with 41 s and cfg_ctrl
+with 27 s. Under heavier load the merge node has taken up to 198 s and cfg_ctrl up to 51 s.
 
 ================== ================================================== ========================
-harness            unit and size                                      method
+proof              unit and size                                      method
 ================== ================================================== ========================
 merge_fifo         ``bpf_merge_fifo``, 3-bit words, ``DEPTH`` 4       abc pdr, unbounded
 merge_node         ``bpf_merge_node``, 3-bit keys, queues and limits  abc pdr, unbounded
@@ -527,8 +532,9 @@ core_read_bridge   ``bpf_core_read_bridge`` between random APB and    abc pdr, u
                    core clocks
 region_slots       ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
                    up to 6 rows
-cfg_ctrl           ``bpf_cfg_ctrl``, one clock, APB reset as a        bounded model check,
-                   withdrawn request                                  depth 40
+cfg_ctrl           ``bpf_cfg_ctrl``, one clock, APB reset as a        k-induction, depth 8
+                   withdrawn request, flip guard of 640 clocks
+cfg_ctrl_cover     the same with a flip guard of 24 clocks            cover, depth 50
 ================== ================================================== ========================
 
 The properties are these.
@@ -570,11 +576,47 @@ counter equals the run of good verdicts while qualifying and the run of bad verd
 active, the run is empty while hunting, and the counter never reaches 255. They are proved with
 the rest.
 
-The cfg_ctrl check is bounded. Its depth of 40 clocks covers the reset notice and one commit up
-to its flip, which a cover run (``cfg_ctrl_cover``) reaches at clock 19, but not the end of the
-640-clock flip guard. A second commit is covered only by the random test. The requester stands in
-for the APB side on the core clock, holds its shadow set while it requests and, after
-withdrawing a request, waits 8 clocks before the next one.
+The requester of the cfg_ctrl harness stands in for the APB side on the core clock. It holds its
+shadow set while it requests and, after withdrawing a request, waits 8 clocks before the next
+one. The proof is unbounded and uses the real flip guard of 640 clocks. A flip after the guard
+lies at least 660 clocks from reset, and at that depth a single step of a bounded check takes
+minutes, so we prove it by induction. The harness counts the clocks since the last flip itself,
+and once the unit's guard counter is tied to that count an induction over 8 clocks closes. These
+invariants are needed for it and are proved with the other properties.
+
+===================== ===========================================================================
+invariant             holds that
+===================== ===========================================================================
+GuardCounted          the guard counter of the unit equals the harness count since the last flip
+GuardInRange          that count stays between 1 and 640
+PendingCounted        the pending flip of the unit equals the harness copy of it
+StagedRequested       in ``COPY_WAIT`` and ``COPY_ACK`` the staging register holds the requested
+                      set
+RequestWhileWaiting   the requester raises its request exactly while it waits for the acknowledge
+ShadowHeld            the requester holds the shadow set of its request while it waits
+AckWhenDone           the acknowledge is raised exactly in ``COPY_ACK``
+IdleDuringNotice      while the reset notice is raised, the copy and the requester are idle and
+                      no bank has been written
+BusyBeforeWrite       no bank has been written for the request in ``COPY_CHECK`` and
+                      ``COPY_WAIT``
+DoneAfterWrite        exactly one bank has been written for it in ``COPY_ACK``
+QuietBounded          the wait of the requester after a withdrawn request stays within 8 clocks
+===================== ===========================================================================
+
+Note that the harness reads the copy state by its encoding in the unit (``COPY_IDLE`` to
+``COPY_ACK`` as 0 to 3), so a new encoding must be copied into the harness. The proof does catch
+a short guard. In a trial run by hand on a copy of the unit that compared its counter with 639,
+the induction step failed on ``WriteAfterGuard``, which ``make formal`` counts as a failure.
+
+The cover run ``cfg_ctrl_cover`` shows that the proved states are actually reached. It sets the
+``FLIP_GUARD`` parameter of the unit to 24 clocks, which no other build changes. It reaches the
+first acknowledge and flip at step 19, and at step 44 a flip whose copy was held in
+``COPY_WAIT`` by the guard and written on the first clock the guard allowed. The shorter guard
+keeps this meaningful because the guard is one counter compared with the parameter and nothing
+else in the unit depends on its value. With 640 clocks the same sequence only waits longer, and
+its flip comes at step 660 (19 + 641). The long proof ``cfg_ctrl_cover_640`` looks for it at the
+real guard over steps 659 to 670 only, and reaches it at step 660. It took 274 s, which is why it
+is left out of the default run.
 
 Two clocks are modelled by making both from the harness clock with random enables, so either
 clock can run faster, slower or stall for any time. Metastability is not modelled, so a
@@ -587,16 +629,41 @@ with its properties as concurrent assertions (``dv/formal/tests.txt``, picked up
 ``make test``). Every harness runs once without and once with random resets, and a run fails if
 no property applied. The units' own assertions are active in these runs.
 
+Long proofs
+-----------
+
+Both long proofs were run with ``make formal FORMAL_FILTER=<name>``, one beside the other on the
+shared machine.
+
+====================== ================================================= ============
+long proof             result                                            time-out
+====================== ================================================= ============
+cfg_ctrl_cover_640     passes, flip after the guard reached at step 660  900 s
+                       in 274 s
+merge_node_queue4      undecided after 1,500 s, listed as a known        1,500 s
+                       failure
+====================== ================================================= ============
+
+The merge_node_queue4 proof runs the merge node harness with queues and limits of 4 and a window
+of 8 clocks (``DEPTH`` 4). Within 8 minutes abc pdr proved ``PairOrdered``,
+``NoOutputOutsideWindow``, ``PairsDescending`` and ``MarkedWordOnce``. ``AllWordsOut`` and
+``NoWordInvented`` were still open when the time-out stopped it, and their last time-outs were in
+frames 16 and 23. An earlier run by hand with the same harness and engine was stopped after
+25 minutes with the same two properties open. Because it is listed in
+``dv/formal/known_failures.txt``, running it reports ``XFAIL``.
+
 Not proved
 ----------
 
 * The merge node with its real queue depth of 4 or more, with output credits and back pressure,
-  and with a stream that arrives while the window is open. The whole global sorter is not proved.
+  and with a stream that arrives while the window is open. With queues of 4, ``AllWordsOut`` and
+  ``NoWordInvented`` stay undecided (section Long proofs). The whole global sorter is not proved.
 * The merge queue with a ``LIMIT`` stream and pops of an empty queue.
-* The commit copy of ``bpf_cfg_ctrl`` beyond 40 clocks, with the APB side on its own clock, or
-  with a new commit sooner than 8 clocks after a withdrawn one. The control pulses and the
-  clearing of the reset notice are not checked. Separate resets of the two clock domains are not
-  proved anywhere, and the read bridge proof uses one reset for both clocks.
+* The commit copy of ``bpf_cfg_ctrl`` with the APB side on its own clock, or with a new commit
+  sooner than 8 clocks after a withdrawn one. In the default run a flip after the guard is
+  covered only with the guard shortened to 24 clocks. The control pulses and the clearing of the
+  reset notice are not checked. Separate resets of the two clock domains are not proved anywhere,
+  and the read bridge proof uses one reset for both clocks.
 * Payload order in the region slots, which store is read by ``show_i`` while the other is written,
   and the full capacity of 32 slots.
 

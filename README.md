@@ -73,7 +73,7 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
 | tests | all pass | 190 passed, 0 failed: unit tests of every unit, formal-harness runs, the small and large top-level builds; 5 further seeds of memory tests fail in their testbench and are listed as known failures | `make coverage` (runs every test of `make test`) |
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.6 %, branches 98.9 % after 5 exclusions, the only miss the large-build eta rows of the region membership; 54 of 55 cover points hit, `cp_output_full` excluded with its reason | `make coverage` |
-| formal proofs | all pass | 8 of 8 pass, 6 unbounded proofs, one bounded check to depth 40 and its cover run | `make formal` |
+| formal proofs | all pass | 8 of 8 in the default run pass (7 unbounded proofs and one cover run, 53 s); of the 2 long proofs left out of it, the cover at the real flip guard passes (274 s) and the merge node with queues of 4 is undecided after 1,500 s, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | both checks pass on a word-level Yosys netlist of the top with the register-file words at X (`tb_ties` replayed, 5,767 clocks, 9,918 output words); not run on the synthesized netlist | `make gate-word-netlist`, then `make gate NETLIST=build/ci/gate/bpf_top_word.v` |
 | CI time | aim of half an hour | 33 min 6 s (1,986 s) on a clean clone with an empty HOME and an otherwise idle machine: `make coverage` 1,403 s, `make formal` 70 s, `make mutants` 315 s, and the checks, lint, elaboration and `make weights` together 198 s | `.ci/run` |
