@@ -172,7 +172,9 @@ coverage:
 # and setup and hold meet for every clock at WC and at BC. Example: make pnr PNR_TOP=bpf_pu_lane.
 # File lists and parameters are given as for synth (PNR_LIST, PNR_PARAMS), and the flow runs on
 # JOBS threads. A second run resumes after the last finished step, so clean PNR_DIR/<top> after a
-# change of RTL, config or constraints.
+# change of RTL, config or constraints. A unit with more ports than pin positions on the edge of
+# its die stops in pin placement (PPL-0024, with the perimeter it needs). We lay it out again with
+# a lower CORE_UTILIZATION on the command line, which gives a larger die.
 PNR_TOP ?=
 PNR_LIST ?= rtl/bpf_small.f
 PNR_EXTRA ?=

@@ -35,7 +35,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # No full-adder cell map, ABC maps the adders with the rest of the logic
 export ADDER_MAP_FILE :=
 
-# Floorplan and placement for make pnr. Synthesis ignores these.
+# Floorplan and placement for make pnr. Synthesis ignores these. A unit whose ports do not fit on
+# the edge of a 40 % die is given a lower utilization on the make command line.
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
