@@ -21,10 +21,6 @@ Missed targets
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
-* CI aims at half an hour with coverage, formal and mutants. A clean-clone run of ``.ci/run``
-  with an empty HOME took 33 min 6 s on an otherwise idle machine, 1,403 s of it in
-  ``make coverage``. The coverage builds of the small top-level testbench (826 s) and of the
-  regionizer's small unit test (460 s) are the longest single steps.
 
 Features and sign-off steps not built yet
 =========================================

@@ -1012,7 +1012,7 @@ Two figures are checked, and each must reach 90 % after the exclusions:
 
 The test plan's cover points are the user coverage points of the top-level builds whose name
 contains ``cp_``: SVA cover statements and covergroup bins in ``dv/tb``. The target lists each
-one with its hits per build (``cp_output_full`` shows ``tb_large 32, tb_small 0``) and fails on
+one with its hits per build (``cp_output_full`` shows ``tb_large 156, tb_small 0``) and fails on
 a point with no hits in either build. It also fails when a ``cp_`` label in the ``dv/tb``
 sources has no point in the data, for example because its build ran without coverage.
 
@@ -1065,43 +1065,12 @@ of every build count for the pass or fail of the target.
 Measured figures
 ----------------
 
-The last full run predates the builds table above. In a CI run on a clean clone, ``make coverage``
-ran all 195 tests of ``make test`` then (190 passed, and five seeds of memory tests failed in
-their testbench as listed in the known failures). With the large top-level and large regionizer
-builds plain and five exclusions, 99.6 % of the RTL lines (2,529 of 2,539) and 98.9 % of the
-branches (736 of 744) were hit, and 54 of the 55 cover points, with ``cp_output_full`` excluded.
-The only file with misses was ``bpf_region_member.sv``, whose eta rows only the large build
-elaborates.
-
-The whole target has not been run since ``tb_large`` records its cover points, the small
-regionizer runs plain and the region membership has tests of its own. We ran its parts instead,
-as filtered runs of ``make coverage`` with ``JOBS=4`` on a machine shared with layout runs, and
-merged their lists of runs with ``scripts/coverage.py --runs`` given once per run. The full
-target merges the same data from a single list.
-
-=================================================== ==============================================
-``TEST_FILTER``                                     builds and result
-=================================================== ==============================================
-``region_member*,common_secded*,common_pulse_sync`` Four unit builds with line and user coverage.
-                                                    6 passed, ``bpf_region_member.sv`` 51 of 51
-                                                    lines and 12 of 12 branches.
-``tb_*,!tb_large*``                                 ``tb_small`` with line and user coverage. 70
-                                                    passed and 5 known failures, 54 of 55 cover
-                                                    points (``cp_output_full`` 0), 98.7 % of the
-                                                    lines and 97.3 % of the branches of its
-                                                    files, the regionizer's two files at 100 %.
-``tb_large_output_full``                            ``tb_large`` with user coverage alone. 1
-                                                    passed, ``cp_output_full`` 32 hits.
-the three runs merged                               6 builds, 77 runs. No failure, 55 of 55 cover
-                                                    points, lines 99.1 % and branches 98.4 % of
-                                                    the files of these builds.
-=================================================== ==============================================
-
-Each filtered run fails the target on its own, for the reasons given below. The 32 hits of
-``cp_output_full`` are the 32 events of ``tb_large_output_full`` that fill all 128 ranks (Full
-output events). With ``region_member_small`` alone the membership keeps the miss of the last
-full run (41 of 51 lines, 4 of 12 branches), so the eta rows are recorded by
-``region_member_large``.
+In a CI run of ``.ci/run`` on a clean clone, ``make coverage`` ran all 233 tests of ``make test``
+and every one passed. With ``tb_large`` recording its cover points alone, the large and small
+regionizer builds plain and four exclusions, every RTL line (2,538) and every branch (744) was
+hit, and all 55 cover points, each at least twice. ``cp_output_full`` was hit 156 times, all in
+the large build. With ``region_member_small`` alone the membership keeps the miss of earlier runs
+(41 of 51 lines, 4 of 12 branches), so its eta rows are recorded by ``region_member_large``.
 
 The region membership tests (``region_member_small``, ``region_member_large`` and
 ``region_member_large_seed7``) drive one ``bpf_region_member`` lane. The lane gets every phi value

@@ -71,16 +71,17 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 190 passed, 0 failed: unit tests of every unit, formal-harness runs, the small and large top-level builds; 5 further seeds of memory tests fail in their testbench and are listed as known failures | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | last full run: lines 99.6 %, branches 98.9 % after 5 exclusions, the only miss the large-build eta rows of the region membership, and 54 of 55 cover points with `cp_output_full` excluded. Since the large build records its cover points, three filtered runs merged: 55 of 55 cover points hit (`cp_output_full` 32 times), the region membership at 100 % of lines and branches, no failure. The whole target has not been run again | `make coverage`, then `make coverage` with `TEST_FILTER` set and the runs merged by `scripts/coverage.py` (verification plan, Measured figures) |
+| tests | all pass | 233 passed, 0 failed: unit tests of every unit, formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100.0 % (2,538), branches 100.0 % (744) after 4 exclusions; 55 of 55 cover points hit, `cp_output_full` 156 times in the large build, which records its cover points alone | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass (7 unbounded proofs and one cover run, 53 s); of the 2 long proofs left out of it, the cover at the real flip guard passes (274 s) and the merge node with queues of 4 is undecided after 1,500 s, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | both checks pass on a word-level Yosys netlist of the top with the register-file words at X (`tb_ties` replayed, 5,767 clocks, 9,918 output words); not run on the synthesized netlist | `make gate-word-netlist`, then `make gate NETLIST=build/ci/gate/bpf_top_word.v` |
-| CI time | aim of half an hour | 33 min 6 s (1,986 s) on a clean clone with an empty HOME and an otherwise idle machine: `make coverage` 1,403 s, `make formal` 70 s, `make mutants` 315 s, and the checks, lint, elaboration and `make weights` together 198 s | `.ci/run` |
+| CI time | aim of half an hour | 29 min 9 s (1,749 s) on a clean clone with an empty HOME, with two layouts running beside it: `make coverage` 1,338 s of tests and its report, `make formal` 65 s, `make mutants` 214 s, and the checks, lint, elaboration and `make weights` together about 130 s | `.ci/run` |
 
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
-usual optimisation. In the CI run above its build took 788 s of wall time and 1,340 s of CPU
-time, against an aim of 15 minutes, and the small testbench with coverage took 826 s.
+usual optimisation and user coverage alone. In the CI run above its build took 820 s of wall time
+and 1,154 s of CPU time, against an aim of 15 minutes, and the small testbench with full coverage
+took 576 s.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
