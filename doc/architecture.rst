@@ -433,13 +433,13 @@ whole. A larger one is laid out through its children and a reduced-size run of i
 keeps every kind of path but builds fewer copies of the repeated parts. The parameters below exist
 for that purpose only, and their defaults give the product.
 
-======================== ========== ========================= ================
+======================== ========== ========================= =====================
 unit                     parameter  product value             layout value
-======================== ========== ========================= ================
-``bpf_ingress``          ``LINKS``  ``num_links(LARGE)``, 16  2 (running)
-``bpf_vertex_histogram`` ``BINS``   ``VTX_BINS``, 128         8 (not yet run)
-``bpf_pu_weight``        ``LANES``  ``CAP_TRACK``, 32         2 (not yet run)
-======================== ========== ========================= ================
+======================== ========== ========================= =====================
+``bpf_ingress``          ``LINKS``  ``num_links(LARGE)``, 16  2
+``bpf_vertex_histogram`` ``BINS``   ``VTX_BINS``, 128         8 (run not finished)
+``bpf_pu_weight``        ``LANES``  ``CAP_TRACK``, 32         2 (not run yet)
+======================== ========== ========================= =====================
 
 For example, the ingress with two links still has both link lanes with their state machines,
 CRC and event buffers, the lockstep read of the buffers and the event report, so only the
@@ -449,6 +449,11 @@ weighting the tracks above the last lane get no term, so it is not the product's
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way, so a path through two units is timed only against that budget.
+
+The die grows with the cell area, but a unit with wide buses can have more ports than pin
+positions on its edge. The IO placer then stops with PPL-0024 and names the perimeter it needs,
+and we lay the unit out again with a lower ``CORE_UTILIZATION`` on the command line. The ingress
+with two links (3,979 ports) is laid out at 30 % and the large timebase (3,585 ports) at 18 %.
 
 Floorplan, repair and constraints
 ---------------------------------
@@ -466,8 +471,8 @@ the ``writeback_q`` flop of the link 0 output buffer. The macros hang on a clock
 own, which reaches them 35 ps after this flop at BC, and they ask for 50 ps of hold. With
 estimated wires that path still had +9.4 ps after the clock tree, so repair left it alone, and
 the extracted wires after detailed routing took the rest. With the 30 ps margin the framer gets
-655 hold buffers and passes with +28.7 ps at BC. The margin costs buffers on units with many
-short port paths (267 of the divider's 3,465 cells).
+655 hold buffers and passes with +28.7 ps at BC. The margin costs area on some units, for example
+1,079 hold buffers among the 13,105 cells of the reduced ingress.
 
 The port delays of ``syn/constraints.sdc`` are measured from the clock pin of one of the unit's
 own flops (``-reference_pin``), not from the clock port. The flop that drives or captures a port
@@ -507,30 +512,39 @@ reports of the run.
 Results
 -------
 
-Every run below is ``make pnr PNR_TOP=<unit> JOBS=3`` with the parameters given in the README
-(Measured results), and every one ended with no DRC violation and no unrouted net. The cell
-counts include the buffers that placement, clock tree and hold repair add. The machine was
+Every run below is ``make pnr PNR_TOP=<unit> JOBS=3`` with the parameters and file list given in
+the README (Measured results), and every one passes the check with no DRC violation and no
+unrouted net. Runs that stopped or did not finish are listed there too. The cell counts include
+the buffers that placement, clock tree and hold repair add. The machine was
 shared with other jobs, so the flow times are only a guide.
 
-======================== ====== ============ ========== =========== =========== ======== ======== =========
-unit                     cells  hold buffers area (µm²) setup WC    setup BC    hold WC  hold BC  flow time
-======================== ====== ============ ========== =========== =========== ======== ======== =========
-``bpf_link_fsm``         551    0            59.3       +226.0 ps   +571.7 ps   +75.1 ps +55.0 ps 6 min
-``bpf_event_buffer``     3,647  232          1,062.6    +603.8 ps   +1,089.7 ps +31.8 ps +24.8 ps 17 min
-``bpf_region_member``    330    2            38.9       +961.8 ps   +1,283.9 ps +37.3 ps +39.7 ps 7 min
-``bpf_vertex_divider``   3,465  267          539.7      +717.4 ps   +1,168.5 ps +31.8 ps +28.4 ps 13 min
-``bpf_link_dr2``         539    3            69.1       +1,068.5 ps +1,323.6 ps +54.1 ps +31.7 ps 3 min
-``bpf_pu_lane``          3,136  4            369.8      +173.0 ps   +914.6 ps   +31.1 ps +32.3 ps 24 min
-``bpf_merge_fifo``       7,079  0            1,105.0    +635.1 ps   +1,137.2 ps +80.2 ps +34.8 ps 40 min
-``bpf_output_buffer``    3,441  224          1,012.1    +744.4 ps   +1,150.6 ps +65.9 ps +24.7 ps 18 min
-``bpf_output_framer``    11,031 655          2,651.6    +652.0 ps   +1,141.8 ps +50.4 ps +28.7 ps 49 min
-``bpf_core_read_bridge`` 293    3            37.5       +1,243.3 ps +1,408.0 ps +58.5 ps +32.7 ps 7 min
-======================== ====== ============ ========== =========== =========== ======== ======== =========
+=========================== ====== ============ ========== =========== =========== ======== ======== =========
+unit                        cells  hold buffers area (µm²) setup WC    setup BC    hold WC  hold BC  flow time
+=========================== ====== ============ ========== =========== =========== ======== ======== =========
+``bpf_link_fsm``            551    0            59.3       +226.0 ps   +571.7 ps   +75.1 ps +55.0 ps 6 min
+``bpf_link_lane``           2,299  14           306.2      +50.5 ps    +508.3 ps   +26.8 ps +29.0 ps 6 min
+``bpf_event_buffer``        3,647  232          1,062.6    +603.8 ps   +1,089.7 ps +31.8 ps +24.8 ps 17 min
+``bpf_ingress``             13,105 1,079        2,951.9    +49.8 ps    +485.4 ps   +32.0 ps +27.4 ps 45 min
+``bpf_region_member``       330    2            38.9       +961.8 ps   +1,283.9 ps +37.3 ps +39.7 ps 7 min
+``bpf_region_slots`` (muon) 2,356  7            352.6      +464.2 ps   +658.5 ps   +30.9 ps +33.0 ps 10 min
+``bpf_vertex_window_max``   3,916  21           522.4      +940.2 ps   +1,272.7 ps +40.3 ps +27.0 ps 9 min
+``bpf_vertex_divider``      3,465  267          539.7      +717.4 ps   +1,168.5 ps +31.8 ps +28.4 ps 13 min
+``bpf_link_dr2``            539    3            69.1       +1,068.5 ps +1,323.6 ps +54.1 ps +31.7 ps 3 min
+``bpf_pu_lane``             3,136  4            369.8      +173.0 ps   +914.6 ps   +31.1 ps +32.3 ps 24 min
+``bpf_pu_alpha``            9,550  89           1,153.7    +634.9 ps   +1,172.4 ps +34.7 ps +29.6 ps 33 min
+``bpf_merge_fifo``          7,079  0            1,105.0    +635.1 ps   +1,137.2 ps +80.2 ps +34.8 ps 40 min
+``bpf_output_buffer``       3,441  224          1,012.1    +744.4 ps   +1,150.6 ps +65.9 ps +24.7 ps 18 min
+``bpf_output_framer``       11,031 655          2,651.6    +652.0 ps   +1,141.8 ps +50.4 ps +28.7 ps 49 min
+``bpf_core_read_bridge``    293    3            37.5       +1,243.3 ps +1,408.0 ps +58.5 ps +32.7 ps 7 min
+=========================== ====== ============ ========== =========== =========== ======== ======== =========
 
-In the pile-up lane the worst setup path still runs from ``track_mantissa_i`` into the ``term_o``
-register, now with +173.0 ps against +275.8 ps in its first layout, which had no clock
-uncertainty and the older port delays. The link state machine has little slack for its size
-(+226.0 ps) because its worst path runs straight from ``qual_count_ahead_i`` to
-``state_ahead_o`` and pays both port budgets of 680 ps. In the framer the worst setup path starts
-at a macro read and ends in the write-back data of its ECC RAM. Most hold buffers go on short
-paths from the input ports (267 in the divider, 224 in the output buffer, 655 in the framer).
+The three tightest setup paths start or end at a port, which leaves 680 ps of the period to the
+neighbouring unit. In the ingress the worst path runs from ``cfg_i`` straight to
+``link_state_now_o`` (+49.8 ps), the one-step look-ahead of the link state machine that the
+timebase reads, and pays that budget at both ends. In a link lane alone it runs from ``word_i``
+through the CRC update into ``crc_q`` (+50.5 ps). In the ingress that input comes from the input
+register (``data_q``), so the same logic has the whole period there. The link state machine has
++226.0 ps from ``qual_count_ahead_i`` to ``state_ahead_o``. In the pile-up lane the worst path
+still runs from ``track_mantissa_i`` into the ``term_o`` register, now with +173.0 ps against
++275.8 ps in its first layout, which had no clock uncertainty and the older port delays. In the
+framer the worst setup path starts at a macro read and ends in the write-back data of its ECC RAM.

@@ -172,39 +172,43 @@ The block has been laid out only unit by unit, and some units only at a reduced 
 section of the microarchitecture). The units below have no layout. Those marked "size" are too
 large for a whole run on the shared machine and have no reduced-size run yet. Those marked
 "time" were not reached in the time given to the layouts. The cell counts are from synthesis
-(``make synth``) where one exists.
+(``make synth``), or from the synthesis step of a layout that did not finish.
 
-========================== ====== ========= ======================================================
+========================== ====== ========= =============================================================
 unit                       build  cells     reason
-========================== ====== ========= ======================================================
-``bpf_regionizer``         large  512,277   size, needs a reduced-size parameter (fewer regions)
-``bpf_region_engine``      either 349,788   size, its children are laid out on their own
-``bpf_vertex_finder``      large  209,004   size, needs a reduced-size parameter (fewer bins)
-``bpf_global_sorter``      large  174,198   size, needs a reduced-size parameter (fewer regions)
-``bpf_ingress``            large  63,492    time, reduced-size run with ``LINKS`` 2 not finished
-``bpf_vertex_histogram``   large            time, reduced-size run with ``BINS`` 8 not started
-``bpf_pu_weight``          either           time, reduced-size run with ``LANES`` 2 not started
+========================== ====== ========= =============================================================
+``bpf_regionizer``         large  512,277   size, no reduced-size parameter yet (fewer regions)
+``bpf_region_engine``      either 349,788   size, only its distance module, pile-up lane and alpha laid out
+``bpf_vertex_finder``      large  209,004   size, no reduced-size parameter yet (fewer bins)
+``bpf_global_sorter``      large  174,198   size, no reduced-size parameter yet (fewer regions)
 ``bpf_region_sorter``      either 50,185    time
 ``bpf_error_ctrl``         large  37,830    time
-``bpf_register_block``     large            time, the small build stopped in detailed routing
+``bpf_register_block``     large            time
 ``bpf_link_stage``         either           time
+``bpf_pu_weight``          either           time, reduced-size run with ``LANES`` 2 not started
+``bpf_vertex_histogram``   large  23,830    unfinished, reduced-size run killed in detailed routing
 ``bpf_tkcalo_linker``      either 14,018    time
-``bpf_timebase``           large            time
-``bpf_pu_alpha``           either 9,639     time
-``bpf_merge_node``         either 9,237     time
 ``bpf_muem_linker``        either           time
 ``bpf_closest_match``      either           time
-``bpf_region_slots``       large            time, all four kinds
-``bpf_vertex_window_max``  large            time
-``bpf_link_lane``          either           time, run not finished
+``bpf_merge_node``         either 9,237     time
+``bpf_timebase``           large  10,194    running, first run stopped in pin placement
+``bpf_region_slots``       large            time, hadronic and track kinds (EM running)
 ``bpf_cand_buffer``        either           time
-========================== ====== ========= ======================================================
+========================== ====== ========= =============================================================
 
 The reduced-size runs leave out the width of the repeated parts. The ingress with two links does
-not time the fan-in of sixteen links into the event report and the link counts, and the
-histogram with 8 bins does not time the load of 128 bin compares on each lane's bin number.
-The pile-up weighting has its lane count ready (``LANES``), but its run with two lanes was not
-started for time.
+not time the sixteen-link width of the event report and of the link counts. The pile-up
+weighting has its lane count ready (``LANES``), but its run with two lanes was not started for
+time.
+
+The reduced-size vertex histogram (``make pnr PNR_TOP=bpf_vertex_histogram
+PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LANES 9 HIST_W 26 FINE_W 28 BINS 8"``) has 23,830 cells
+after the synthesis step of its layout, more than we expected, because the nine lanes' bin-mate
+match and partial sums stay whole at any bin count. Its run was killed by the kernel for lack of
+memory at 70 % of the first pass of detailed routing, with 3,285 violations open and 7.4 GB in
+use, while other layouts on the machine held most of the rest. After global routing, on
+estimated wires, hold repair had added 418 buffers and left +30.7 ps, and setup repair had
+nothing to do. A new run resumes after global routing and needs about 8 GB free.
 
 The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its

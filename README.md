@@ -136,7 +136,7 @@ multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout b
 on the synthesized netlist. The output framer gives 7,905 cells in the synthesis step of its
 layout (`make pnr PNR_TOP=bpf_output_framer`), against 6,462 in the earlier run of the table.
 
-The block has not been laid out as a whole. Every unit was laid out on its own with the stock
+The block has not been laid out as a whole. Its units were laid out one at a time with the stock
 OpenROAD flow and checked at both corners (`make pnr PNR_TOP=<module> JOBS=3`, decided by
 `syn/pnr_check.py`), with the large-build file list and parameters where the unit has them
 (`PNR_LIST=rtl/bpf_large.f`, and `PNR_PARAMS` as in the table). We went unit by unit because
@@ -150,19 +150,35 @@ The cell counts include the hold buffers and the register-file macros.
 | module | parameters | reduced | cells after layout | worst setup slack, WC | worst hold slack, WC / BC | DRC | unrouted nets | result |
 |---|---|---|---|---|---|---|---|---|
 | `bpf_link_fsm` | none | whole | 551 | +226.0 ps | +75.1 ps / +55.0 ps | 0 | 0 | pass |
+| `bpf_link_lane` | LINK 0 | whole | 2,299 | +50.5 ps | +26.8 ps / +29.0 ps | 0 | 0 | pass |
 | `bpf_event_buffer` | none | whole | 3,647 | +603.8 ps | +31.8 ps / +24.8 ps | 0 | 0 | pass |
+| `bpf_ingress` | LARGE 1, LINKS 2, with CORE_UTILIZATION 30 | 2 of 16 links | 13,105 | +49.8 ps | +32.0 ps / +27.4 ps | 0 | 0 | pass |
 | `bpf_region_member` | LARGE 1 | whole | 330 | +961.8 ps | +37.3 ps / +39.7 ps | 0 | 0 | pass |
+| `bpf_region_slots` (muon) | CAP 4, LANES 1, WIDTH 55 | whole | 2,356 | +464.2 ps | +30.9 ps / +33.0 ps | 0 | 0 | pass |
+| `bpf_vertex_window_max` | LEAVES 16, STEPS 8, SUM_W 28 | whole | 3,916 | +940.2 ps | +40.3 ps / +27.0 ps | 0 | 0 | pass |
 | `bpf_vertex_divider` | DEN_W 28, QUOT_W 10 | whole | 3,465 | +717.4 ps | +31.8 ps / +28.4 ps | 0 | 0 | pass |
 | `bpf_link_dr2` | none | whole | 539 | +1,068.5 ps | +54.1 ps / +31.7 ps | 0 | 0 | pass |
 | `bpf_pu_lane` | none | whole | 3,136 | +173.0 ps | +31.1 ps / +32.3 ps | 0 | 0 | pass |
+| `bpf_pu_alpha` | none | whole | 9,550 | +634.9 ps | +34.7 ps / +29.6 ps | 0 | 0 | pass |
 | `bpf_merge_fifo` | DEPTH 16, LIMIT 16 (leaf of the large sorter) | whole | 7,079 | +635.1 ps | +80.2 ps / +34.8 ps | 0 | 0 | pass |
 | `bpf_output_buffer` | none | whole | 3,441 | +744.4 ps | +65.9 ps / +24.7 ps | 0 | 0 | pass |
 | `bpf_output_framer` | none | whole | 11,031 | +652.0 ps | +50.4 ps / +28.7 ps | 0 | 0 | pass |
 | `bpf_core_read_bridge` | none | whole | 293 | +1,243.3 ps | +58.5 ps / +32.7 ps | 0 | 0 | pass |
+| `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
+| `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
+| `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,830 after synthesis | not reached | not reached | not reached | not reached | not finished, killed for lack of memory at 70 % of the first detailed routing pass |
 
-The output framer, which missed hold at BC by 4.7 ps with the earlier 5 ps hold margin, passes
-with +28.7 ps. The pile-up lane and the vertex divider were laid out again with the port delays
-taken from a flop clock pin, and both pass. The units without a layout, too large for a whole run
-or not reached in the time, are listed in the known issues (section Units not laid out).
+Every run that finished passes. The output framer, which missed hold at BC by 4.7 ps with the
+earlier 5 ps hold margin, passes with +28.7 ps. The pile-up lane and the vertex divider were laid
+out again with the port delays taken from a flop clock pin, and both pass. The tightest setup
+slacks are on port paths, which leave 680 ps of the period to the neighbouring unit, from `cfg_i`
+straight to `link_state_now_o` in the ingress (+49.8 ps) and from `word_i` into the CRC register
+of a lone link lane (+50.5 ps).
+
+The ingress and the large timebase have more ports than pin positions on the edge of a die at
+40 % utilization. Their first runs stopped in pin placement, and they were laid out again with
+`CORE_UTILIZATION=30` and `CORE_UTILIZATION=18`. The reduced-size vertex histogram was killed for
+lack of memory in detailed routing and did not finish. The units without a layout, by size or for
+time, are listed in the known issues (section Units not laid out).
 
 What is not built yet, and every failing test, is listed in `doc/known_issues.rst`.
