@@ -525,8 +525,10 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_link_lane``           2,299  14           306.2      +50.5 ps    +508.3 ps   +26.8 ps +29.0 ps 6 min
 ``bpf_event_buffer``        3,647  232          1,062.6    +603.8 ps   +1,089.7 ps +31.8 ps +24.8 ps 17 min
 ``bpf_ingress``             13,105 1,079        2,951.9    +49.8 ps    +485.4 ps   +32.0 ps +27.4 ps 45 min
+``bpf_timebase``            10,637 4            1,317.5    +83.6 ps    +488.9 ps   +57.5 ps +30.6 ps 39 min
 ``bpf_region_member``       330    2            38.9       +961.8 ps   +1,283.9 ps +37.3 ps +39.7 ps 7 min
 ``bpf_region_slots`` (muon) 2,356  7            352.6      +464.2 ps   +658.5 ps   +30.9 ps +33.0 ps 10 min
+``bpf_region_slots`` (EM)   6,619  7            997.3      +306.3 ps   +589.8 ps   +37.5 ps +28.7 ps 30 min
 ``bpf_vertex_window_max``   3,916  21           522.4      +940.2 ps   +1,272.7 ps +40.3 ps +27.0 ps 9 min
 ``bpf_vertex_divider``      3,465  267          539.7      +717.4 ps   +1,168.5 ps +31.8 ps +28.4 ps 13 min
 ``bpf_link_dr2``            539    3            69.1       +1,068.5 ps +1,323.6 ps +54.1 ps +31.7 ps 3 min
@@ -538,13 +540,14 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_core_read_bridge``    293    3            37.5       +1,243.3 ps +1,408.0 ps +58.5 ps +32.7 ps 7 min
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 
-The three tightest setup paths start or end at a port, which leaves 680 ps of the period to the
+The tightest setup paths start or end at a port, which leaves 680 ps of the period to the
 neighbouring unit. In the ingress the worst path runs from ``cfg_i`` straight to
-``link_state_now_o`` (+49.8 ps), the one-step look-ahead of the link state machine that the
-timebase reads, and pays that budget at both ends. In a link lane alone it runs from ``word_i``
-through the CRC update into ``crc_q`` (+50.5 ps). In the ingress that input comes from the input
-register (``data_q``), so the same logic has the whole period there. The link state machine has
-+226.0 ps from ``qual_count_ahead_i`` to ``state_ahead_o``. In the pile-up lane the worst path
-still runs from ``track_mantissa_i`` into the ``term_o`` register, now with +173.0 ps against
-+275.8 ps in its first layout, which had no clock uncertainty and the older port delays. In the
-framer the worst setup path starts at a macro read and ends in the write-back data of its ECC RAM.
+``link_state_now_o`` (+49.8 ps), the one-step look-ahead of the link state machine that the timebase
+reads, and pays that budget at both ends. In a link lane alone it runs from ``word_i`` through the
+CRC update into ``crc_q`` (+50.5 ps). In the ingress that input comes from the input register
+(``data_q``), so the same logic has the whole period there. The large timebase has +83.6 ps from
+``bc0_i`` straight to ``sched_o``, and the link state machine has +226.0 ps from
+``qual_count_ahead_i`` to ``state_ahead_o``. In the pile-up lane the worst path still runs from
+``track_mantissa_i`` into the ``term_o`` register, now with +173.0 ps against +275.8 ps in its first
+layout, which had no clock uncertainty and the older port delays. In the framer the worst setup path
+starts at a macro read and ends in the write-back data of its ECC RAM.

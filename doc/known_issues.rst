@@ -191,8 +191,7 @@ unit                       build  cells     reason
 ``bpf_muem_linker``        either           time
 ``bpf_closest_match``      either           time
 ``bpf_merge_node``         either 9,237     time
-``bpf_timebase``           large  10,194    running, first run stopped in pin placement
-``bpf_region_slots``       large            time, hadronic and track kinds (EM running)
+``bpf_region_slots``       large            time, hadronic and track kinds
 ``bpf_cand_buffer``        either           time
 ========================== ====== ========= =============================================================
 

@@ -153,8 +153,10 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_link_lane` | LINK 0 | whole | 2,299 | +50.5 ps | +26.8 ps / +29.0 ps | 0 | 0 | pass |
 | `bpf_event_buffer` | none | whole | 3,647 | +603.8 ps | +31.8 ps / +24.8 ps | 0 | 0 | pass |
 | `bpf_ingress` | LARGE 1, LINKS 2, with CORE_UTILIZATION 30 | 2 of 16 links | 13,105 | +49.8 ps | +32.0 ps / +27.4 ps | 0 | 0 | pass |
+| `bpf_timebase` | LARGE 1, with CORE_UTILIZATION 18 | whole | 10,637 | +83.6 ps | +57.5 ps / +30.6 ps | 0 | 0 | pass |
 | `bpf_region_member` | LARGE 1 | whole | 330 | +961.8 ps | +37.3 ps / +39.7 ps | 0 | 0 | pass |
 | `bpf_region_slots` (muon) | CAP 4, LANES 1, WIDTH 55 | whole | 2,356 | +464.2 ps | +30.9 ps / +33.0 ps | 0 | 0 | pass |
+| `bpf_region_slots` (EM) | CAP 12, LANES 2, WIDTH 50 | whole | 6,619 | +306.3 ps | +37.5 ps / +28.7 ps | 0 | 0 | pass |
 | `bpf_vertex_window_max` | LEAVES 16, STEPS 8, SUM_W 28 | whole | 3,916 | +940.2 ps | +40.3 ps / +27.0 ps | 0 | 0 | pass |
 | `bpf_vertex_divider` | DEN_W 28, QUOT_W 10 | whole | 3,465 | +717.4 ps | +31.8 ps / +28.4 ps | 0 | 0 | pass |
 | `bpf_link_dr2` | none | whole | 539 | +1,068.5 ps | +54.1 ps / +31.7 ps | 0 | 0 | pass |
