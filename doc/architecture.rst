@@ -554,7 +554,7 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 ``bpf_link_fsm``            551    0            59.3       +226.0 ps   +571.7 ps   +75.1 ps +55.0 ps 6 min
 ``bpf_link_lane``           2,299  14           306.2      +50.5 ps    +508.3 ps   +26.8 ps +29.0 ps 6 min
-``bpf_event_buffer``        3,647  232          1,062.6    +603.8 ps   +1,089.7 ps +31.8 ps +24.8 ps 17 min
+``bpf_event_buffer``        3,525  155          1,061.5    +698.6 ps   +1,140.3 ps +38.0 ps +27.0 ps 18 min
 ``bpf_ingress``             13,105 1,079        2,951.9    +49.8 ps    +485.4 ps   +32.0 ps +27.4 ps 45 min
 ``bpf_timebase``            10,637 4            1,317.5    +83.6 ps    +488.9 ps   +57.5 ps +30.6 ps 39 min
 ``bpf_region_member``       330    2            38.9       +961.8 ps   +1,283.9 ps +37.3 ps +39.7 ps 7 min
@@ -566,8 +566,8 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_pu_lane``             3,136  4            369.8      +173.0 ps   +914.6 ps   +31.1 ps +32.3 ps 24 min
 ``bpf_pu_alpha``            9,550  89           1,153.7    +634.9 ps   +1,172.4 ps +34.7 ps +29.6 ps 33 min
 ``bpf_merge_fifo``          7,079  0            1,105.0    +635.1 ps   +1,137.2 ps +80.2 ps +34.8 ps 40 min
-``bpf_output_buffer``       3,441  224          1,012.1    +744.4 ps   +1,150.6 ps +65.9 ps +24.7 ps 18 min
-``bpf_output_framer``       11,031 655          2,651.6    +652.0 ps   +1,141.8 ps +50.4 ps +28.7 ps 49 min
+``bpf_output_buffer``       3,311  147          1,004.6    +672.6 ps   +1,139.7 ps +67.5 ps +29.1 ps 15 min
+``bpf_output_framer``       10,487 319          2,608.0    +493.5 ps   +1,043.1 ps +34.4 ps +25.8 ps 33 min
 ``bpf_core_read_bridge``    293    3            37.5       +1,243.3 ps +1,408.0 ps +58.5 ps +32.7 ps 7 min
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 
@@ -581,4 +581,6 @@ CRC update into ``crc_q`` (+50.5 ps). In the ingress that input comes from the i
 ``qual_count_ahead_i`` to ``state_ahead_o``. In the pile-up lane the worst path still runs from
 ``track_mantissa_i`` into the ``term_o`` register, now with +173.0 ps against +275.8 ps in its first
 layout, which had no clock uncertainty and the older port delays. In the framer the worst setup path
-starts at a macro read and ends in the write-back data of its ECC RAM.
+runs from ``sched_i`` through the read address and the protected RAM's compare of a live read
+with the waiting write-back into the write-back data (+493.5 ps). The event buffer, the output
+buffer and the framer were laid out with that compare, the reduced ingress before it was added.

@@ -155,13 +155,23 @@ unit                       build  cells     reason
 ``bpf_closest_match``      either           time
 ``bpf_merge_node``         either 9,237     time
 ``bpf_region_slots``       large            time, hadronic and track kinds
-``bpf_cand_buffer``        either           time
+``bpf_cand_buffer``        either 28,001    unfinished, stopped in detailed routing to free memory
 ========================== ====== ========= =============================================================
 
 The reduced-size runs leave out the width of the repeated parts. The ingress with two links does
 not time the sixteen-link width of the event report and of the link counts. The pile-up
 weighting has its lane count ready (``LANES``), but its run with two lanes was not started for
 time.
+
+The candidate buffer (``make pnr PNR_TOP=bpf_cand_buffer``) has 28,001 cells after the
+synthesis step of its layout, because its two banks of 32 words are below the macro limit and are
+built from flops. Its run was stopped at 70 % of the first pass of detailed routing, with 2,245
+violations open and 8.8 GB in use, so that the other layouts and compile jobs on the machine kept
+enough memory. It has no sign-off figures.
+
+The reduced ingress (``LINKS`` 2) was laid out before the protected RAM gained the compare that
+holds a scrub read off a write of its word and a write-back off a live read of its word. The
+event buffer, the output buffer and the framer were laid out again with it and pass.
 
 The reduced-size vertex histogram (``make pnr PNR_TOP=bpf_vertex_histogram
 PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LANES 9 HIST_W 26 FINE_W 28 BINS 8"``) has 23,830 cells

@@ -152,7 +152,7 @@ The cell counts include the hold buffers and the register-file macros.
 |---|---|---|---|---|---|---|---|---|
 | `bpf_link_fsm` | none | whole | 551 | +226.0 ps | +75.1 ps / +55.0 ps | 0 | 0 | pass |
 | `bpf_link_lane` | LINK 0 | whole | 2,299 | +50.5 ps | +26.8 ps / +29.0 ps | 0 | 0 | pass |
-| `bpf_event_buffer` | none | whole | 3,647 | +603.8 ps | +31.8 ps / +24.8 ps | 0 | 0 | pass |
+| `bpf_event_buffer` | none | whole | 3,525 | +698.6 ps | +38.0 ps / +27.0 ps | 0 | 0 | pass |
 | `bpf_ingress` | LARGE 1, LINKS 2, with CORE_UTILIZATION 30 | 2 of 16 links | 13,105 | +49.8 ps | +32.0 ps / +27.4 ps | 0 | 0 | pass |
 | `bpf_timebase` | LARGE 1, with CORE_UTILIZATION 18 | whole | 10,637 | +83.6 ps | +57.5 ps / +30.6 ps | 0 | 0 | pass |
 | `bpf_region_member` | LARGE 1 | whole | 330 | +961.8 ps | +37.3 ps / +39.7 ps | 0 | 0 | pass |
@@ -164,15 +164,19 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_pu_lane` | none | whole | 3,136 | +173.0 ps | +31.1 ps / +32.3 ps | 0 | 0 | pass |
 | `bpf_pu_alpha` | none | whole | 9,550 | +634.9 ps | +34.7 ps / +29.6 ps | 0 | 0 | pass |
 | `bpf_merge_fifo` | DEPTH 16, LIMIT 16 (leaf of the large sorter) | whole | 7,079 | +635.1 ps | +80.2 ps / +34.8 ps | 0 | 0 | pass |
-| `bpf_output_buffer` | none | whole | 3,441 | +744.4 ps | +65.9 ps / +24.7 ps | 0 | 0 | pass |
-| `bpf_output_framer` | none | whole | 11,031 | +652.0 ps | +50.4 ps / +28.7 ps | 0 | 0 | pass |
+| `bpf_output_buffer` | none | whole | 3,311 | +672.6 ps | +67.5 ps / +29.1 ps | 0 | 0 | pass |
+| `bpf_output_framer` | none | whole | 10,487 | +493.5 ps | +34.4 ps / +25.8 ps | 0 | 0 | pass |
 | `bpf_core_read_bridge` | none | whole | 293 | +1,243.3 ps | +58.5 ps / +32.7 ps | 0 | 0 | pass |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,830 after synthesis | not reached | not reached | not reached | not reached | not finished, killed for lack of memory at 70 % of the first detailed routing pass |
+| `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
 
 Every run that finished passes. The output framer, which missed hold at BC by 4.7 ps with the
-earlier 5 ps hold margin, passes with +28.7 ps. The pile-up lane and the vertex divider were laid
+earlier 5 ps hold margin, passes with +25.8 ps. The event buffer, the output buffer and the framer
+were laid out on the protected RAM that holds a scrub read off a write of its word, and the
+framer's worst setup path now runs from `sched_i` through that compare into the write-back data
+(+493.5 ps). The reduced ingress was laid out on the protected RAM before that change. The pile-up lane and the vertex divider were laid
 out again with the port delays taken from a flop clock pin, and both pass. The tightest setup
 slacks are on port paths, which leave 680 ps of the period to the neighbouring unit, from `cfg_i`
 straight to `link_state_now_o` in the ingress (+49.8 ps) and from `word_i` into the CRC register
