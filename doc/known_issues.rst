@@ -81,6 +81,9 @@ Known weaknesses
   vertex finder has been synthesized alone since, in both builds. The ingress and the buffers have
   not, so their figures in the README, and the whole-top figure, do not include the written bit
   per word (1,216 more flops in the small build, 2,880 in the large) or the delivered halves.
+  Nor does any synthesis figure include the clock uncertainty that the constraints now give
+  (40 ps for setup on ``clk_i``), or the protected RAM's compares for a read and a write of one
+  word. Only the layouts in the Layout section of the microarchitecture were timed with them.
 * The large build has no whole-top synthesis. Its units with large-build parameters were
   synthesized alone, each with 30 % of the period for the neighbouring unit at its ports, so paths
   that cross units, such as ``cfg_i`` into the ingress, are timed only against that budget.

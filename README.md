@@ -97,9 +97,11 @@ because the APB outputs hung on the APB reset net, which loads every flop of tha
 unbuffered before placement, and `bc0_i` reached the error word ring in one clock (-34.9 ps).
 The APB response now comes from a flop of its own, which holds `PREADY` low for three `pclk_i`
 cycles after the APB reset instead of two, and the ring takes the slot start one clock later,
-which changes no error word and no schedule constant. This run predates three later changes:
+which changes no error word and no schedule constant. This run predates several later changes:
 the vertex finder's running-sum histogram and window scan (synthesized alone in the table
-below), the event buffer's delivered halves and the protected RAM's written bits.
+below), the event buffer's delivered halves, the protected RAM's written bits and its
+same-word compares, and the clock uncertainty of the constraints. No synthesis figure in this
+section has that uncertainty; the layouts below do.
 
 | path group | worst setup slack at WC | path |
 |---|---|---|
