@@ -101,7 +101,7 @@ which changes no error word and no schedule constant. This run predates several 
 the vertex finder's running-sum histogram and window scan (synthesized alone in the table
 below), the event buffer's delivered halves, the protected RAM's written bits and its
 same-word compares, and the clock uncertainty of the constraints. No synthesis figure in this
-section has that uncertainty; the layouts below do.
+section has that uncertainty, while the layouts below do.
 
 | path group | worst setup slack at WC | path |
 |---|---|---|
