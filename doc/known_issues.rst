@@ -57,10 +57,10 @@ Known weaknesses
   error, because either counts it once.
 * The large-build tests at the top level run at three seeds each in ``make test``. Seeds 101 to
   115 were run by hand as well and passed, but only two of those runs are tests.
-* ``expected_skips()`` of the top-level testbench counts an old-phase slot that starts on the
-  very clock of a resynchronization. With a frame offset of 0 it would expect a skipped slot for a
-  bc0 exactly 19,602 clocks late, where the timebase skips none. No test uses that combination
-  (``tb_bc0_late_past`` runs with another frame offset), so nothing fails.
+* ``expected_skips()`` of the top-level testbench appears, on reading, to count an old-phase slot
+  that starts on the very clock of a resynchronization as skipped. This was found by reading the
+  code and not confirmed by a run. ``tb_bc0_late_past`` passes with a bc0 19,602 clocks late, so
+  its schedule does not reach that case, but no test aims at it either.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
