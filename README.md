@@ -168,6 +168,8 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_merge_fifo` | DEPTH 16, LIMIT 16 (leaf of the large sorter) | whole | 7,079 | +635.1 ps | +80.2 ps / +34.8 ps | 0 | 0 | pass |
 | `bpf_output_buffer` | none | whole | 3,311 | +672.6 ps | +67.5 ps / +29.1 ps | 0 | 0 | pass |
 | `bpf_output_framer` | none | whole | 10,487 | +493.5 ps | +34.4 ps / +25.8 ps | 0 | 0 | pass |
+| `bpf_closest_match` | none | whole | 11,406 | +191.4 ps | +31.0 ps / +32.0 ps | 0 | 0 | pass |
+| `bpf_merge_node` | none | whole | 9,796 | +648.4 ps | +66.9 ps / +28.9 ps | 0 | 0 | pass |
 | `bpf_core_read_bridge` | none | whole | 293 | +1,243.3 ps | +58.5 ps / +32.7 ps | 0 | 0 | pass |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
