@@ -568,6 +568,8 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_merge_fifo``          7,079  0            1,105.0    +635.1 ps   +1,137.2 ps +80.2 ps +34.8 ps 40 min
 ``bpf_output_buffer``       3,311  147          1,004.6    +672.6 ps   +1,139.7 ps +67.5 ps +29.1 ps 15 min
 ``bpf_output_framer``       10,487 319          2,608.0    +493.5 ps   +1,043.1 ps +34.4 ps +25.8 ps 33 min
+``bpf_tkcalo_linker``       15,569 100          2,089.0    +570.2 ps   +1,092.1 ps +41.0 ps +27.5 ps 34 min
+``bpf_muem_linker``         15,405 432          2,050.3    +574.9 ps   +1,102.9 ps +31.4 ps +30.2 ps 32 min
 ``bpf_closest_match``       11,406 84           1,525.7    +191.4 ps   +558.9 ps   +31.0 ps +32.0 ps 23 min
 ``bpf_merge_node``          9,796  0            1,349.1    +648.4 ps   +1,110.1 ps +66.9 ps +28.9 ps 23 min
 ``bpf_core_read_bridge``    293    3            37.5       +1,243.3 ps +1,408.0 ps +58.5 ps +32.7 ps 7 min

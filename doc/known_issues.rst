@@ -157,8 +157,6 @@ unit                       build  cells     reason
 ``bpf_link_stage``         either           time
 ``bpf_pu_weight``          either           time, reduced-size run with ``LANES`` 2 not started
 ``bpf_vertex_histogram``   large  23,830    unfinished, reduced-size run killed in detailed routing
-``bpf_tkcalo_linker``      either 14,018    time
-``bpf_muem_linker``        either           time
 ``bpf_region_slots``       large            time, track kind, and hadronic kind stopped in routing
 ``bpf_cand_buffer``        either 28,001    unfinished, stopped in detailed routing to free memory
 ========================== ====== ========= =============================================================

@@ -168,6 +168,8 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_merge_fifo` | DEPTH 16, LIMIT 16 (leaf of the large sorter) | whole | 7,079 | +635.1 ps | +80.2 ps / +34.8 ps | 0 | 0 | pass |
 | `bpf_output_buffer` | none | whole | 3,311 | +672.6 ps | +67.5 ps / +29.1 ps | 0 | 0 | pass |
 | `bpf_output_framer` | none | whole | 10,487 | +493.5 ps | +34.4 ps / +25.8 ps | 0 | 0 | pass |
+| `bpf_tkcalo_linker` | none, with CORE_UTILIZATION 28 | whole | 15,569 | +570.2 ps | +41.0 ps / +27.5 ps | 0 | 0 | pass |
+| `bpf_muem_linker` | none, with CORE_UTILIZATION 33 | whole | 15,405 | +574.9 ps | +31.4 ps / +30.2 ps | 0 | 0 | pass |
 | `bpf_closest_match` | none | whole | 11,406 | +191.4 ps | +31.0 ps / +32.0 ps | 0 | 0 | pass |
 | `bpf_merge_node` | none | whole | 9,796 | +648.4 ps | +66.9 ps / +28.9 ps | 0 | 0 | pass |
 | `bpf_core_read_bridge` | none | whole | 293 | +1,243.3 ps | +58.5 ps / +32.7 ps | 0 | 0 | pass |
@@ -189,7 +191,8 @@ of a lone link lane (+50.5 ps).
 
 The ingress and the large timebase have more ports than pin positions on the edge of a die at
 40 % utilization. Their first runs stopped in pin placement, and they were laid out again with
-`CORE_UTILIZATION=30` and `CORE_UTILIZATION=18`. The reduced-size vertex histogram was killed for
+`CORE_UTILIZATION=30` and `CORE_UTILIZATION=18`. The two linkers were given 28 % and 33 % from
+the start for the same reason. The reduced-size vertex histogram was killed for
 lack of memory in detailed routing and did not finish. The units without a layout, by size or for
 time, are listed in the known issues (section Units not laid out).
 
