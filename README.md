@@ -191,8 +191,8 @@ of a lone link lane (+50.5 ps).
 
 The ingress and the large timebase have more ports than pin positions on the edge of a die at
 40 % utilization. Their first runs stopped in pin placement, and they were laid out again with
-`CORE_UTILIZATION=30` and `CORE_UTILIZATION=18`. The two linkers were given 28 % and 33 % from
-the start for the same reason. The reduced-size vertex histogram was killed for
+`CORE_UTILIZATION=30` and `CORE_UTILIZATION=18`. The two linkers also stopped in pin placement at
+40 % (3,455 and 3,120 ports) and were laid out again at 28 % and 33 %. The reduced-size vertex histogram was killed for
 lack of memory in detailed routing and did not finish. The units without a layout, by size or for
 time, are listed in the known issues (section Units not laid out).
 
