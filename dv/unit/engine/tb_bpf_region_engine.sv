@@ -1,8 +1,17 @@
 // Region engine end to end: candidate buffer contents against the linking model and the
 // reference model's pile-up weight
 
-module tb_bpf_region_engine;
+module tb_bpf_region_engine
   import bpf_pkg::*;
+#(
+    // Reduced-size build: built link slots, pile-up lanes and ranks kept
+    parameter int unsigned LINK_TRACKS = CAP_TRACK,
+    parameter int unsigned LINK_HAD_CLUSTERS = CAP_HAD,
+    parameter int unsigned LINK_EM_CLUSTERS = CAP_EM,
+    parameter int unsigned LINK_MUONS = CAP_MUON,
+    parameter int unsigned PU_LANES = CAP_TRACK,
+    parameter int unsigned RANKS = REGION_TOP
+);
 
   `include "link_model.svh"
 
@@ -19,9 +28,12 @@ module tb_bpf_region_engine;
   localparam int unsigned ToPu = T_PU - T_LINK;
   localparam int unsigned ToSort = T_SORT - T_LINK;
   localparam int unsigned ToMerge = T_MERGE - T_LINK;
-  localparam int unsigned Pairs = REGION_TOP / 2;
+  localparam int unsigned Pairs = RANKS / 2;
   localparam int unsigned ToDone = ToMerge + Pairs + CB_READ_LATENCY;
   localparam int unsigned MaxCycles = 200000;
+  localparam bit Reduced = LINK_TRACKS < CAP_TRACK || LINK_HAD_CLUSTERS < CAP_HAD ||
+      LINK_EM_CLUSTERS < CAP_EM || LINK_MUONS < CAP_MUON || PU_LANES < CAP_TRACK ||
+      RANKS < REGION_TOP;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
@@ -43,7 +55,13 @@ module tb_bpf_region_engine;
   always #1 clk = ~clk;
 
   bpf_region_engine #(
-      .REGION(4)
+      .REGION           (4),
+      .LINK_TRACKS      (LINK_TRACKS),
+      .LINK_HAD_CLUSTERS(LINK_HAD_CLUSTERS),
+      .LINK_EM_CLUSTERS (LINK_EM_CLUSTERS),
+      .LINK_MUONS       (LINK_MUONS),
+      .PU_LANES         (PU_LANES),
+      .RANKS            (RANKS)
   ) u_dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),
@@ -69,14 +87,18 @@ module tb_bpf_region_engine;
     bpf_tag_t          tag;
     bpf_region_store_t store;
     bpf_vertex_t       vertex;
-    bpf_cand_t         ranks      [REGION_TOP];
+    bpf_cand_t         ranks        [RANKS];
     int unsigned       count;
+    bit                lanes_matter;
+    bit                slots_matter;
   endclass
 
   typedef struct {
     bpf_cand_t   word;
     int unsigned index;
   } indexed_cand_t;
+
+  typedef bpf_cand_t cand_queue_t[$];
 
   // Expected ranks of one region, built from the rules
   class engine_model;
@@ -92,8 +114,9 @@ module tb_bpf_region_engine;
       return z + int'(vertex.frac) - zcut <= z0 && z0 <= z + zcut;
     endfunction
 
+    // Tracks from the slot of the last pile-up lane on give no term
     static function int weight(bpf_neutral_t neutral, bpf_region_store_t store, bpf_vertex_t vertex,
-                               bpf_cfg_t cfg);
+                               bpf_cfg_t cfg, int lanes);
       int unsigned pt[CAP_TRACK];
       int unsigned dr2[CAP_TRACK];
       int count;
@@ -105,7 +128,7 @@ module tb_bpf_region_engine;
         pt[i]  = 0;
         dr2[i] = 0;
       end
-      for (int s = 0; s < CAP_TRACK; s++) begin
+      for (int s = 0; s < lanes; s++) begin
         int deta;
         int dphi;
         if (!kept(store.trk[s], vertex, cfg)) continue;
@@ -125,25 +148,28 @@ module tb_bpf_region_engine;
       );
     endfunction
 
-    static function void run(engine_event ev, bpf_cfg_t cfg);
+    // Every candidate of a region in rank order
+    static function cand_queue_t ranked(bpf_region_store_t store, bpf_vertex_t vertex,
+                                        bpf_cfg_t cfg, int lanes);
       link_result_t  linked;
       indexed_cand_t cands  [$];
-      linked = link_model::run(ev.store, cfg);
+      cand_queue_t   words;
+      linked = link_model::run(store, cfg);
 
       // Charged candidates
       for (int s = 0; s < CAP_TRACK; s++) begin
         indexed_cand_t cand;
-        if (!ev.store.trk[s].valid || !ev.store.trk[s].core) continue;
-        if (!kept(ev.store.trk[s], ev.vertex, cfg)) continue;
+        if (!store.trk[s].valid || !store.trk[s].core) continue;
+        if (!kept(store.trk[s], vertex, cfg)) continue;
         cand.word = '0;
         cand.word.valid = 1'b1;
-        cand.word.pt = ev.store.trk[s].pt;
-        cand.word.eta = ev.store.trk[s].eta;
+        cand.word.pt = store.trk[s].pt;
+        cand.word.eta = store.trk[s].eta;
         cand.word.phi = linked.linked.trk[s].phi;
         cand.word.pid = linked.linked.trk[s].pid;
-        cand.word.z0 = ev.store.trk[s].z0;
+        cand.word.z0 = store.trk[s].z0;
         cand.word.weight = WEIGHT_W'(WEIGHT_ONE);
-        cand.word.charge = ev.store.trk[s].charge;
+        cand.word.charge = store.trk[s].charge;
         cand.index = s;
         cands.push_back(cand);
       end
@@ -154,7 +180,7 @@ module tb_bpf_region_engine;
         int w;
         int weighted;
         if (!linked.linked.neu[n].valid) continue;
-        w = weight(linked.linked.neu[n], ev.store, ev.vertex, cfg);
+        w = weight(linked.linked.neu[n], store, vertex, cfg, lanes);
         weighted = int'((longint'(linked.linked.neu[n].pt) * w) >> 8);
         if (weighted == 0 || weighted < int'(cfg.neutral_pt_min)) continue;
         cand.word = '0;
@@ -181,9 +207,32 @@ module tb_bpf_region_engine;
         end
         cands[j+1] = moving;
       end
-      ev.count = cands.size() > REGION_TOP ? REGION_TOP : cands.size();
-      for (int r = 0; r < REGION_TOP; r++) begin
-        ev.ranks[r] = r < cands.size() ? cands[r].word : '0;
+      foreach (cands[i]) words.push_back(cands[i].word);
+      return words;
+    endfunction
+
+    static function bit same_ranks(cand_queue_t words, bpf_cand_t ranks[RANKS]);
+      for (int r = 0; r < RANKS; r++) begin
+        if ((r < words.size() ? words[r] : '0) != ranks[r]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    static function void run(engine_event ev, bpf_cfg_t cfg);
+      bpf_region_store_t built;
+      cand_queue_t       words;
+      built = link_model::built_store(ev.store, LINK_TRACKS, LINK_HAD_CLUSTERS, LINK_EM_CLUSTERS,
+                                      LINK_MUONS);
+      words = ranked(built, ev.vertex, cfg, PU_LANES);
+      ev.count = words.size() > RANKS ? RANKS : words.size();
+      for (int r = 0; r < RANKS; r++) begin
+        ev.ranks[r] = r < words.size() ? words[r] : '0;
+      end
+
+      // Whether the slots and lanes left out of a reduced build changed the ranks kept
+      if (Reduced) begin
+        ev.lanes_matter = !same_ranks(ranked(built, ev.vertex, cfg, CAP_TRACK), ev.ranks);
+        ev.slots_matter = !same_ranks(ranked(ev.store, ev.vertex, cfg, PU_LANES), ev.ranks);
       end
     endfunction
 
@@ -292,6 +341,8 @@ module tb_bpf_region_engine;
   int unsigned events_done = 0;
   int unsigned candidates_seen = 0;
   int unsigned weighted_seen = 0;
+  int unsigned lanes_changed = 0;
+  int unsigned slots_changed = 0;
   int unsigned next_seq = 0;
   int unsigned last_link = 0;
   bit          any_link = 1'b0;
@@ -373,8 +424,11 @@ module tb_bpf_region_engine;
       end
     end
     while (reading.size() != 0 && now >= reading[0].link_cycle + ToDone) begin
-      void'(reading.pop_front());
+      engine_event ev;
+      ev = reading.pop_front();
       events_done++;
+      if (ev.lanes_matter) lanes_changed++;
+      if (ev.slots_matter) slots_changed++;
     end
 
     if (!rst_n) begin
@@ -484,6 +538,14 @@ module tb_bpf_region_engine;
              events_done, checks, candidates_seen, weighted_seen, errors);
     if (events_done != events) report("not every event was read back");
     if (candidates_seen == 0 || weighted_seen == 0) report("no weighted candidate was seen");
+    if (Reduced) begin
+      $display("reduced build: %0d events ranked otherwise with every lane, %0d with every slot",
+               lanes_changed, slots_changed);
+      if (PU_LANES < LINK_TRACKS && lanes_changed == 0) begin
+        report("no event had a track above the pile-up lanes that would change the ranks");
+      end
+      if (slots_changed == 0) report("no event had an object above the built slots that mattered");
+    end
     if (errors == 0) $display("PASS engine");
     else $display("FAIL engine");
     $finish;

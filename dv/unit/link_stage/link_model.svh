@@ -37,6 +37,18 @@ class link_model;
     return int'(src.row) * 16 + int'(src.link);
   endfunction
 
+  // Store as a reduced-size link stage sees it, empty above the built slots of each kind
+  static function bpf_region_store_t built_store(bpf_region_store_t store, int tracks,
+                                                 int had_clusters, int em_clusters, int muons);
+    bpf_region_store_t value;
+    value = store;
+    for (int s = tracks; s < CAP_TRACK; s++) value.trk[s] = '0;
+    for (int s = had_clusters; s < CAP_HAD; s++) value.had[s] = '0;
+    for (int s = em_clusters; s < CAP_EM; s++) value.em[s] = '0;
+    for (int s = muons; s < CAP_MUON; s++) value.mu[s] = '0;
+    return value;
+  endfunction
+
   static function link_result_t run(bpf_region_store_t store, bpf_cfg_t cfg);
     link_result_t result;
     int limit_had;

@@ -1,7 +1,14 @@
 // Link stage: directed and random regions against a sequential model of the linking rules
 
-module tb_bpf_link_stage;
+module tb_bpf_link_stage
   import bpf_pkg::*;
+#(
+    // Built slots of each kind, below the capacities for the reduced-size build
+    parameter int unsigned TRACKS = CAP_TRACK,
+    parameter int unsigned HAD_CLUSTERS = CAP_HAD,
+    parameter int unsigned EM_CLUSTERS = CAP_EM,
+    parameter int unsigned MUONS = CAP_MUON
+);
 
   `include "link_model.svh"
 
@@ -9,6 +16,8 @@ module tb_bpf_link_stage;
   localparam int unsigned StoreHold = SLOT_CLOCKS;
   localparam int unsigned MaxCycles = 400000;
   localparam int unsigned SourcePositions = 62 * 16;
+  localparam bit Reduced = TRACKS < CAP_TRACK || HAD_CLUSTERS < CAP_HAD || EM_CLUSTERS < CAP_EM ||
+      MUONS < CAP_MUON;
 
   logic                    clk = 1'b0;
   logic                    rst_n = 1'b0;
@@ -23,7 +32,12 @@ module tb_bpf_link_stage;
 
   always #1 clk = ~clk;
 
-  bpf_link_stage u_dut (
+  bpf_link_stage #(
+      .TRACKS      (TRACKS),
+      .HAD_CLUSTERS(HAD_CLUSTERS),
+      .EM_CLUSTERS (EM_CLUSTERS),
+      .MUONS       (MUONS)
+  ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
@@ -290,6 +304,41 @@ module tb_bpf_link_stage;
       return value;
     endfunction
 
+    // Reduced build only: in each group the closest partner of a built object sits in the first
+    // slot that is not built, so every result below changes if that slot is linked.
+    static function bpf_region_store_t case_unbuilt();
+      bpf_region_store_t value;
+      int track;
+      int cluster;
+      int em;
+      int muon;
+      track = TRACKS;
+      cluster = HAD_CLUSTERS;
+      em = EM_CLUSTERS;
+      muon = MUONS;
+      value = empty_store();
+
+      // Track above the built ones next to a built cluster
+      value.had[0] = make_calo(500, 0, -400, make_src(1, 2));
+      value.trk[0] = make_track(100, 0, -395, make_src(1, 0));
+      value.trk[track] = make_track(200, 0, -405, make_src(2, 0));
+
+      // Cluster above the built ones, closer to the track than a built cluster
+      value.trk[1] = make_track(100, 0, -200, make_src(3, 0));
+      value.had[cluster] = make_calo(500, 0, -198, make_src(3, 2));
+      value.had[1] = make_calo(300, 0, -190, make_src(4, 2));
+
+      // EM cluster above the built ones on a track
+      value.trk[2] = make_track(100, 0, 0, make_src(5, 0));
+      value.em[em] = make_calo(150, 0, 3, make_src(5, 4));
+
+      // Muon above the built ones on a track that also has a built EM cluster
+      value.trk[3] = make_track(100, 0, 200, make_src(6, 0));
+      value.mu[muon] = make_muon(100, 0, 202, make_src(6, 5));
+      value.em[1] = make_calo(150, 0, 205, make_src(6, 4));
+      return value;
+    endfunction
+
     static function bpf_region_store_t case_limits();
       bpf_region_store_t value;
       value = empty_store();
@@ -348,6 +397,7 @@ module tb_bpf_link_stage;
     int unsigned       link_cycle;
     bpf_tag_t          tag;
     bpf_region_store_t store;
+    bpf_region_store_t built;
     bpf_cfg_t          cfg;
     link_result_t      want;
   endclass
@@ -380,6 +430,7 @@ module tb_bpf_link_stage;
   int unsigned       seen_photon = 0;
   int unsigned       seen_electron = 0;
   int unsigned       seen_muon = 0;
+  int unsigned       seen_unbuilt = 0;
 
   function automatic void report(string what);
     errors++;
@@ -398,9 +449,26 @@ module tb_bpf_link_stage;
     ev.tag.bx = 12'($urandom_range(0, BX_PER_ORBIT - 1));
     ev.tag.orbit = 24'($urandom);
     ev.cfg = cfg[epoch];
-    ev.want = link_model::run(value, ev.cfg);
+    ev.built = link_model::built_store(value, TRACKS, HAD_CLUSTERS, EM_CLUSTERS, MUONS);
+    ev.want = link_model::run(ev.built, ev.cfg);
+    if (Reduced && unbuilt_matters(link_model::run(value, ev.cfg), ev.want)) seen_unbuilt++;
     next_seq++;
     return ev;
+  endfunction
+
+  // Whether the objects of the slots not built would have changed a result of a built slot
+  function automatic bit unbuilt_matters(link_result_t full, link_result_t built);
+    for (int s = 0; s < TRACKS; s++) begin
+      if (full.linked.trk[s] != built.linked.trk[s]) return 1'b1;
+    end
+    for (int h = 0; h < HAD_CLUSTERS; h++) begin
+      if (full.linked.neu[h] != built.linked.neu[h]) return 1'b1;
+      if (full.linked.had_share[h] != built.linked.had_share[h]) return 1'b1;
+    end
+    for (int g = 0; g < EM_CLUSTERS; g++) begin
+      if (full.linked.neu[CAP_HAD+g] != built.linked.neu[CAP_HAD+g]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic schedule(link_event ev, int unsigned gap);
@@ -457,25 +525,25 @@ module tb_bpf_link_stage;
     // Energy invariant on every cluster
     for (int h = 0; h < CAP_HAD; h++) begin
       int neutral;
-      if (!ev.store.had[h].valid) begin
+      if (!ev.built.had[h].valid) begin
         if (linked.had_share[h] !== '0)
           report($sformatf("%s: share of empty slot %0d", ev.name, h));
         continue;
       end
-      neutral = ev.store.had[h].core ? (linked.neu[h].valid ? int'(linked.neu[h].pt) : 0)
+      neutral = ev.built.had[h].core ? (linked.neu[h].valid ? int'(linked.neu[h].pt) : 0)
           : ev.want.neutral_pt[h];
-      if (int'(linked.had_share[h]) + neutral != int'(ev.store.had[h].et)) begin
+      if (int'(linked.had_share[h]) + neutral != int'(ev.built.had[h].et)) begin
         report($sformatf(
                "%s: cluster %0d share %0d + neutral %0d != ET %0d",
                ev.name,
                h,
                linked.had_share[h],
                neutral,
-               ev.store.had[h].et
+               ev.built.had[h].et
                ));
       end
-      if (ev.want.charged_sum[h] > int'(ev.store.had[h].et)) seen_negative++;
-      if (linked.had_share[h] < ev.store.had[h].et) seen_share_below++;
+      if (ev.want.charged_sum[h] > int'(ev.built.had[h].et)) seen_negative++;
+      if (linked.had_share[h] < ev.built.had[h].et) seen_share_below++;
     end
 
     for (int n = 0; n < NUM_NEUTRALS; n++) begin
@@ -626,6 +694,24 @@ module tb_bpf_link_stage;
         expect_pid(ev, 0, PID_ELECTRON);
         expect_neutral(ev, 0, 800);
       end
+      "unbuilt": begin
+        int track;
+        track = TRACKS;
+        expect_pid(ev, 0, PID_HADRON);
+        expect_neutral(ev, 0, 400);
+        expect_share(ev, 0, 100);
+        checks++;
+        if (linked.trk[track] !== '0) report("unbuilt: a track above the built slots appeared");
+        expect_pid(ev, 1, PID_HADRON);
+        expect_neutral(ev, 1, 200);
+        expect_share(ev, 1, 100);
+        expect_neutral(ev, HAD_CLUSTERS, -1);
+        expect_share(ev, HAD_CLUSTERS, 0);
+        expect_pid(ev, 2, PID_HADRON);
+        expect_neutral(ev, CAP_HAD + EM_CLUSTERS, -1);
+        expect_pid(ev, 3, PID_ELECTRON);
+        expect_neutral(ev, CAP_HAD + 1, -1);
+      end
       default: ;
     endcase
   endfunction
@@ -734,6 +820,9 @@ module tb_bpf_link_stage;
     far_phi = '{238, 276, 306, 336};
     run_one("chain_clamp_all", region_maker::case_chain(1'b1, far_phi), bank);
     run_one("chain_clamp_partial", region_maker::case_chain(1'b0, far_phi), bank);
+    if (Reduced) begin
+      run_one("unbuilt", region_maker::case_unbuilt(), region_maker::base_cfg());
+    end
 
     // The same cases back to back
     wait_idle();
@@ -823,6 +912,12 @@ module tb_bpf_link_stage;
     int unsigned events;
     if (!$value$plusargs("case=%s", test_case)) test_case = "all";
     if (!$value$plusargs("events=%d", events)) events = 200;
+    if (Reduced && (TRACKS < 4 || TRACKS >= CAP_TRACK || HAD_CLUSTERS < 2 ||
+                    HAD_CLUSTERS >= CAP_HAD || EM_CLUSTERS < 2 || EM_CLUSTERS >= CAP_EM ||
+                    MUONS >= CAP_MUON)) begin
+      $fatal(1, "FAIL link_stage: a reduced build needs 4 tracks, 2 hadronic and 2 EM clusters %s",
+             "and fewer slots than the capacity of every kind");
+    end
     cfg[0] = region_maker::base_cfg();
     cfg[1] = region_maker::base_cfg();
     sched = '0;
@@ -843,12 +938,19 @@ module tb_bpf_link_stage;
              handoffs, dropped, checks, errors);
     $display("seen: %0d neutrals, %0d photons, %0d electrons, %0d muons, %0d negative residuals",
              seen_neutral, seen_photon, seen_electron, seen_muon, seen_negative);
+    if (Reduced) begin
+      $display("built slots %0d tracks, %0d hadronic, %0d EM, %0d muons; %0d events changed by %s",
+               TRACKS, HAD_CLUSTERS, EM_CLUSTERS, MUONS, seen_unbuilt, "the slots not built");
+    end
     if (handoffs + dropped != scheduled) report("some events were not handed over");
     if (handoffs == 0) report("no event was handed over");
     if (test_case != "directed" && test_case != "reset" &&
         (seen_neutral == 0 || seen_photon == 0 || seen_electron == 0 || seen_muon == 0 ||
          seen_negative == 0 || seen_share_below == 0)) begin
       report("random traffic did not reach every identity and residual case");
+    end
+    if (Reduced && test_case != "reset" && seen_unbuilt == 0) begin
+      report("no event had an object above the built slots that would change a result");
     end
     if (test_case == "reset" && dropped_in_flight == 0) report("no reset hit traffic in flight");
     if (errors == 0) $display("PASS link_stage_%s", test_case);
