@@ -1099,6 +1099,67 @@ of functions that end in ``return``, which Verilator does not count, and the fun
 a result instead. A run filtered with ``TEST_FILTER`` fails the target as a whole, because the
 exclusions of files outside it take no missed point and the top-level cover points have no data.
 
+The link stage and the region engine each have a second unit build at the parameters of their
+layouts, because some of their lines are only taken when a unit builds fewer slots than the
+store holds:
+
+====================== ======================================================= ================
+build                  parameters                                              tests
+====================== ======================================================= ================
+``link_stage_reduced`` ``TRACKS`` 8, ``HAD_CLUSTERS`` 4, ``EM_CLUSTERS`` 4,    directed, random,
+                       ``MUONS`` 2                                             timing, reset
+``engine_reduced``     ``LINK_TRACKS`` 4, ``LINK_HAD_CLUSTERS`` 2,             seeds 1 and 7,
+                       ``LINK_EM_CLUSTERS`` 2, ``LINK_MUONS`` 1, ``PU_LANES``  200 events each
+                       2, ``RANKS`` 4
+====================== ======================================================= ================
+
+The random stores still fill every slot of every kind. The models are given the store with the
+slots that are not built emptied, and the engine model also gives no pile-up term to a track
+from slot ``PU_LANES`` on and keeps ``RANKS`` ranks. A comparison against such a model could
+pass without ever meeting an object in an unbuilt slot, so every random test of these builds
+fails unless some event would have come out otherwise with every slot built (and, in the engine,
+with every lane). With seed 1 that was 243 of the 300 events of ``link_stage_reduced_random``
+and 177 of the 200 events of ``engine_reduced``, where 21 events also changed with the lanes.
+The directed test adds a case ``unbuilt`` in which the closest partner of a built object sits in
+the first unbuilt slot of each kind (a track, a hadronic cluster, an EM cluster, and a muon on a
+track that also has a built EM cluster), with the results worked out by hand. We checked that
+the tests fail on altered copies of the RTL. Without the emptying of unbuilt track slots all four
+``link_stage_reduced`` tests fail, and both ``engine_reduced`` tests fail with the pile-up
+weighting built with ``LINK_TRACKS`` lanes or with the second arm of the slot map moved by one.
+
+The coverage tools were run on these two folders alone, once before the reduced builds were
+added and once after, every test of both folders each time::
+
+    scripts/run_tests.py --coverage --out <dir>/test --jobs 4 --seed 1 dv/unit/engine dv/unit/link_stage
+    scripts/coverage.py --runs <dir>/test/coverage_runs.txt --out <dir>/cov
+
+All 8 and then all 14 tests passed.
+
+========================== ======================= ======================= ===================
+file                       figure                  before                  after
+========================== ======================= ======================= ===================
+``bpf_link_stage.sv``      lines                   173 of 178              178 of 178
+\                          branches                53 of 58                58 of 58
+``bpf_region_engine.sv``   lines                   2 of 4                  2 of 4
+\                          branches                2 of 4                  2 of 4
+========================== ======================= ======================= ===================
+
+The emptying of unbuilt slots (lines 183, 187, 191 and 195 of the link stage) and the dropped
+result of an unbuilt track (line 240) are now hit. No exclusion was added. The region sorter's
+exclusion still takes its point, and the other three fail these runs as unused only because
+their files are in neither folder, as do the 55 cover labels of ``dv/tb``. The other misses of
+these runs are in the RAM models, whose other lines are reached by tests of other folders.
+
+Two lines and two arms stay missed, lines 65 and 66 of ``bpf_region_engine.sv``. They are the
+first two returns of the slot map ``cand_slot``, and they are not arms of the reduced build
+alone. The product build reaches all three returns, because its sorter inputs hold tracks,
+neutral hadrons and photons (the function was entered 657,196 times in the four engine tests),
+but those arms end in ``return``, which Verilator does not count (Exclusions). So they are left
+missed rather than excluded. On a copy of the RTL with the function written with a result
+variable and ``else if`` arms, as the other functions were, ``engine`` alone hit all nine of its
+lines and ``make equiv`` found the change equivalent in both builds. That rewrite is not in the
+RTL yet.
+
 Coverage costs build time above all. Both targets ran at ``JOBS=2`` on the same machine, which
 other jobs loaded three to five times over, so only the CPU times (user and system) compare.
 
