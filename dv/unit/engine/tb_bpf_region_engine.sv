@@ -114,7 +114,7 @@ module tb_bpf_region_engine
       return z + int'(vertex.frac) - zcut <= z0 && z0 <= z + zcut;
     endfunction
 
-    // Tracks from the slot of the last pile-up lane on give no term
+    // Only the tracks in the slots of the pile-up lanes give a term
     static function int weight(bpf_neutral_t neutral, bpf_region_store_t store, bpf_vertex_t vertex,
                                bpf_cfg_t cfg, int lanes);
       int unsigned pt[CAP_TRACK];
