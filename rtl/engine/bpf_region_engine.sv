@@ -62,9 +62,15 @@ module bpf_region_engine
   // Candidate slot of a sorter input. The built tracks, neutral hadrons and photons follow each
   // other in slot order, which is every candidate in the product.
   function automatic int unsigned cand_slot(int unsigned index);
-    if (index < LINK_TRACKS) return index;
-    if (index < LINK_TRACKS + LINK_HAD_CLUSTERS) return CAP_TRACK + index - LINK_TRACKS;
-    return CAP_TRACK + CAP_HAD + index - LINK_TRACKS - LINK_HAD_CLUSTERS;
+    int unsigned slot;
+    if (index < LINK_TRACKS) begin
+      slot = index;
+    end else if (index < LINK_TRACKS + LINK_HAD_CLUSTERS) begin
+      slot = CAP_TRACK + index - LINK_TRACKS;
+    end else begin
+      slot = CAP_TRACK + CAP_HAD + index - LINK_TRACKS - LINK_HAD_CLUSTERS;
+    end
+    return slot;
   endfunction
 
   bpf_link_stage #(
