@@ -507,7 +507,8 @@ with three regions keeps one inner node with its credits and a root fed by that 
 delayed leaf. The reduced region engine keeps every handoff between its link stage, pile-up
 weighting, sorter and candidate buffer. In a reduced link stage or pile-up weighting the objects
 above the built slots and lanes get no link and no weight, so none of these runs is the
-product's function, and none of them is simulated.
+product's function. The reduced link stage and region engine are simulated by their own unit
+builds (Verification, Coverage), and the other reduced runs are not simulated.
 
 Every default gives the product. ``make equiv EQUIV_GOLD=<revision before the parameters>
 EQUIV_GATE=.`` proves each changed module equal to its earlier RTL at the default parameters, in

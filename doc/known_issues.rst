@@ -97,10 +97,6 @@ Known weaknesses
   small build's whole top took 1 h 25 min and 7.6 GB alone on the machine, and the large build has
   three times the region engines and a regionizer of 512,277 cells, so its run has not been
   attempted yet. It needs the machine alone for several hours.
-* Seven lines and seven branch arms of the RTL are never reached by a test: the arms of the
-  region engine's slot map and of the link stage that only a reduced-size layout build takes
-  (``make coverage`` reports them as holes, with lines at 99.7 % and branches at 99.1 %). They
-  are not excluded yet.
 * The CI run took 38 min 51 s, over its aim of half an hour, with two layouts running beside it on
   the machine.
 * Placement, routing and hold analysis have been run only unit by unit, on the units and

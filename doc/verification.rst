@@ -227,10 +227,10 @@ dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overf
 dv/unit/vertex        histogram, window ties (within and across scan steps), floor and fraction,
                       cuts, saturation, no tracks
 dv/unit/link_stage    linking, identities, residuals, ties by input position, the clamp and the
-                      three-link chain, the energy invariant
+                      three-link chain, the energy invariant, also at the layout's reduced size
 dv/unit/pu_weight     the fixed-point weighting against a C implementation and double precision
 dv/unit/region_sorter sort order and ties, the candidate buffer with ECC flips and scrubbing
-dv/unit/engine        a whole region engine against the model
+dv/unit/engine        a whole region engine against the model, also at the layout's reduced size
 dv/unit/global_sorter merge order and ties, all ranks in one region, fixed merge time, ECC
                       with a correction in every word of an event
 dv/unit/framer        output timing, words and trailer CRC, output buffer ECC and scrubbing
@@ -1140,8 +1140,8 @@ file                       figure                  before                  after
 ========================== ======================= ======================= ===================
 ``bpf_link_stage.sv``      lines                   173 of 178              178 of 178
 \                          branches                53 of 58                58 of 58
-``bpf_region_engine.sv``   lines                   2 of 4                  2 of 4
-\                          branches                2 of 4                  2 of 4
+``bpf_region_engine.sv``   lines                   2 of 4                  9 of 9
+\                          branches                2 of 4                  0 of 0
 ========================== ======================= ======================= ===================
 
 The emptying of unbuilt slots (lines 183, 187, 191 and 195 of the link stage) and the dropped
@@ -1150,15 +1150,13 @@ exclusion still takes its point, and the other three fail these runs as unused o
 their files are in neither folder, as do the 55 cover labels of ``dv/tb``. The other misses of
 these runs are in the RAM models, whose other lines are reached by tests of other folders.
 
-Two lines and two arms stay missed, lines 65 and 66 of ``bpf_region_engine.sv``. They are the
-first two returns of the slot map ``cand_slot``, and they are not arms of the reduced build
-alone. The product build reaches all three returns, because its sorter inputs hold tracks,
-neutral hadrons and photons (the function was entered 657,196 times in the four engine tests),
-but those arms end in ``return``, which Verilator does not count (Exclusions). So they are left
-missed rather than excluded. On a copy of the RTL with the function written with a result
-variable and ``else if`` arms, as the other functions were, ``engine`` alone hit all nine of its
-lines and ``make equiv`` found the change equivalent in both builds. That rewrite is not in the
-RTL yet.
+The slot map ``cand_slot`` of ``bpf_region_engine.sv`` first read as two lines and two arms
+missed in these runs, although the product build reaches all three of its returns (the function
+was entered 657,196 times in the four engine tests). Its arms ended in ``return``, which
+Verilator does not count (Exclusions). The function is now written with a result variable and
+``else if`` arms, as the other functions were, and ``make equiv EQUIV_GATE=.`` found the change
+equivalent in both builds. The same two folders then gave 9 of 9 lines of the region engine and
+818 of 837 lines and 212 of 215 branches in total, every miss of them in the RAM models.
 
 Coverage costs build time above all. Both targets ran at ``JOBS=2`` on the same machine, which
 other jobs loaded three to five times over, so only the CPU times (user and system) compare.
