@@ -68,7 +68,7 @@ def terms(p, d, table_t, table_k):
     index = (mantissa >> 7) & 63
     fraction = mantissa & 127
     inverse = table_t[index] - ((table_k[index] * fraction) >> 7)
-    return ((rounded * inverse) >> 10) << (c - b + 15), rounded, inverse
+    return ((rounded * inverse) >> 10) << (c - b + 15), rounded, mantissa, inverse
 
 
 def check_terms(model):
@@ -90,6 +90,7 @@ def check_terms(model):
     mismatches = 0
     checked = 0
     rounded_range = [8192, 0]
+    mantissa_range = [16384, 0]
     inverse_range = [16384, 0]
     for start in range(16, 8404, 512):
         d = np.arange(start, min(start + 512, 8404), dtype=np.int64)
@@ -99,10 +100,13 @@ def check_terms(model):
                                  model_terms)
         nonzero = grid_p > 0
         checked += grid_p.size
-        term, rounded, inverse = terms(grid_p[nonzero], grid_d[nonzero], table_t, table_k)
+        term, rounded, mantissa, inverse = terms(grid_p[nonzero], grid_d[nonzero], table_t,
+                                                 table_k)
         mismatches += int(np.count_nonzero(model_terms[nonzero].astype(np.int64) != term))
         mismatches += int(np.count_nonzero(model_terms[~nonzero]))
         rounded_range = [min(rounded_range[0], rounded.min()), max(rounded_range[1], rounded.max())]
+        mantissa_range = [min(mantissa_range[0], mantissa.min()),
+                          max(mantissa_range[1], mantissa.max())]
         inverse_range = [min(inverse_range[0], inverse.min()), max(inverse_range[1], inverse.max())]
 
         # Terms stay below 2^52, so doubles hold them and P2 / d x 2^31 to within 2^-53
@@ -125,8 +129,8 @@ def check_terms(model):
     mismatches += int(np.count_nonzero(low_terms != np.repeat(at_16, 16)))
 
     print(f"terms: {checked} of p 0 to 4095 and d 16 to 8403, R {rounded_range[0]} to "
-          f"{rounded_range[1]}, V {inverse_range[0]} to {inverse_range[1]}, "
-          f"{mismatches} differences from the model")
+          f"{rounded_range[1]}, M {mantissa_range[0]} to {mantissa_range[1]}, "
+          f"V {inverse_range[0]} to {inverse_range[1]}, {mismatches} differences from the model")
     p_worst, d_worst, term_worst, exact_worst = worst_case
     print(f"worst term error {worst:.3e} (bound {TERM_BOUND:.0e}) at p {p_worst}, d {d_worst}: "
           f"{term_worst} against {exact_worst:.1f}")
@@ -136,6 +140,8 @@ def check_terms(model):
         failures.append(f"{mismatches} model terms differ from step 2")
     if rounded_range[0] < 4096 or rounded_range[1] > 8191:
         failures.append("R leaves 4096 to 8191")
+    if mantissa_range[0] < 8192 or mantissa_range[1] > 16382:
+        failures.append("M leaves 8192 to 16382")
     if inverse_range[0] < 8193 or inverse_range[1] > 16383:
         failures.append("V leaves 8193 to 16383")
     if worst > TERM_BOUND:
