@@ -510,12 +510,28 @@ above the built slots and lanes get no link and no weight, so none of these runs
 product's function. The reduced link stage and region engine are simulated by their own unit
 builds (Verification, Coverage), and the other reduced runs are not simulated.
 
-Every default gives the product. ``make equiv EQUIV_GOLD=<revision before the parameters>
-EQUIV_GATE=.`` proves each changed module equal to its earlier RTL at the default parameters, in
-both builds, with its children as black boxes whose parameters and port widths must match. All
-seven modules above, and ``bpf_top`` with its units boxed, came out equivalent with every
-register paired by name, in about 90 s. The proof takes both sides' registers to start equal
-and leaves out assertions.
+Every default gives the product. ``make equiv EQUIV_GOLD=<gold> EQUIV_GATE=<gate>`` proves
+each module that differs between two revisions equal at its default parameters, in both builds,
+with its children as black boxes whose parameters and port widths must match. The proof takes
+both sides' registers to start equal and leaves out assertions. We ran it across each commit or
+merge that added the parameters, and all ten modules came out equivalent in both builds with
+every register paired by name:
+
+================================================== =================== =====================
+modules                                            ``EQUIV_GOLD``      ``EQUIV_GATE``
+================================================== =================== =====================
+``bpf_ingress``, ``bpf_pu_weight``                 ``c8e3eea~1``       ``c8e3eea``
+``bpf_vertex_histogram``                           ``1f39f40~1``       ``1f39f40``
+``bpf_vertex_finder``, ``bpf_global_sorter``       ``6469d99``         ``8921df3``
+``bpf_link_stage``, ``bpf_region_engine``,         ``ba25118``         ``3bee335``
+``bpf_region_sorter``, ``bpf_cand_buffer``
+``bpf_regionizer``                                 ``9d0b65b``         ``8229d84``
+``bpf_region_engine`` (slot map as a result        ``16e9567~1``       ``16e9567``
+variable)
+================================================== =================== =====================
+
+Each run took under 40 s and 160 MB. ``bpf_top`` did not change in these commits and sets none
+of the new parameters, so every unit in it takes its defaults.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way, so a path through two units is timed only against that budget.
@@ -540,8 +556,9 @@ output framer missed hold at BC by 4.7 ps on ``wen_in`` of one register-file mac
 the ``writeback_q`` flop of the link 0 output buffer. The macros hang on a clock branch of their
 own, which reaches them 35 ps after this flop at BC, and they ask for 50 ps of hold. With
 estimated wires that path still had +9.4 ps after the clock tree, so repair left it alone, and
-the extracted wires after detailed routing took the rest. With the 30 ps margin the framer gets
-655 hold buffers and passes with +28.7 ps at BC. The margin costs area on some units, for example
+the extracted wires after detailed routing took the rest. With the 30 ps margin the framer passes
+with +25.8 ps at BC, with 319 hold buffers in its current layout on the protected RAM with the
+same-word compare (Results). The margin costs area on some units, for example
 1,079 hold buffers among the 13,105 cells of the reduced ingress.
 
 The port delays of ``syn/constraints.sdc`` are measured from the clock pin of one of the unit's

@@ -2,13 +2,11 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by readers who had not written it and who had
-only the requirements and the plan. They worked concrete cases through it and reported the faults
-they could show. The plan was fixed for every case below, and the specification carries the fix.
-The last column names the test or run that covers the case, or says that none does yet.
+Each case below was found by working an example through the specification, and the fix is in
+the specification. The last column names the tests or runs that cover the case.
 
-First review
-============
+First round
+===========
 
 === ============================================ ======== ===================================== ================================================
 id  failing case                                 severity fix                                   covered by
@@ -16,26 +14,36 @@ id  failing case                                 severity fix                   
 R1  A track above its cluster's ET wrapped an    high     Signed 22-bit sums and residuals.     link_stage_directed
     unsigned residual into a huge neutral, and a          Charged share is ET minus neutral,
     sub-threshold residual lost energy.                   so share plus neutral equals ET.
-R2  Halo copies arriving first pushed core       high     Core copies fill up, halo copies fill regionizer_small, regionizer_large
-    copies out, and a dropped halo copy was               down, a core copy evicts the newest
-    counted as a truncation.                              halo copy; core and halo drops are
-                                                          counted apart.
+R2  Halo copies arriving first pushed core       high     Core copies fill up and halo copies   regionizer_small, regionizer_large
+    copies out, and a dropped halo copy was               fill down. A core copy evicts the
+    counted as a truncation.                              newest halo copy. Core and halo drops
+                                                          are counted apart.
 R3  A weight table indexed by chi-square cannot  high     Index the table by the signed         make weights, pu_weight
     meet 1/256 near the median.                           deviation t, with interpolation.
-R4  The merge started before the region sort's   medium   Every stage starts after the worst    tb_largest_last, tag assertions
-    worst-case finish and read a stale list.              case of the stage before it.
+R4  The merge started before the region sort's   medium   Every stage starts after the worst    tb_largest_last, and the tag assertions
+    worst-case finish and read a stale list.              case of the stage before it.          ``StartTagMatches`` (region sorter and
+                                                                                                pile-up weighting), ``CandsTag`` and
+                                                                                                ``LinkedTag`` (region engine) and
+                                                                                                ``HandoffTag`` (link stage), active in
+                                                                                                every test
 R5  An EM cluster near a muon track, or a second medium   An electron absorbs only its closest  link_stage_directed
-    EM cluster on an electron, vanished.                  EM cluster; every other one is a
+    EM cluster on an electron, vanished.                  EM cluster. Every other one is a
                                                           photon.
 R6  One region holding all top ranks needs two   high     Candidate buffers split into even and gs_small_one_region, gs_large_one_region
-    reads per clock from a one-port buffer.               odd ranks; one output bank per link.
+    reads per clock from a one-port buffer.               odd ranks, with one output bank per
+                                                          link.
 R7  66-word frames in 66 clocks leave no idle    high     64-word frames, two idle words per    ingress_small, tb_skew_high
     words, so bubbles turn into lasting skew.             period, skew plus bubbles at most 8.
-R8  A merge node with two comparator levels in   medium   One comparator level in the loop,     make synth of bpf_merge_node, make formal
-    its loop misses 2.268 ns.                             bitonic stages outside it.
-R9  A bc0 10 clocks early starts a slot 56       high     The timebase only lengthens a slot;   timebase_small, tb_bc0_early, tb_bc0_late
-    clocks after the last one.                            a too-short slot is skipped, counted
-                                                          and flagged.
+R8  A merge node with two comparator levels in   medium   One comparator level in the loop,     ``make pnr PNR_TOP=bpf_merge_node``
+    its loop misses 2.268 ns.                             bitonic stages outside it.            (+648.4 ps at WC, with the clock
+                                                                                                uncertainty) and ``make synth
+                                                                                                SYNTH_TOP=bpf_merge_node``. ``make
+                                                                                                formal`` proves the node's function,
+                                                                                                not its loop depth.
+R9  A bc0 10 clocks early starts a slot 56       high     The timebase only lengthens a slot.   timebase_small (10 clocks early, the
+    clocks after the last one.                            A slot that would be too short is     skip required), tb_bc0_early (5 clocks
+                                                          skipped, counted and flagged.         early, the skipped bit checked against
+                                                                                                the testbench's own count), tb_bc0_late
 R10 A 0.25 link limit lets two regions subtract  medium   Link limits clamped in hardware (now  link_stage_directed
     one track from different clusters.                    to 30 units, see S1).
 R11 An APB-only reset between commit and orbit   medium   The copy runs under a handshake, the  regs_small, tb_commit_traffic,
@@ -45,8 +53,8 @@ R12 Latency measured from the actual last word   low      Latency is defined fro
     varies with skew.                                     W(k) - 1, with L = 400.               tb_large_skew_sweep
 === ============================================ ======== ===================================== ================================================
 
-Second review
-=============
+Second round
+============
 
 === ============================================ ======== ===================================== ================================================
 id  failing case                                 severity fix                                   covered by
@@ -63,7 +71,7 @@ S2  Equal distances were broken by the local     high     Every stored object ca
     so two regions subtract one track from                linker breaks ties on it.
     different clusters.
 S3  A core reset alone was undefined: a commit   medium   The core reset state is synchronized  regs_small, tb_core_reset
-    or a status read could wait forever and the           into the APB domain; a waiting read
+    or a status read could wait forever and the           into the APB domain. A waiting read
     shadow set could stay locked.                         ends with PSLVERR, a commit is
                                                           aborted and unlocked, and
                                                           CONFIG_LOST asks for a new commit.
@@ -76,49 +84,53 @@ S5  Rounding the vertex to 0.05 cm flips the     high     The divider gives the 
                                                           which is exact.
 === ============================================ ======== ===================================== ================================================
 
+Later changes
+=============
 
-Review of the later changes
-===========================
-
-The rounded pile-up term, the protected RAM and its counting rule, the orbit number after a late
-bc0, the place of a lost candidate in the global sort and the window after a core reset were
-reviewed in the same way, from the two specification documents alone. The reviewer also
-recomputed the term bound (worst 2.74 x 10^-4 at p = 725, d = 253), the table margins and the
-flop and counter sizes, and found them as stated.
+These cases concern the rounded pile-up term, the protected RAM and its counting rule, the orbit
+number after a late bc0, the place of a lost candidate in the global sort and the window after a
+core reset. The term bound (worst 2.74 x 10^-4 at p = 725, d = 253) and the margins of the T and
+K tables are measured by ``make weights``.
 
 === ============================================ ======== ===================================== ================================================
 id  failing case                                 severity fix                                   covered by
 === ============================================ ======== ===================================== ================================================
-T1  A scrub read of a word rewritten before it   high     None needed in the design: a write    common_ecc_ram at depth 8 (random traffic,
-    decides could mark the new word as counted,           between a read's address and its      no directed case)
-    so the new word's error is never counted.             decision marks the read dirty, and a
-                                                          dirty read sets no quiet bit. The
-                                                          text did not say so.
-T2  A live read in flight behind a counting      high     None needed in the design: a read     common_ecc_ram at depth 8 (random traffic,
-    scrub read, with the write-back landing               takes the quiet bit at its address    no directed case)
-    between them, counts the error twice.                 clock and any mark made before it
-                                                          decides.
-T3  A live write on the clock of a scrub read    high     The text now says a write on the      common_ecc_ram at depth 8 (random traffic,
-    was not said to cancel the write-back, so             clock of the scrub read or later      and a directed case of each same-word
-    stale data could overwrite a new event.               cancels the write-back, as the        collision at read latencies 2 and 3)
-                                                          design does. Since then a scrub read
-                                                          is not issued on the clock of a
+T1  A scrub read of a word rewritten before it   high     The text now says that a write        common_ecc_ram_d8_l2 and
+    decides could mark the new word as counted,           between a read's address and its      common_ecc_ram_d8_l3 with random
+    so the new word's error is never counted.             decision marks the read dirty, and    traffic and no directed case. The test
+                                                          that a dirty read sets no quiet bit.  fails unless a live write comes within
+                                                          The design already worked this way.   4 clocks of a scrub read that found an
+                                                                                                error.
+T2  A live read in flight behind a counting      high     The text now says that a read takes   common_ecc_ram_d8_l2 and
+    scrub read, with the write-back landing               the quiet bit at its address clock    common_ecc_ram_d8_l3 with random
+    between them, counts the error twice.                 and any mark made before it decides.  traffic and no directed case. The test
+                                                          The design already worked this way.   fails unless a counted word is read
+                                                                                                again and a write-back is made.
+T3  A live write on the clock of a scrub read    high     The text now says a write on the      common_ecc_ram_d8_l2 and
+    was not said to cancel the write-back, so             clock of the scrub read or later      common_ecc_ram_d8_l3, with random
+    stale data could overwrite a new event.               cancels the write-back, as the        traffic and a directed case of each
+                                                          design does. Since then a scrub read  same-word collision that fails if the
+                                                          is not issued on the clock of a       collision is not reached
                                                           write of its word at all.
-T4  Two flips of one word on different clocks    medium   The fault injection text now asks for tb_mem_double, tb_mem_banks
-    can meet a scrub read and become two                  both flips on one clock.
-    corrections.
-T5  The candidate buffer flip window did not     medium   The schedule gives the sorter's last  tb_mem_double, tb_mem_banks
-    follow from the schedule table.                       write, by W + 255.
+T4  Two flips of one word on different clocks    medium   The fault injection text now asks for the model's check of the flip plan,
+    can meet a scrub read and become two                  both flips on one clock.              which fails any memory test that flips
+    corrections.                                                                                one word on two clocks, and
+                                                                                                tb_mem_double
+T5  The candidate buffer flip window did not     medium   The schedule gives the sorter's last  tb_mem_double, tb_mem_banks, which flip
+    follow from the schedule table.                       write, by W + 255.                    at W + 277 to W + 284. No test flips
+                                                                                                between W + 256 and W + 276.
 T6  "After an orbit start without a bc0" did not medium   The text names the most recent orbit  timebase_small
     say which orbit start.                                start.
-T7  CTRL.COMMIT written inside the window after  medium   The text now gives both outcomes, as  tb_commit_after_reset
-    a core reset, and a write of COMMIT with              the design does: COMMIT alone is
-    RESYNC there, have no stated outcome.                 aborted with ABORT_CORE set, COMMIT
-                                                          with RESYNC gets PSLVERR.
+T7  CTRL.COMMIT written inside the window after  medium   The text now gives the outcomes, as   tb_commit_after_reset,
+    a core reset, and a write of COMMIT with              the design does. During the reset,    tb_commit_window_sweep
+    RESYNC there, have no stated outcome.                 COMMIT alone is aborted with
+                                                          ABORT_CORE set and COMMIT with
+                                                          RESYNC gets PSLVERR. In the window
+                                                          after it, either outcome is allowed.
 T8  Whether every rank of every region is read   low      The text says every rank is read for  tb_mem_below_null, tb_large_mem_unplaced
     was not stated, so the ecc bit could differ.          every event.
-T9  The ranges of M and V disagreed at           low      M is 8192 to 16382.                   make weights
-    M = 16383, which no d reaches.
+T9  The ranges of M and V disagreed at           low      M is 8192 to 16382.                   make weights, which checks the ranges
+    M = 16383, which no d reaches.                                                              of R, M and V
 T10 The sentence on slots between the two orbit  low      Qualified for an ocr_i pulse.         tb_bc0_late_ocr
     starts was false with an ocr_i pulse.
 === ============================================ ======== ===================================== ================================================
