@@ -134,3 +134,7 @@ T9  The ranges of M and V disagreed at           low      M is 8192 to 16382.   
 T10 The sentence on slots between the two orbit  low      Qualified for an ocr_i pulse.         tb_bc0_late_ocr
     starts was false with an ocr_i pulse.
 === ============================================ ======== ===================================== ================================================
+
+At their default seeds (``make test TEST_FILTER='common_ecc_ram_d8_l2,common_ecc_ram_d8_l3'``)
+the two protected RAM tests made 287 and 343 live writes within 4 clocks of a scrub read that
+found an error, and read a counted word again 2,761 and 2,897 times.

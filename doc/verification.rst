@@ -3,8 +3,7 @@ Verification
 ============
 
 The block is verified against one transaction-level reference model written in C from the
-interface specification, called from SystemVerilog over DPI. The model and the top-level
-testbench were written from the specification and the top-level ports alone. The hardest units
+interface specification, called from SystemVerilog over DPI. The hardest units
 also have testbenches of their own, each with an independent sequential model of its rules
 written in the testbench. Expected values always come from a model, never from the design. All
 tests run in Verilator with assertions on, from random initial state (``+verilator+rand+reset+2``)
@@ -184,7 +183,8 @@ Row 61 of such a frame is stored by the edge of ``W``, not on the edge after it.
 of flips that land on the stored word. The test passed with its flips at ``W + 1`` as well.
 Every small-build memory test of the table passed at the 20 seeds 1001 to 1020, with the
 simulator's random initial state drawn from the same seed (220 runs on one build of
-``tb_small``).
+``tb_small``). These were one-off runs of the simulation binary with the arguments of
+``scripts/run_tests.py`` (section Seeds), and only the seeds listed there stayed as tests.
 
 The model self-test works the placement of lost words by hand on one event with six photons in
 three regions. It loses a rank 0, a rank in the middle of a list, the null word just below a
@@ -192,10 +192,10 @@ region's last candidate, rank 0 and 1 of one region together, and words below a 
 leave the output unchanged.
 It also runs empty events with flips in null ranks, in a link that is not delivered and in
 rows 62 and 63, and checks the ``ecc`` bit and the four event and candidate buffer counters.
-A clock-level case follows the delivered halves over one orbit: a delivered word counts, words
-of an abandoned and of a rejected frame do not, a late row 61 flipped at ``W`` counts, a
-silent link's word counts through the scrubber, and a masked link's word flipped on its first
-masked verdict does not (``EB_CORRECTED`` 3). Two more runs of it expect one ambiguity each, for
+A clock-level case follows the delivered halves over one orbit. In it a delivered word counts,
+and so does a late row 61 flipped at ``W``. A silent link's word counts through the scrubber.
+The words of an abandoned and of a rejected frame do not count, and neither does a masked link's
+word flipped on its first masked verdict, so ``EB_CORRECTED`` ends at 3. Two more runs of it expect one ambiguity each, for
 row 61 of a frame whose trailer misses the deadline, flipped at ``W`` before its write lands, and
 for a header of the silent link less than 128 slots after its counted flip.
 
@@ -238,8 +238,102 @@ dv/unit/error_ctrl    error word bits, counters, saturation, clear against incre
 dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access
 dv/unit/model         the reference model's self-test on hand-worked cases
 dv/formal             the formal harnesses under random stimulus, properties as assertions
-dv/tb                 top-level tests on both builds, listed below for the large build
+dv/tb                 top-level tests on both builds, listed below
 ===================== =====================================================================
+
+Small build at the top level
+============================
+
+The small build (6 links, 1 x 3 regions) runs most top-level tests, because it builds in a few
+minutes. As in every top-level test, each test below compares every output word and the clock of
+word 0 of every event with the model. It fails unless every event has the same latency, with
+that latency plus 8 within 600 clocks, and it ends by reading the status registers and the link
+and region counters against the model. Tests marked "clean" also fail on any link error bit in
+the events after the links have qualified. The recovery, memory, reset-window and cover tests of
+the small build are described in their own sections below, and ``tb_gate_smoke`` under Gate-level
+check.
+
+============================ ======================================================================
+test                         what it checks
+============================ ======================================================================
+tb_occupancy                 60 slots that cycle through an empty event and 0, 2, 5, 20 and 140
+                             pile-up vertices with 2 to 20 jets. At least one event must overflow a
+                             region, one must have 64 candidates or more and one must be empty.
+                             Clean. ``tb_occupancy_seed7`` runs it at seed 7 with the random initial
+                             state drawn from it.
+tb_no_tracks                 Every other event has no tracks. Those events must have a zero vertex
+                             word, no charged candidate and every neutral at weight 256, and at
+                             least five of them must carry neutrals.
+tb_noise                     Random bits in null words, reserved payload bits, idle words between
+                             frames and the reserved bits of the header and trailer, and a fifth of
+                             the objects sent with phi outside -720 to 719. Clean.
+tb_full_region               The generator's full-region mode in slots 10 to 17 and 25 to 27. The
+                             target region's overflow bit must be set in each of them, and at least
+                             two overflowing events must come back to back. Clean.
+tb_edges                     The generator's edge mode in four events of five: objects on both sides
+                             of every core and halo edge in phi, the seam, raw phi values outside
+                             -720 to 719 and links across the seam. At least 1,000 objects are
+                             checked. Clean.
+tb_largest_last              The largest object of an event comes last in its region's store, as the
+                             32nd track or the 12th EM cluster in turn. The model must place it in
+                             the last slot of its kind, and rank 0 of output link 0 must carry its pT
+                             and eta, in at least 20 events.
+tb_ties                      The generator's tie mode: equal pT within and across regions, a track,
+                             an EM cluster and a muon each at equal distance from two partners, an
+                             electron with two EM clusters at equal distance, equal photons and
+                             neutral hadrons in two regions, and two vertex windows of equal weight.
+                             Clean.
+tb_alpha                     Neutrals whose alpha lies on or next to the median of their eta bin,
+                             with the inverse RMS at 0x4000 and 0xFFFF in alternate bins. At least 100 of them
+                             must lie within 2 units of the median. Clean.
+tb_crc_error                 A payload CRC error on link 1 in slot 20. That event must carry the crc
+                             bit of link 1 and no other link error bit, and every other event must
+                             be clean.
+tb_frame_errors              Eleven frame faults in eleven slots on links 0 to 5: a CRC error in the
+                             payload or the trailer, a crossing, orbit or link ID mismatch, a dropped
+                             frame, a frame 9 clocks late or 8 clocks late with a bubble, a short
+                             frame, a bad control word and a second header. Each event must carry
+                             the crc, id or missing bit of its link.
+tb_skew_sweep                Every link steps through start skews 0 to 8 with up to two bubbles. A
+                             frame must start at every skew on every link, and at least one frame
+                             must have skew plus bubbles equal to 8. Clean.
+tb_skew_high                 Every link holds a skew of 6 to 8 with up to two bubbles, so that many
+                             frames end exactly at the deadline. The same checks as the sweep,
+                             except that only the held skew must be seen.
+tb_link_down                 Link 2 is down over slots 12 to 15, the frames of link 4 are dropped
+                             for four slots and link 3 is masked. ``LINK_STATE`` must show link 2
+                             down, its events must carry its missing bit until it is delivered again
+                             within ``QUAL_COUNT`` slots, the dropped frames must be flagged, link 4
+                             must count one lock loss and the masked link must never be flagged.
+                             Clean from slot 38.
+tb_offsets                   A frame offset of 100 clocks and a crossing offset of 4,000. The clock
+                             of word 0 and the crossing number in the trailer of every event must
+                             equal the values worked out from the offsets. Clean.
+tb_bc0_early                 The bc0 of the second orbit comes 5 clocks early. At least one event
+                             must carry the bc0 bit, the number of events with the skipped bit must
+                             equal the testbench's own count (``expected_skips()``), and from 20
+                             slots after the realignment every event must be free of error bits
+                             other than overflow.
+tb_commit_traffic            A second commit written 60 clocks after the first bc0 stays pending
+                             until 640 clocks after the flip, and a shadow write and another commit
+                             meanwhile are refused. The new set takes effect at the next orbit
+                             start with exactly one epoch change there. Neutrals below the new
+                             minimum must appear before it and not after, and muons only after it,
+                             when the unmasked muon link is delivered without requalifying. A third
+                             commit ended by an APB reset must set ``ABORT_APB`` and leave the
+                             epoch alone.
+tb_core_reset                A core reset of 400 clocks in traffic. Core-side reads during it end
+                             with ``PSLVERR`` and APB-domain reads work, ``CONFIG_LOST`` is set, and
+                             an access in the first cycle after it completes normally. After a new
+                             commit and bc0, at least 20 events must follow, and every one more
+                             than eight slots after the restart must have no link error bit.
+tb_apb_reset                 An APB reset in traffic with a read of ``ID`` held over it.
+                             ``PREADY`` must stay low during the reset and the read must complete
+                             with the right data after at least two wait cycles. The shadow
+                             registers return to their reset values while the core keeps its bank,
+                             and a second reset is followed by an access in its first cycle. Clean.
+tb_commit_after_reset_seed42 ``tb_commit_after_reset`` (Recovery and load tests) at seed 42.
+============================ ======================================================================
 
 Large build at the top level
 ============================
@@ -379,7 +473,9 @@ share the cores with the other tests.
 Before these lines were added, every large-build test was also run by hand at seeds 101 to 105
 (75 runs), and the twelve tests other than the three directed ones at seeds 106 to 115 (120 runs),
 calling the simulation binary directly with the arguments and the pass rule of
-``scripts/run_tests.py``. All of those runs passed. Two of them stay as tests.
+``scripts/run_tests.py``. These were one-off runs without a make target. Any of them can be
+repeated by adding its line to ``dv/tb/tests.txt`` and running ``make test`` with its name in
+``TEST_FILTER``. All of those runs passed. Two of them stay as tests.
 ``tb_large_full_region_seed101`` puts its full regions in regions 4, 5 and 6 of the middle row
 among others, which seed 24 never picks, and ``tb_large_link_faults_seed103`` draws its CRC bit
 flips and its generated events from another seed.
@@ -563,7 +659,8 @@ Seeds
 We ran 22 small-build tests at the 20 new seeds 1001 to 1020, 440 runs on one build of
 ``tb_small``, with the simulator's random initial state drawn from the same seed
 (``+verilator+seed+N``). The runs called the simulation of ``make test`` directly and applied the
-pass rule of ``scripts/run_tests.py``. The tests were those with generated events (``tb_occupancy``,
+pass rule of ``scripts/run_tests.py``, so no make target measured them. A run is repeated as a
+test line with its seed, as for the seeds kept below. The tests were those with generated events (``tb_occupancy``,
 ``tb_no_tracks``, ``tb_noise``), the directed modes (``tb_full_region``, ``tb_edges``,
 ``tb_largest_last``, ``tb_ties``, ``tb_alpha``), the link tests (``tb_crc_error``,
 ``tb_frame_errors``, ``tb_skew_sweep``, ``tb_skew_high``, ``tb_link_down``), the memory tests
@@ -619,50 +716,51 @@ so their own assertions are not part of the proofs. The first step of every proo
 and reset can be asserted again at any later step.
 
 The proofs below were run with ``make formal``. In the last run the whole target took 53 s on
-two cores of a shared machine, and the slowest proofs were the merge node with 41 s and cfg_ctrl
-with 27 s. Under heavier load the merge node has taken up to 198 s and cfg_ctrl up to 51 s.
+two cores of a shared machine, and the slowest proofs were ``bpf_merge_node`` with 41 s and
+``bpf_cfg_ctrl`` with 27 s. Under heavier load ``bpf_merge_node`` has taken up to 198 s and
+``bpf_cfg_ctrl`` up to 51 s.
 
-================== ================================================== ========================
-proof              unit and size                                      method
-================== ================================================== ========================
-merge_fifo         ``bpf_merge_fifo``, 3-bit words, ``DEPTH`` 4       abc pdr, unbounded
-merge_node         ``bpf_merge_node``, 3-bit keys, queues and limits  abc pdr, unbounded
-                   of 2, window of 4 clocks, no output credit
-link_fsm           ``bpf_link_fsm``, 8-bit targets                    k-induction, depth 6
-pulse_sync         ``bpf_pulse_sync`` between two random clocks       abc pdr, unbounded
-core_read_bridge   ``bpf_core_read_bridge`` between random APB and    abc pdr, unbounded
-                   core clocks
-region_slots       ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
-                   up to 6 rows
-cfg_ctrl           ``bpf_cfg_ctrl``, one clock, APB reset as a        k-induction, depth 8
-                   withdrawn request, flip guard of 640 clocks
-cfg_ctrl_cover     the same with a flip guard of 24 clocks            cover, depth 50
-================== ================================================== ========================
+====================== ================================================== ========================
+proof                  unit and size                                      method
+====================== ================================================== ========================
+bpf_merge_fifo         ``bpf_merge_fifo``, 3-bit words, ``DEPTH`` 4       abc pdr, unbounded
+bpf_merge_node         ``bpf_merge_node``, 3-bit keys, queues and limits  abc pdr, unbounded
+                       of 2, window of 4 clocks, no output credit
+bpf_link_fsm           ``bpf_link_fsm``, 8-bit targets                    k-induction, depth 6
+bpf_pulse_sync         ``bpf_pulse_sync`` between two random clocks       abc pdr, unbounded
+bpf_core_read_bridge   ``bpf_core_read_bridge`` between random APB and    abc pdr, unbounded
+                       core clocks
+bpf_region_slots       ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
+                       up to 6 rows
+bpf_cfg_ctrl           ``bpf_cfg_ctrl``, one clock, APB reset as a        k-induction, depth 8
+                       withdrawn request, flip guard of 640 clocks
+bpf_cfg_ctrl_cover     the same with a flip guard of 24 clocks            cover, depth 50
+====================== ================================================== ========================
 
 The properties are these.
 
-* merge_fifo: the head always equals the head of a reference queue, so words leave in order and
+* bpf_merge_fifo: the head always equals the head of a reference queue, so words leave in order and
   none is lost or duplicated, and an empty queue shows zero. Every pop of a word is reported once
   and no other. No push finds the queue full while the producer keeps to its credit of one word
   per place, restarted by the flush.
-* merge_node: each output pair is ordered, pairs descend within a window, no word is invented,
+* bpf_merge_node: each output pair is ordered, pairs descend within a window, no word is invented,
   the marked word is output at most once, and by the end of the window every word, the marked
   one included, has been output.
-* link_fsm: transitions are legal, the link goes down when the PHY drops it and back to hunting
+* bpf_link_fsm: transitions are legal, the link goes down when the PHY drops it and back to hunting
   on a resynchronization, it becomes active only after as many consecutive good verdicts as the
   qualification count asks, lock loss is flagged exactly when the run of bad verdicts reaches
   the error limit, active is left for hunting only by a lock loss or a resynchronization, and
   the look-ahead state equals the state two clocks later.
-* pulse_sync: no pulse is invented, none is lost while source pulses are at least three
+* bpf_pulse_sync: no pulse is invented, none is lost while source pulses are at least three
   destination clocks apart, and each pulse comes out by the third destination clock.
-* core_read_bridge: each request makes exactly one register read at the held address, the
+* bpf_core_read_bridge: each request makes exactly one register read at the held address, the
   acknowledge carries the data of that read, it rises within 7 core clocks of the request when
   a register read takes up to 3, and it falls within 3 core clocks of the request falling.
-* region_slots: core copies kept plus core copies truncated equal the core copies that arrived,
+* bpf_region_slots: core copies kept plus core copies truncated equal the core copies that arrived,
   and halo copies kept plus dropped equal the halo copies that arrived. No core copy is
   truncated while a halo copy is stored, halo copies are dropped only from a full store, and
   core copies fill from slot 0 and halo copies from the top with no gap.
-* cfg_ctrl: every commit request writes the inactive bank at most once, the acknowledge rises
+* bpf_cfg_ctrl: every commit request writes the inactive bank at most once, the acknowledge rises
   only after that write and with the requested set in the inactive bank, a write only ever
   carries the set of the latest request, the active bank is never written, the epoch flips only
   with a written bank pending, and no write comes within 640 clocks of a flip or while the reset
@@ -678,7 +776,7 @@ counter equals the run of good verdicts while qualifying and the run of bad verd
 active, the run is empty while hunting, and the counter never reaches 255. They are proved with
 the rest.
 
-The requester of the cfg_ctrl harness stands in for the APB side on the core clock. It holds its
+The requester of the ``bpf_cfg_ctrl`` harness stands in for the APB side on the core clock. It holds its
 shadow set while it requests and, after withdrawing a request, waits 8 clocks before the next
 one. The proof is unbounded and uses the real flip guard of 640 clocks. A flip after the guard
 lies at least 660 clocks from reset, and at that depth a single step of a bounded check takes
@@ -710,13 +808,13 @@ Note that the harness reads the copy state by its encoding in the unit (``COPY_I
 a short guard. In a trial run by hand on a copy of the unit that compared its counter with 639,
 the induction step failed on ``WriteAfterGuard``, which ``make formal`` counts as a failure.
 
-The cover run ``cfg_ctrl_cover`` shows that the proved states are actually reached. It sets the
+The cover run ``bpf_cfg_ctrl_cover`` shows that the proved states are actually reached. It sets the
 ``FLIP_GUARD`` parameter of the unit to 24 clocks, which no other build changes. It reaches the
 first acknowledge and flip at step 19, and at step 44 a flip whose copy was held in
 ``COPY_WAIT`` by the guard and written on the first clock the guard allowed. The shorter guard
 keeps this meaningful because the guard is one counter compared with the parameter and nothing
 else in the unit depends on its value. With 640 clocks the same sequence only waits longer, and
-its flip comes at step 660 (19 + 641). The long proof ``cfg_ctrl_cover_640`` looks for it at the
+its flip comes at step 660 (19 + 641). The long proof ``bpf_cfg_ctrl_cover_640`` looks for it at the
 real guard over steps 659 to 670 only, and reaches it at step 660. It took 274 s, which is why it
 is left out of the default run.
 
@@ -740,14 +838,14 @@ shared machine.
 ====================== ================================================= ============
 long proof             result                                            time-out
 ====================== ================================================= ============
-cfg_ctrl_cover_640     passes, flip after the guard reached at step 660  900 s
+bpf_cfg_ctrl_cover_640 passes, flip after the guard reached at step 660  900 s
                        in 274 s
-merge_node_queue4      undecided after 1,500 s, listed as a known        1,500 s
+bpf_merge_node_queue4  undecided after 1,500 s, listed as a known        1,500 s
                        failure
 ====================== ================================================= ============
 
-The merge_node_queue4 proof runs the merge node harness with queues and limits of 4 and a window
-of 8 clocks (``DEPTH`` 4). Within 8 minutes abc pdr proved ``PairOrdered``,
+The ``bpf_merge_node_queue4`` proof runs the merge node harness with queues and limits of 4 and
+a window of 8 clocks (``DEPTH`` 4). Within 8 minutes abc pdr proved ``PairOrdered``,
 ``NoOutputOutsideWindow``, ``PairsDescending`` and ``MarkedWordOnce``. ``AllWordsOut`` and
 ``NoWordInvented`` were still open when the time-out stopped it, and their last time-outs were in
 frames 16 and 23. An earlier run by hand with the same harness and engine was stopped after
@@ -837,12 +935,14 @@ times slower. ``timebase_small`` already simulates for 27 s at ``-Os``, which wo
 close to its 300 s time-out, so the builds keep Verilator's default optimization.
 
 The table compares ``make mutants JOBS=4`` before and after these changes, the last row being
-the current script. All runs shared the 8 cores with other work at a load average between 15
+the current script. All three runs are of the earlier table, which still held M01 and M14. All runs shared the 8 cores with other work at a load average between 15
 and 50, so the wall times are long and only roughly comparable, and the CPU times are the
 better measure. The CPU time of the row builds alone fell from 2,838 s to 1,452 s. Every row
 ended in the same class in every run except M01, which its proof, since retired with the row,
-moved from waived to equivalent. Before these changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for
-``make mutants``.
+moved from waived to equivalent. Before these changes, the CI run of ``.ci/run`` with ``JOBS``
+at 8 took 842 s for ``make mutants``. The current table, with M32 and M33 in place of M01 and
+M14, was last run in the CI run of Measured figures (Coverage), where ``make mutants`` took 409 s
+and gave 28 rows killed, M31 equivalent and M28 waived, with none surviving.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
@@ -998,9 +1098,10 @@ build                                      coverage        reason
                                                            ``region_member_large`` covers.
 ========================================== =============== =====================================
 
-The runs of a user-only build count for the cover points alone. In the last full run the only
-lines that no build with line coverage reached were the eta rows of ``bpf_region_member.sv``,
-which only the large build elaborates. They are now covered by ``region_member_large``, a unit
+The runs of a user-only build count for the cover points alone. In the full run of 195 tests
+that came before the region membership had tests of its own, the only lines that no build with
+line coverage reached were the eta rows of ``bpf_region_member.sv``, which only the large build
+elaborates. They are now covered by ``region_member_large``, a unit
 test of that module with ``LARGE=1`` (Measured figures).
 
 Two figures are checked, and each must reach 90 % after the exclusions:
@@ -1038,7 +1139,9 @@ can reach, such as the default arm of a case that already names every value.
 Verilator 5.052 does not count an ``if`` or ``case`` arm of a function that ends in ``return``.
 In ``if (value > PHI_MAX) return value - PHI_PERIOD;`` the ``if`` arm reads zero however often
 it is taken, while the same test written with a result variable and ``else`` is counted. Such
-arms are reached, so we leave them missed rather than excluded, and the known issues list them.
+arms are reached, so we leave them missed rather than excluded. The functions in which they were
+found (in ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``, ``bpf_region_member.sv`` and the slot map of
+``bpf_region_engine.sv``) now set a result variable, and no such arm is known to remain.
 To see whether one is taken, compare its function's call count with the count of the opposite
 arm in ``annotated/``.
 
@@ -1065,12 +1168,18 @@ of every build count for the pass or fail of the target.
 Measured figures
 ----------------
 
-In a CI run of ``.ci/run`` on a clean clone, ``make coverage`` ran all 233 tests of ``make test``
-and every one passed. With ``tb_large`` recording its cover points alone, the large and small
-regionizer builds plain and four exclusions, every RTL line (2,538) and every branch (744) was
-hit, and all 55 cover points, each at least twice. ``cp_output_full`` was hit 156 times, all in
-the large build. With ``region_member_small`` alone the membership keeps the miss of earlier runs
-(41 of 51 lines, 4 of 12 branches), so its eta rows are recorded by ``region_member_large``.
+The last whole run of ``make coverage`` was part of a CI run of ``.ci/run`` on a clean clone
+(38 min 51 s, with two layouts beside it). It ran all 234 tests that ``make test`` had then, and
+every one passed. With ``tb_large`` recording its cover points alone, the large and small
+regionizer builds plain and four exclusions, it hit 2,543 of 2,550 RTL lines (99.7 %), 751 of 758
+branches (99.1 %) and all 55 cover points. ``cp_output_full`` was hit 156 times, all in the large
+build. The 7 missed lines and 7 missed arms were those that only a reduced-size layout build
+takes, in the region engine's slot map and the link stage's unbuilt slots. The reduced-size unit
+builds ``link_stage_reduced`` and ``engine_reduced`` were added after that run, with six tests
+that reach these arms (see the runs of those two folders below), so the tree now has 240 tests.
+The whole target has not been run again since. With ``region_member_small`` alone the membership
+keeps the miss of earlier runs (41 of 51 lines, 4 of 12 branches), so its eta rows are recorded
+by ``region_member_large``.
 
 The region membership tests (``region_member_small``, ``region_member_large`` and
 ``region_member_large_seed7``) drive one ``bpf_region_member`` lane. The lane gets every phi value
@@ -1158,42 +1267,50 @@ Verilator does not count (Exclusions). The function is now written with a result
 equivalent in both builds. The same two folders then gave 9 of 9 lines of the region engine and
 818 of 837 lines and 212 of 215 branches in total, every miss of them in the RAM models.
 
-Coverage costs build time above all. Both targets ran at ``JOBS=2`` on the same machine, which
-other jobs loaded three to five times over, so only the CPU times (user and system) compare.
+Coverage costs build time above all. The first table compares ``make test`` and ``make
+coverage`` at ``JOBS=2`` on the same machine, in runs made when ``tb_small`` had 40 tests. Other
+jobs loaded the machine three to five times over, so only the CPU times (user and system)
+compare.
 
-===================================== ================ ====================
-build                                 ``make test``    ``make coverage``
-===================================== ================ ====================
-``tb_small``, build                   603 s            1,358 s
-``tb_small``, its 40 tests            120 s            162 s
-``formal_cfg_ctrl``, build            22 s             34 s
-``formal_merge_fifo``, build          17 s             29 s
-``ecc_ram_d8_l2``, build              71 s             117 s
-``tb_large``, build                   912 s to 984 s   not built with lines
-===================================== ================ ====================
+============================================ ================ ====================
+build                                        ``make test``    ``make coverage``
+============================================ ================ ====================
+``tb_small``, build                          603 s            1,358 s
+``tb_small``, the 40 tests it had then       120 s            162 s
+``formal_cfg_ctrl``, build                   22 s             34 s
+``formal_merge_fifo``, build                 17 s             29 s
+``ecc_ram_d8_l2``, build                     71 s             117 s
+``tb_large``, build                          912 s to 984 s   not built with lines
+============================================ ================ ====================
 
 The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
-for ``make test`` is the one given under Large build at the top level. With builds taking 1.5 to
-2.3 times as long, ``make coverage`` in place of ``make test`` (746 s in CI) would take very
-roughly 1,200 s to 1,700 s there, which is not measured.
+for ``make test`` is the one given under Large build at the top level. In CI, ``make coverage``
+took 1,403 s in an earlier run on an otherwise idle machine and 1,654 s in the last one, with two
+layouts beside it.
 
-Build times of the filtered runs above, at ``JOBS=4`` with a load average of about 18 on the 8
-cores of the machine, are given below with the figures of the clean-clone CI run.
+The second table gives the build times of three runs. The filtered runs are ``make coverage``
+with ``TEST_FILTER`` set, at ``JOBS=4`` with a load average of about 18 on the 8 cores, made when
+the regionizer unit tests were first built without coverage. The earlier CI run is the
+clean-clone ``.ci/run`` of 33 min 6 s on an otherwise idle machine, in which ``tb_large`` was
+built plain and ``regionizer_small`` with coverage. The last CI run is the one of Measured
+figures, which did not record the unit builds.
 
-============================================= ========================== ==========================
-build                                         filtered runs              CI run
-============================================= ========================== ==========================
-``tb_large``, user coverage alone             939 s, CPU 1,197 s         788 s, CPU 1,340 s (plain)
-``tb_small``, line and user coverage          934 s, CPU 993 s           826 s
-``regionizer_small``, plain                   30 s, CPU 48 s, 0.8 GB     460 s, 9.6 GB (coverage)
-``region_member_small`` and ``_large``, line  17 s and 24 s              new
-and user coverage
-============================================= ========================== ==========================
+=============================== ===================== ===================== =====================
+build                           filtered runs         earlier CI run        last CI run
+=============================== ===================== ===================== =====================
+``tb_large``, user coverage     939 s, CPU 1,197 s    788 s, CPU 1,340 s    820 s, CPU 1,154 s
+alone                                                 (plain)
+``tb_small``, line and user     934 s, CPU 993 s      826 s                 576 s
+coverage
+``regionizer_small``, plain     30 s, CPU 48 s,       460 s, 9.6 GB         not recorded
+                                0.8 GB                (coverage)
+``region_member_small`` and     17 s and 24 s         not yet a test        not recorded
+``_large``, line and user
+coverage
+=============================== ===================== ===================== =====================
 
-The user points leave the compile of ``tb_large`` about as long as the plain one, and a plain
-``regionizer_small`` takes about 400 s less than its coverage build, so ``make coverage`` is
-expected to take no longer in CI than the 1,403 s of the clean-clone run. This has not been
-measured.
+The user points leave the compile of ``tb_large`` about as long as the plain one, and the plain
+``regionizer_small`` saves about 400 s of its coverage build.
 
 Gate-level check
 ================
