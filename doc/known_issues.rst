@@ -2,15 +2,14 @@
 Known issues
 ============
 
-This list holds every failing test, missed target, unbuilt feature and known weakness of the
-block as it stands, one line and a reason each. Tests named here are also in
-``dv/known_failures.txt``, so they run on every ``make test`` and are reported as ``XFAIL``
-without failing it.
-
 Failing tests
 =============
 
-No test fails at present.
+No test of ``make test`` fails. A test that fails is listed here and in
+``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
+failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
+failure of ``make formal`` (Known weaknesses), and the gate-level replay fails on the synthesized
+top (Features and sign-off steps not built yet).
 
 Missed targets
 ==============
@@ -21,6 +20,8 @@ Missed targets
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
+* CI misses its aim of half an hour. The last run of ``.ci/run`` on a clean clone took
+  38 min 51 s, with two layouts running beside it on the machine.
 
 Features and sign-off steps not built yet
 =========================================
@@ -97,8 +98,6 @@ Known weaknesses
   small build's whole top took 1 h 25 min and 7.6 GB alone on the machine, and the large build has
   three times the region engines and a regionizer of 512,277 cells, so its run has not been
   attempted yet. It needs the machine alone for several hours.
-* The CI run took 38 min 51 s, over its aim of half an hour, with two layouts running beside it on
-  the machine.
 * Placement, routing and hold analysis have been run only unit by unit, on the units and
   reduced-size runs listed in the Layout section of the microarchitecture, never on the whole
   block. The synthesis figures have no wire load. The clock uncertainty of the constraints
