@@ -36,12 +36,13 @@ the inverse tables T and K from their formulas, compares them with the model's, 
 entry lies within 10^-6 of its rounding step. It then computes the term of step 2 for every ``p``
 from 0 to 4095 and every ``d`` from 16 to 8403 and compares it with the model's term and with
 ``P2 / d x 2^31`` in double precision. The relative error must stay within 3 x 10^-4, and the
-mantissas must stay in their ranges (``R`` 4096 to 8191, ``V`` 8193 to 16383). Second it runs
-the model's whole weight path on 144,000 neutrals in 4,000 generated regions, with medians placed
-close to the neutrals' alpha for most of them and inverse RMS over its whole register range, and
-compares each weight with ``erf(t / sqrt(2))`` evaluated in double precision. The bound is 1/256.
-At its default seed ``make weights`` measured a worst term error of 2.74 x 10^-4 (at
-``p = 725``, ``d = 253``) and a worst weight error of 0.00241.
+mantissas must stay in their ranges (``R`` 4096 to 8191, ``M`` 8192 to 16382, ``V`` 8193 to
+16383). Second it runs the model's whole weight path on 144,000 neutrals in 4,000 generated
+regions, with medians placed close to the neutrals' alpha for most of them and inverse RMS over
+its whole register range, and compares each weight with ``erf(t / sqrt(2))`` evaluated in double
+precision. The bound is 1/256. At its default seed ``make weights`` measured a worst term error
+of 2.74 x 10^-4 (at ``p = 725``, ``d = 253``) and a worst weight error of 0.00241, with ``R`` from
+4096 to 8190, ``M`` from 8192 to 16382 and ``V`` from 8193 to 16383.
 
 Top-level testbench
 ===================

@@ -29,7 +29,7 @@ Both builds come from one source, `rtl/bpf_top.sv`, with the file lists `rtl/bpf
 
 - `doc/interface.rst`: everything seen at the ports and registers, every bit-exact rule.
 - `doc/architecture.rst`: units, the static event schedule and the internal interfaces.
-- `doc/design_review.rst`: the review findings of the plan and the tests that cover them.
+- `doc/design_review.rst`: faults found by working cases through the specification, their fixes and the tests that cover them.
 - `doc/verification.rst`: the test plan, the tests and what they check.
 - `doc/known_issues.rst`: failing tests, missed targets and features not yet built.
 - `sw/bpf_regs.h`: the register map for software.
@@ -49,11 +49,11 @@ make coverage weights formal mutants
 | `make elab` | Yosys (read_slang) on both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit, formal-harness and top-level test (Verilator, assertions on, fixed seeds), builds and tests sharing the cores |
 | `make coverage` | the tests of `make test` built with line, branch and user coverage (the large top-level build with user coverage alone, the regionizer unit tests without coverage); fails as `make test` does, below 90 % of the RTL's lines or branches after the exclusions in `dv/coverage/`, on a test plan cover point (`cp_*`) never hit, or when coverage data it expects is missing |
-| `make weights` | the pile-up term and weights of the reference model against double precision with NumPy |
+| `make weights` | the pile-up term, the ranges of its mantissas and the weights of the reference model against double precision with NumPy |
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator and commit copy |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
-| `make equiv` | Yosys equivalence of every module that differs between two trees (`EQUIV_GOLD`, `EQUIV_GATE`), at its default parameters in both builds, children as black boxes; used to show that a parameter added for a reduced-size layout leaves the product unchanged (outside CI) |
+| `make equiv` | Yosys equivalence of every module that differs between two trees (`EQUIV_GOLD`, `EQUIV_GATE`), at its default parameters in both builds, with children as black boxes. It shows that a parameter added for a reduced-size layout leaves the product unchanged (outside CI) |
 | `make pnr` | layout of one unit with the stock OpenROAD flow, then a check of routing, DRC, and setup and hold slack at both corners (outside CI) |
 | `make gate` | a `bpf_top` netlist in Icarus: reset from X with every control output known, and a replay of a top-level test (`tb_gate_smoke` by default) against the model's outputs, in Icarus or with `GATE_SIM=verilator` in Verilator (outside CI) |
 
@@ -74,7 +74,7 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
 | tests | all pass | 234 passed, 0 failed: unit tests of every unit, formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.7 % (2,543 of 2,550), branches 99.1 % (751 of 758) after 4 exclusions; the 7 lines missed are the arms that only a reduced-size layout build takes (the region engine's slot map, the link stage's unbuilt slots), which no test build reaches; 55 of 55 cover points hit | `make coverage` |
-| formal proofs | all pass | 8 of 8 in the default run pass (7 unbounded proofs and one cover run, 53 s); of the 2 long proofs left out of it, the cover at the real flip guard passes (274 s) and the merge node with queues of 4 is undecided after 1,500 s, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 53 s. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | reset check passes on the synthesized small-build top (1,592,058 cells, Icarus, every combinational cell written as one assignment): control outputs known from clock 4 to 1,024, compile 130 s at 11.7 GB, run 458 s at 3.4 GB. The replay of `tb_ties` on the same netlist fails: 5,767 clocks and 9,918 output words replayed in 46 min, 9,475 failures, `out_data_o` at X from clock 808, with the output buffers' register-file write enable at X (a known issue). Both checks pass on the word-level Yosys netlist, and the replay there also passes in Verilator | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=1 GATE_TEST=tb_ties` |
 | CI time | aim of half an hour | 38 min 51 s on a clean clone with an empty HOME, missed, with two layouts running beside it (one of them killed for memory during the run): `make coverage` 1,654 s of tests (the large top-level build 1,314 s) and its report, `make formal` 76 s, `make mutants` 409 s, and the checks, lint, elaboration and `make weights` | `.ci/run` |
@@ -199,4 +199,4 @@ The ingress and the large timebase have more ports than pin positions on the edg
 lack of memory in detailed routing and did not finish. The units without a layout, by size or for
 time, are listed in the known issues (section Units not laid out).
 
-What is not built yet, and every failing test, is listed in `doc/known_issues.rst`.
+What is not built yet, and every failing test, is listed in the known issues.
