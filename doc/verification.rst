@@ -2,12 +2,11 @@
 Verification
 ============
 
-The block is verified against one transaction-level reference model written in C from the
-interface specification, called from SystemVerilog over DPI. The hardest units
-also have testbenches of their own, each with an independent sequential model of its rules
-written in the testbench. Expected values always come from a model, never from the design. All
-tests run in Verilator with assertions on, from random initial state (``+verilator+rand+reset+2``)
-and with fixed seeds.
+The block is verified against one transaction-level reference model written in C from the interface
+specification, called from SystemVerilog over DPI. The hardest units also have testbenches of their
+own, each with an independent sequential model of its rules written in the testbench. Expected
+values always come from a model, never from the design. All tests run in Verilator with assertions
+on, from random initial state (``+verilator+rand+reset+2``) and with fixed seeds.
 
 Reference model
 ===============
@@ -193,12 +192,12 @@ region's last candidate, rank 0 and 1 of one region together, and words below a 
 leave the output unchanged.
 It also runs empty events with flips in null ranks, in a link that is not delivered and in
 rows 62 and 63, and checks the ``ecc`` bit and the four event and candidate buffer counters.
-A clock-level case follows the delivered halves over one orbit. In it a delivered word counts,
-and so does a late row 61 flipped at ``W``. A silent link's word counts through the scrubber.
-The words of an abandoned and of a rejected frame do not count, and neither does a masked link's
-word flipped on its first masked verdict, so ``EB_CORRECTED`` ends at 3. Two more runs of it expect one ambiguity each, for
-row 61 of a frame whose trailer misses the deadline, flipped at ``W`` before its write lands, and
-for a header of the silent link less than 128 slots after its counted flip.
+A clock-level case follows the delivered halves over one orbit. In it a delivered word counts, and
+so does a late row 61 flipped at ``W``. A silent link's word counts through the scrubber. The words
+of an abandoned and of a rejected frame do not count, and neither does a masked link's word flipped
+on its first masked verdict, so ``EB_CORRECTED`` ends at 3. Two more runs of it expect one
+ambiguity each, for row 61 of a frame whose trailer misses the deadline, flipped at ``W`` before
+its write lands, and for a header of the silent link less than 128 slots after its counted flip.
 
 Tests
 =====
@@ -285,8 +284,8 @@ tb_ties                      The generator's tie mode: equal pT within and acros
                              neutral hadrons in two regions, and two vertex windows of equal weight.
                              Clean.
 tb_alpha                     Neutrals whose alpha lies on or next to the median of their eta bin,
-                             with the inverse RMS at 0x4000 and 0xFFFF in alternate bins. At least 100 of them
-                             must lie within 2 units of the median. Clean.
+                             with the inverse RMS at 0x4000 and 0xFFFF in alternate bins. At least
+                             100 of them must lie within 2 units of the median. Clean.
 tb_crc_error                 A payload CRC error on link 1 in slot 20. That event must carry the crc
                              bit of link 1 and no other link error bit, and every other event must
                              be clean.
@@ -660,17 +659,17 @@ Seeds
 We ran 22 small-build tests at the 20 new seeds 1001 to 1020, 440 runs on one build of
 ``tb_small``, with the simulator's random initial state drawn from the same seed
 (``+verilator+seed+N``). The runs called the simulation of ``make test`` directly and applied the
-pass rule of ``scripts/run_tests.py``, so no make target measured them. A run is repeated as a
-test line with its seed, as for the seeds kept below. The tests were those with generated events (``tb_occupancy``,
-``tb_no_tracks``, ``tb_noise``), the directed modes (``tb_full_region``, ``tb_edges``,
-``tb_largest_last``, ``tb_ties``, ``tb_alpha``), the link tests (``tb_crc_error``,
+pass rule of ``scripts/run_tests.py``, so no make target measured them. A run is repeated as a test
+line with its seed, as for the seeds kept below. The tests were those with generated events
+(``tb_occupancy``, ``tb_no_tracks``, ``tb_noise``), the directed modes (``tb_full_region``,
+``tb_edges``, ``tb_largest_last``, ``tb_ties``, ``tb_alpha``), the link tests (``tb_crc_error``,
 ``tb_frame_errors``, ``tb_skew_sweep``, ``tb_skew_high``, ``tb_link_down``), the memory tests
 (``tb_mem_single``, ``tb_mem_double``, ``tb_mem_scrub``, ``tb_mem_banks``, ``tb_mem_middle``,
 ``tb_mem_below_null``, ``tb_mem_unread``), ``tb_commit_after_reset`` and ``tb_apb_reset_window``.
-426 runs passed. The 14 failures stay in as tests. The nine of ``tb_mem_unread`` came from a
-scrub write-back of a word never written since the core reset, which the protected RAM no longer
-makes, and they pass now (``make coverage``). The other five failed in their testbench and pass
-now that their tests build a busy-regions event (section Memory errors at the top level).
+426 runs passed. The 14 failures stay in as tests. The nine of ``tb_mem_unread`` came from a scrub
+write-back of a word never written since the core reset, which the protected RAM no longer makes,
+and they pass now (``make coverage``). The other five failed in their testbench and pass now that
+their tests build a busy-regions event (section Memory errors at the top level).
 
 ============================ ======================== ==============================================
 test                         failing seeds            seen
@@ -742,30 +741,30 @@ The properties are these.
 
 * bpf_merge_fifo: the head always equals the head of a reference queue, so words leave in order and
   none is lost or duplicated, and an empty queue shows zero. Every pop of a word is reported once
-  and no other. No push finds the queue full while the producer keeps to its credit of one word
-  per place, restarted by the flush.
+  and no other. No push finds the queue full while the producer keeps to its credit of one word per
+  place, restarted by the flush.
 * bpf_merge_node: each output pair is ordered, pairs descend within a window, no word is invented,
-  the marked word is output at most once, and by the end of the window every word, the marked
-  one included, has been output.
+  the marked word is output at most once, and by the end of the window every word, the marked one
+  included, has been output.
 * bpf_link_fsm: transitions are legal, the link goes down when the PHY drops it and back to hunting
   on a resynchronization, it becomes active only after as many consecutive good verdicts as the
-  qualification count asks, lock loss is flagged exactly when the run of bad verdicts reaches
-  the error limit, active is left for hunting only by a lock loss or a resynchronization, and
-  the look-ahead state equals the state two clocks later.
+  qualification count asks, lock loss is flagged exactly when the run of bad verdicts reaches the
+  error limit, active is left for hunting only by a lock loss or a resynchronization, and the
+  look-ahead state equals the state two clocks later.
 * bpf_pulse_sync: no pulse is invented, none is lost while source pulses are at least three
   destination clocks apart, and each pulse comes out by the third destination clock.
 * bpf_core_read_bridge: each request makes exactly one register read at the held address, the
-  acknowledge carries the data of that read, it rises within 7 core clocks of the request when
-  a register read takes up to 3, and it falls within 3 core clocks of the request falling.
+  acknowledge carries the data of that read, it rises within 7 core clocks of the request when a
+  register read takes up to 3, and it falls within 3 core clocks of the request falling.
 * bpf_region_slots: core copies kept plus core copies truncated equal the core copies that arrived,
-  and halo copies kept plus dropped equal the halo copies that arrived. No core copy is
-  truncated while a halo copy is stored, halo copies are dropped only from a full store, and
-  core copies fill from slot 0 and halo copies from the top with no gap.
+  and halo copies kept plus dropped equal the halo copies that arrived. No core copy is truncated
+  while a halo copy is stored, halo copies are dropped only from a full store, and core copies fill
+  from slot 0 and halo copies from the top with no gap.
 * bpf_cfg_ctrl: every commit request writes the inactive bank at most once, the acknowledge rises
-  only after that write and with the requested set in the inactive bank, a write only ever
-  carries the set of the latest request, the active bank is never written, the epoch flips only
-  with a written bank pending, and no write comes within 640 clocks of a flip or while the reset
-  notice is raised.
+  only after that write and with the requested set in the inactive bank, a write only ever carries
+  the set of the latest request, the active bank is never written, the epoch flips only with a
+  written bank pending, and no write comes within 640 clocks of a flip or while the reset notice is
+  raised.
 
 Every word of the merge node harness carries a marker bit, and at most one word of an event is
 marked. The proof lets the mark sit on any word, so the marked word shows that each word is output
@@ -777,12 +776,12 @@ counter equals the run of good verdicts while qualifying and the run of bad verd
 active, the run is empty while hunting, and the counter never reaches 255. They are proved with
 the rest.
 
-The requester of the ``bpf_cfg_ctrl`` harness stands in for the APB side on the core clock. It holds its
-shadow set while it requests and, after withdrawing a request, waits 8 clocks before the next
-one. The proof is unbounded and uses the real flip guard of 640 clocks. A flip after the guard
+The requester of the ``bpf_cfg_ctrl`` harness stands in for the APB side on the core clock. It
+holds its shadow set while it requests and, after withdrawing a request, waits 8 clocks before the
+next one. The proof is unbounded and uses the real flip guard of 640 clocks. A flip after the guard
 lies at least 660 clocks from reset, and at that depth a single step of a bounded check takes
-minutes, so we prove it by induction. The harness counts the clocks since the last flip itself,
-and once the unit's guard counter is tied to that count an induction over 8 clocks closes. These
+minutes, so we prove it by induction. The harness counts the clocks since the last flip itself, and
+once the unit's guard counter is tied to that count an induction over 8 clocks closes. These
 invariants are needed for it and are proved with the other properties.
 
 ===================== ===========================================================================
@@ -811,13 +810,13 @@ the induction step failed on ``WriteAfterGuard``, which ``make formal`` counts a
 
 The cover run ``bpf_cfg_ctrl_cover`` shows that the proved states are actually reached. It sets the
 ``FLIP_GUARD`` parameter of the unit to 24 clocks, which no other build changes. It reaches the
-first acknowledge and flip at step 19, and at step 44 a flip whose copy was held in
-``COPY_WAIT`` by the guard and written on the first clock the guard allowed. The shorter guard
-keeps this meaningful because the guard is one counter compared with the parameter and nothing
-else in the unit depends on its value. With 640 clocks the same sequence only waits longer, and
-its flip comes at step 660 (19 + 641). The long proof ``bpf_cfg_ctrl_cover_640`` looks for it at the
-real guard over steps 659 to 670 only, and reaches it at step 660. It took 274 s, which is why it
-is left out of the default run.
+first acknowledge and flip at step 19, and at step 44 a flip whose copy was held in ``COPY_WAIT``
+by the guard and written on the first clock the guard allowed. The shorter guard keeps this
+meaningful because the guard is one counter compared with the parameter and nothing else in the
+unit depends on its value. With 640 clocks the same sequence only waits longer, and its flip comes
+at step 660 (19 + 641). The long proof ``bpf_cfg_ctrl_cover_640`` looks for it at the real guard
+over steps 659 to 670 only, and reaches it at step 660. It took 274 s, which is why it is left out
+of the default run.
 
 Two clocks are modelled by making both from the harness clock with random enables, so either
 clock can run faster, slower or stall for any time. Metastability is not modelled, so a
@@ -935,15 +934,16 @@ the C++ time of the register testbench from 82 s to 44 s of CPU, but its simulat
 times slower. ``timebase_small`` already simulates for 27 s at ``-Os``, which would bring it
 close to its 300 s time-out, so the builds keep Verilator's default optimization.
 
-The table compares ``make mutants JOBS=4`` before and after these changes, the last row being
-the current script. All three runs are of the earlier table, which still held M01 and M14. All runs shared the 8 cores with other work at a load average between 15
-and 50, so the wall times are long and only roughly comparable, and the CPU times are the
-better measure. The CPU time of the row builds alone fell from 2,838 s to 1,452 s. Every row
-ended in the same class in every run except M01, which its proof, since retired with the row,
-moved from waived to equivalent. Before these changes, the CI run of ``.ci/run`` with ``JOBS``
-at 8 took 842 s for ``make mutants``. The current table, with M32 and M33 in place of M01 and
-M14, was last run in the CI run of Measured figures (Coverage), where ``make mutants`` took 409 s
-and gave 28 rows killed, M31 equivalent and M28 waived, with none surviving.
+The table compares ``make mutants JOBS=4`` before and after these changes, the last row being the
+current script. All three runs are of the earlier table, which still held M01 and M14. They
+shared the 8 cores with other work at a load average between 15 and 50, so the wall times are long
+and only roughly comparable, and the CPU times are the better measure. The CPU time of the row
+builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in every run except
+M01, which its proof, since retired with the row, moved from waived to equivalent. Before these
+changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
+table, with M32 and M33 in place of M01 and M14, was last run in the CI run of Measured figures
+(Coverage), where ``make mutants`` took 409 s and gave 28 rows killed, M31 equivalent and M28
+waived, with none surviving.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
@@ -1099,11 +1099,11 @@ build                                      coverage        reason
                                                            ``region_member_large`` covers.
 ========================================== =============== =====================================
 
-The runs of a user-only build count for the cover points alone. In the full run of 195 tests
-that came before the region membership had tests of its own, the only lines that no build with
-line coverage reached were the eta rows of ``bpf_region_member.sv``, which only the large build
-elaborates. They are now covered by ``region_member_large``, a unit
-test of that module with ``LARGE=1`` (Measured figures).
+The runs of a user-only build count for the cover points alone. In the full run of 195 tests that
+came before the region membership had tests of its own, the only lines that no build with line
+coverage reached were the eta rows of ``bpf_region_member.sv``, which only the large build
+elaborates. They are now covered by ``region_member_large``, a unit test of that module with
+``LARGE=1`` (Measured figures).
 
 Two figures are checked, and each must reach 90 % after the exclusions:
 
