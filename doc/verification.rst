@@ -1286,8 +1286,8 @@ build                                        ``make test``    ``make coverage``
 
 The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
 for ``make test`` is the one given under Large build at the top level. In CI, ``make coverage``
-took 1,403 s in an earlier run on an otherwise idle machine and 1,654 s in the last one, with two
-layouts beside it.
+took 1,403 s in an earlier run on an otherwise idle machine, and its tests took 1,654 s in the
+last one, with two layouts beside it.
 
 The second table gives the build times of three runs. The filtered runs are ``make coverage``
 with ``TEST_FILTER`` set, at ``JOBS=4`` with a load average of about 18 on the 8 cores, made when
