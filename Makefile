@@ -145,6 +145,64 @@ synth-sta:
 	  $(SYNTH_DIR)/$(SYNTH_TOP)/results/asap7/$(SYNTH_TOP)/base/1_synth.sdc
 	$(synth_flow) run
 
+# Synthesis of a top too large for one run, in parts that run side by side. Every module of
+# SYNTH_PARTS is synthesized alone with those of SYNTH_PARAMS that it declares, and the top with
+# these modules as black boxes. syn/parts_check.py checks that the ports of every box match its
+# netlist, that every instance links and that no module is defined twice, and counts the cells.
+# The flow then joins the netlists (SYNTH_NETLIST_FILES), and OpenSTA times the result with the
+# report of make synth, unless SYNTH_PARTS_STA=openroad asks for the flow's own timing, which
+# needs three times the memory. One netlist serves every instance of a part, so a part must be a
+# module whose instances differ in no parameter that changes its logic. Every run is
+# hierarchical. The whole large build: make synth-parts SYNTH_LIST=rtl/bpf_large.f
+# SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder".
+SYNTH_PARTS ?=
+SYNTH_PARTS_STA ?= opensta
+SYNTH_PARTS_DIR = $(abspath $(SYNTH_DIR)/$(SYNTH_TOP)_parts)
+STA ?= sta
+part_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_PARTS_DIR)/$(1) SYNTH_TOP=$(1) \
+  SYNTH_FILES="$(abspath $(SYNTH_FILES))" SYNTH_INCDIRS="$(abspath $(INCDIRS))" \
+  SYNTH_PARAMS="$(shell $(PYTHON) syn/parts_check.py params --module $(1) \
+    --params '$(SYNTH_PARAMS)' $(SYNTH_FILES))" SYNTH_HIERARCHICAL=1
+part_results = $(SYNTH_PARTS_DIR)/$(1)/results/asap7/$(1)/base
+joined_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory NUM_CORES=$(JOBS) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_PARTS_DIR)/joined SYNTH_TOP=$(SYNTH_TOP) \
+  SYNTH_NETLIST_FILES="$(foreach part,$(SYNTH_TOP) $(SYNTH_PARTS),$(call part_results,$(part))/1_2_yosys.v)"
+
+.PHONY: synth-parts $(addprefix synth-part-,$(SYNTH_TOP) $(SYNTH_PARTS))
+$(addprefix synth-part-,$(SYNTH_PARTS)): synth-part-%:
+	$(call part_flow,$*) $(call part_results,$*)/1_2_yosys.v
+
+synth-part-$(SYNTH_TOP):
+	$(call part_flow,$(SYNTH_TOP)) SYNTH_BLACKBOXES="$(SYNTH_PARTS)" \
+	  SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/blackbox_cost.tcl $(call part_results,$(SYNTH_TOP))/1_2_yosys.v
+
+synth-parts:
+	@test -n "$(FLOW_HOME)" || { echo "synth-parts: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(SYNTH_PARTS)" || { echo "synth-parts: SYNTH_PARTS is empty"; exit 1; }
+	$(MAKE) --no-print-directory -j $(words $(SYNTH_TOP) $(SYNTH_PARTS)) \
+	  $(addprefix synth-part-,$(SYNTH_TOP) $(SYNTH_PARTS))
+	$(PYTHON) syn/parts_check.py check --top $(SYNTH_TOP) \
+	  --top-netlist $(call part_results,$(SYNTH_TOP))/1_2_yosys.v \
+	  --top-rtlil $(call part_results,$(SYNTH_TOP))/1_1_yosys_canonicalize.rtlil \
+	  $(foreach part,$(SYNTH_PARTS),--part $(part)=$(call part_results,$(part))/1_2_yosys.v) \
+	  --liberty $(filter-out WC_LIB_FILES:,$(shell $(MAKE) -s -C $(FLOW_HOME) --no-print-directory \
+	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_TOP=$(SYNTH_TOP) print-WC_LIB_FILES)) \
+	  --out $(SYNTH_PARTS_DIR)/cells.txt
+	rm -rf $(SYNTH_PARTS_DIR)/joined
+	$(joined_flow) $(SYNTH_PARTS_DIR)/joined/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
+ifeq ($(SYNTH_PARTS_STA),openroad)
+	$(joined_flow) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=2_sta synth run
+else
+	$(joined_flow) RUN_SCRIPT=$(CURDIR)/syn/sta_netlist.tcl RUN_LOG_NAME_STEM=2_sta \
+	  OPENROAD_EXE=$(shell which $(STA)) run
+endif
+	@expected=$$(awk '$$1 == "total" { print $$3 }' $(SYNTH_PARTS_DIR)/cells.txt); \
+	timed=$$(awk '$$1 == "top" { print $$4 }' \
+	  $(SYNTH_PARTS_DIR)/joined/reports/asap7/$(SYNTH_TOP)/base/sta_wc.txt); \
+	test -n "$$timed" -a "$$timed" = "$$expected" || \
+	  { echo "synth-parts: $$timed cells timed, $$expected in the parts"; exit 1; }
+
 # Every test of make test again, built with line, branch and user coverage. Fails when make test
 # would, and when the lines or branches of rtl/ stay below 90 % after the exclusions in
 # dv/coverage/, or a cover point of the top-level testbench is never hit. Builds matching

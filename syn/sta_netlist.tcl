@@ -1,0 +1,81 @@
+# Setup timing of a synthesized netlist at the slow corner with OpenSTA alone
+
+# OpenSTA keeps the hierarchy of the netlist and builds no OpenROAD database, which takes a third
+# of the memory on a top of millions of cells. Only the slow corner is read because the report
+# is of setup alone.
+define_corners WC
+foreach lib $::env(WC_LIB_FILES) {
+  read_liberty -corner WC $lib
+}
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+link_design $::env(DESIGN_NAME)
+
+# The constraints find registers by patterns over the whole path, as the flat database of
+# OpenROAD names them. OpenSTA matches the pattern of get_cells -hierarchical against the name
+# within each level instead, which misses a register inside a kept module and leaves its clock
+# crossing unbounded, so we match the whole path of every leaf cell here.
+rename get_cells sta_get_cells
+proc get_cells { args } {
+  set options [lrange $args 0 end-1]
+  if { [lsearch -exact $options -hierarchical] < 0
+       || [llength [lsearch -all -inline -not -regexp $options {^-(quiet|hierarchical)$}]] > 0 } {
+    return [sta_get_cells {*}$args]
+  }
+  set pattern [lindex $args end]
+  set cells {}
+  set instances [sta::leaf_instance_iterator]
+  while { [$instances has_next] } {
+    set instance [$instances next]
+    if { [string match $pattern [get_full_name $instance]] } {
+      lappend cells $instance
+    }
+  }
+  $instances finish
+  if { [llength $cells] == 0 && [lsearch -exact $options -quiet] < 0 } {
+    sta::sta_warn 1 "get_cells $pattern matched no cell"
+  }
+  return $cells
+}
+read_sdc $::env(RESULTS_DIR)/1_synth.sdc
+
+proc design_cells { } {
+  return [sta::network_leaf_instance_count]
+}
+
+# Cell area as OpenROAD takes it from the LEF. The liberty area equals it for every standard
+# cell of ASAP7 but not for the register-file macros, so the macros take the size in their LEF.
+proc lef_areas { } {
+  set areas [dict create]
+  foreach path [concat $::env(SC_LEF) $::env(ADDITIONAL_LEFS)] {
+    set lef [open $path r]
+    set macro {}
+    while { [gets $lef line] >= 0 } {
+      if { [regexp {^\s*MACRO\s+(\S+)} $line -> name] } {
+        set macro $name
+      } elseif { $macro != {} && [regexp {^\s*SIZE\s+(\S+)\s+BY\s+(\S+)} $line -> width height] } {
+        dict set areas $macro [expr { $width * $height }]
+        set macro {}
+      }
+    }
+    close $lef
+  }
+  return $areas
+}
+
+proc design_area_um2 { } {
+  set cell_areas [lef_areas]
+  set area 0.0
+  set instances [sta::leaf_instance_iterator]
+  while { [$instances has_next] } {
+    set cell [[$instances next] liberty_cell]
+    set name [$cell name]
+    if { ![dict exists $cell_areas $name] } {
+      dict set cell_areas $name [get_property $cell area]
+    }
+    set area [expr { $area + [dict get $cell_areas $name] }]
+  }
+  $instances finish
+  return $area
+}
+
+source [file join [file dirname [info script]] sta_report.tcl]
