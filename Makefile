@@ -151,11 +151,16 @@ synth-sta:
 # netlist, that every instance links and that no module is defined twice, and counts the cells.
 # The flow then joins the netlists (SYNTH_NETLIST_FILES), and OpenSTA times the result with the
 # report of make synth, unless SYNTH_PARTS_STA=openroad asks for the flow's own timing, which
-# needs three times the memory. One netlist serves every instance of a part, so a part must be a
-# module whose instances differ in no parameter that changes its logic. Every run is
-# hierarchical. The whole large build: make synth-parts SYNTH_LIST=rtl/bpf_large.f
-# SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder".
+# needs more memory and loads the netlist twice. One netlist serves every instance of a part, so a
+# part must be a module whose instances differ in no parameter that changes its logic. Every run
+# is hierarchical. The parts of SYNTH_PARTS_MODELS are timed alone and stand in the joined
+# timing as a liberty model each (write_timing_model of OpenSTA), which times the paths through
+# their ports without their inside. The whole large build: make synth-parts
+# SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"
+# SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder", which needs about 16 GB in
+# the timing, or about 4 GB with SYNTH_PARTS_MODELS=bpf_region_engine.
 SYNTH_PARTS ?=
+SYNTH_PARTS_MODELS ?=
 SYNTH_PARTS_STA ?= opensta
 SYNTH_PARTS_DIR = $(abspath $(SYNTH_DIR)/$(SYNTH_TOP)_parts)
 STA ?= sta
@@ -167,7 +172,10 @@ part_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory \
 part_results = $(SYNTH_PARTS_DIR)/$(1)/results/asap7/$(1)/base
 joined_flow = TMPDIR=/tmp $(MAKE) -C $(FLOW_HOME) --no-print-directory NUM_CORES=$(JOBS) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_PARTS_DIR)/joined SYNTH_TOP=$(SYNTH_TOP) \
-  SYNTH_NETLIST_FILES="$(foreach part,$(SYNTH_TOP) $(SYNTH_PARTS),$(call part_results,$(part))/1_2_yosys.v)"
+  SYNTH_NETLIST_FILES="$(foreach part,$(SYNTH_TOP) $(filter-out $(SYNTH_PARTS_MODELS),$(SYNTH_PARTS)),$(call part_results,$(part))/1_2_yosys.v)"
+part_report = $(SYNTH_PARTS_DIR)/$(1)/reports/asap7/$(1)/base/sta_wc.txt
+model_figures = $(foreach part,$(SYNTH_PARTS_MODELS),$(part) \
+  $$(awk 'NR == 1 { print $$4 } $$1 == "design_area_um2" { print $$2 }' $(call part_report,$(part))))
 
 .PHONY: synth-parts $(addprefix synth-part-,$(SYNTH_TOP) $(SYNTH_PARTS))
 $(addprefix synth-part-,$(SYNTH_PARTS)): synth-part-%:
@@ -189,13 +197,19 @@ synth-parts:
 	  --liberty $(filter-out WC_LIB_FILES:,$(shell $(MAKE) -s -C $(FLOW_HOME) --no-print-directory \
 	    DESIGN_CONFIG=$(CURDIR)/syn/config.mk SYNTH_TOP=$(SYNTH_TOP) print-WC_LIB_FILES)) \
 	  --out $(SYNTH_PARTS_DIR)/cells.txt
+	$(foreach part,$(SYNTH_PARTS_MODELS),$(call part_flow,$(part)) NUM_CORES=$(JOBS) \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta_model.tcl RUN_LOG_NAME_STEM=2_sta \
+	  OPENROAD_EXE=$(shell which $(STA)) run &&) true
 	rm -rf $(SYNTH_PARTS_DIR)/joined
 	$(joined_flow) $(SYNTH_PARTS_DIR)/joined/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
 ifeq ($(SYNTH_PARTS_STA),openroad)
+	@test -z "$(SYNTH_PARTS_MODELS)" || { echo "synth-parts: models need OpenSTA"; exit 1; }
 	$(joined_flow) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=2_sta synth run
 else
 	$(joined_flow) RUN_SCRIPT=$(CURDIR)/syn/sta_netlist.tcl RUN_LOG_NAME_STEM=2_sta \
-	  OPENROAD_EXE=$(shell which $(STA)) run
+	  OPENROAD_EXE=$(shell which $(STA)) \
+	  SYNTH_PARTS_LIBS="$(foreach part,$(SYNTH_PARTS_MODELS),$(call part_results,$(part))/$(part)_wc.lib)" \
+	  SYNTH_PARTS_MODEL_FIGURES="$(model_figures)" run
 endif
 	@expected=$$(awk '$$1 == "total" { print $$3 }' $(SYNTH_PARTS_DIR)/cells.txt); \
 	timed=$$(awk '$$1 == "top" { print $$4 }' \

@@ -1,11 +1,18 @@
 # Setup timing of a synthesized netlist at the slow corner with OpenSTA alone
 
-# OpenSTA keeps the hierarchy of the netlist and builds no OpenROAD database, which takes a third
-# of the memory on a top of millions of cells. Only the slow corner is read because the report
-# is of setup alone.
+# OpenSTA reads the netlist once and builds no OpenROAD database, which saves about a quarter of
+# the peak memory of the OpenROAD timing. Only the slow corner is read because the report is of
+# setup alone.
 define_corners WC
 foreach lib $::env(WC_LIB_FILES) {
   read_liberty -corner WC $lib
+}
+
+# Timing models of parts that the netlist leaves out, one liberty cell for every instance
+if { [info exists ::env(SYNTH_PARTS_LIBS)] } {
+  foreach lib $::env(SYNTH_PARTS_LIBS) {
+    read_liberty -corner WC $lib
+  }
 }
 read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 link_design $::env(DESIGN_NAME)
@@ -36,11 +43,7 @@ proc get_cells { args } {
   }
   return $cells
 }
-read_sdc $::env(RESULTS_DIR)/1_synth.sdc
-
-proc design_cells { } {
-  return [sta::network_leaf_instance_count]
-}
+read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 
 # Cell area as OpenROAD takes it from the LEF. The liberty area equals it for every standard
 # cell of ASAP7 but not for the register-file macros, so the macros take the size in their LEF.
@@ -62,20 +65,40 @@ proc lef_areas { } {
   return $areas
 }
 
-proc design_area_um2 { } {
-  set cell_areas [lef_areas]
-  set area 0.0
+# Cells and area, with a timing model counted as the cells and area of its part
+proc design_totals { } {
+  set cell_figures [dict create]
+  dict for {name area} [lef_areas] {
+    dict set cell_figures $name [list 1 $area]
+  }
+  if { [info exists ::env(SYNTH_PARTS_MODEL_FIGURES)] } {
+    foreach {name cells area} $::env(SYNTH_PARTS_MODEL_FIGURES) {
+      dict set cell_figures $name [list $cells $area]
+    }
+  }
+  set ::design_cells 0
+  set ::design_area 0.0
   set instances [sta::leaf_instance_iterator]
   while { [$instances has_next] } {
     set cell [[$instances next] liberty_cell]
     set name [$cell name]
-    if { ![dict exists $cell_areas $name] } {
-      dict set cell_areas $name [get_property $cell area]
+    if { ![dict exists $cell_figures $name] } {
+      dict set cell_figures $name [list 1 [get_property $cell area]]
     }
-    set area [expr { $area + [dict get $cell_areas $name] }]
+    lassign [dict get $cell_figures $name] cells area
+    incr ::design_cells $cells
+    set ::design_area [expr { $::design_area + $area }]
   }
   $instances finish
-  return $area
+}
+
+proc design_cells { } {
+  design_totals
+  return $::design_cells
+}
+
+proc design_area_um2 { } {
+  return $::design_area
 }
 
 source [file join [file dirname [info script]] sta_report.tcl]
