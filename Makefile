@@ -146,19 +146,15 @@ synth-sta:
 	$(synth_flow) run
 
 # Synthesis of a top too large for one run, in parts that run side by side. Every module of
-# SYNTH_PARTS is synthesized alone with those of SYNTH_PARAMS that it declares, and the top with
-# these modules as black boxes. syn/parts_check.py checks that the ports of every box match its
-# netlist, that every instance links and that no module is defined twice, and counts the cells.
-# The flow then joins the netlists (SYNTH_NETLIST_FILES), and OpenSTA times the result with the
-# report of make synth, unless SYNTH_PARTS_STA=openroad asks for the flow's own timing, which
-# needs more memory and loads the netlist twice. One netlist serves every instance of a part, so a
-# part must be a module whose instances differ in no parameter that changes its logic. Every run
-# is hierarchical. The parts of SYNTH_PARTS_MODELS are timed alone and stand in the joined
-# timing as a liberty model each (write_timing_model of OpenSTA), which times the paths through
-# their ports without their inside. The whole large build: make synth-parts
-# SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"
-# SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder", which needs about 16 GB in
-# the timing, or about 4 GB with SYNTH_PARTS_MODELS=bpf_region_engine.
+# SYNTH_PARTS is synthesized alone with the parameters of SYNTH_PARAMS it declares, and the top
+# with these modules as black boxes. One netlist serves every instance of a part, so the
+# instances must differ in no parameter that changes logic. syn/parts_check.py checks the box
+# ports against the part netlists and the links, and counts the cells. The flow joins the
+# netlists and OpenSTA times them with the report of make synth (SYNTH_PARTS_STA=openroad uses
+# the flow's own timing, at more memory). A part in SYNTH_PARTS_MODELS is timed alone and joins
+# as a liberty model of its ports. Large build: make synth-parts SYNTH_LIST=rtl/bpf_large.f
+# SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder", an
+# estimated 16 GB in the timing, or 4.7 GB with SYNTH_PARTS_MODELS=bpf_region_engine.
 SYNTH_PARTS ?=
 SYNTH_PARTS_MODELS ?=
 SYNTH_PARTS_STA ?= opensta
