@@ -153,8 +153,9 @@ synth-sta:
 # netlists and OpenSTA times them with the report of make synth (SYNTH_PARTS_STA=openroad uses
 # the flow's own timing, at more memory). A part in SYNTH_PARTS_MODELS is timed alone and joins
 # as a liberty model of its ports. Large build: make synth-parts SYNTH_LIST=rtl/bpf_large.f
-# SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder", an
-# estimated 16 GB in the timing, or 4.7 GB with SYNTH_PARTS_MODELS=bpf_region_engine.
+# SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder" takes
+# 16.6 GB in the timing, and 4.7 GB with SYNTH_PARTS_MODELS=bpf_region_engine, which gave the
+# same report.
 SYNTH_PARTS ?=
 SYNTH_PARTS_MODELS ?=
 SYNTH_PARTS_STA ?= opensta
