@@ -420,6 +420,14 @@ placement. A unit is synthesized alone with ``SYNTH_TOP``, and the large build w
 of its own, and is then timed flat like a unit. ``make synth-sta`` times an earlier netlist again
 after a change of the constraints.
 
+The large-build top is too large for one run on a 24 GB machine in reasonable time, so ``make
+synth-parts`` synthesizes it in parts (``SYNTH_PARTS``, here the region engine, the regionizer
+and the vertex finder). Each part is synthesized alone, and the top with the parts as black
+boxes, all side by side. A check then requires that every black box has exactly the ports of its
+part's netlist, and the netlists are joined and timed flat in OpenSTA with the same report as
+``make synth``. The region engine has no build parameter, so one netlist of it serves all nine
+regions.
+
 The two clocks are not declared asynchronous in ``syn/constraints.sdc``. The first flop of every
 ``bpf_sync_2ff`` is a false path. The buses that cross under a four-phase handshake are not cut
 but bounded to one period of the capturing clock, so their skew stays below the synchronizer

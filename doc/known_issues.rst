@@ -84,20 +84,32 @@ Known weaknesses
   ``link_state_now_o``, and the worst path of the unit, from ``cfg_i`` into the link state
   machine's look-ahead count, has +81.6 ps, both with 680 ps of external delay at the ports. The
   whole path on through the timebase's resynchronization flag into the error controller is timed
-  in the small build's whole-top run, whose worst path has +404.9 ps, but not in the large build,
-  which has no whole-top run.
+  in the whole-top runs of both builds (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`` and,
+  for the large build, ``make synth-parts``), whose worst paths have +404.9 ps and +174.8 ps.
 * The units of the large build and the single units of the small build in the README's synthesis
   table were synthesized before the constraints gained their clock uncertainty, and the ingress
   and the buffers also before the protected RAM's written bit per word and its same-word
   compares. The whole small-build top was synthesized again on the current RTL with the
   uncertainty (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) and meets setup with
   +404.9 ps.
-* The large build has no whole-top synthesis. Its units with large-build parameters were
-  synthesized alone, each with 30 % of the period for the neighbouring unit at its ports, so paths
-  that cross units, such as ``cfg_i`` into the ingress, are timed only against that budget. The
-  small build's whole top took 1 h 25 min and 7.6 GB alone on the machine, and the large build has
-  three times the region engines and a regionizer of 512,277 cells, so its run has not been
-  attempted yet. It needs the machine alone for several hours.
+* The large build's whole top was synthesized in four parts (the region engine, the regionizer,
+  the vertex finder and the top around them) and not in one hierarchical run, which was estimated
+  at four to five hours alone on the machine. The joined netlist was timed flat, so every path
+  across the parts is timed, but ABC maps each part without the rest of the netlist. On two small
+  units synthesized both ways the parts differed from one run by 0.15 % and 0.5 % of the cells
+  and up to 31 ps of slack. Its worst path, +174.8 ps from a configuration bit into the sixteen
+  link state machines, runs over two nets of fanout 123 and 96 that are unbuffered before
+  placement.
+* OpenSTA's ``get_cells -hierarchical`` matches a pattern within each level of the hierarchy, so
+  on a hierarchical netlist the crossing bounds of the constraints find no register inside a kept
+  module and the crossings go unbounded. The timing script of ``make synth-parts`` matches whole
+  cell paths instead, and its report then equals OpenROAD's on the same netlist. Any other use of
+  the constraints in plain OpenSTA with a hierarchical netlist has the same hazard.
+* A part given to ``make synth-parts`` as a timing model (``SYNTH_PARTS_MODELS``) loses every
+  constraint that names a register inside it. On the register block with ``bpf_cfg_ctrl`` as a
+  model the crossing into its stage register went unbounded. Only parts without such registers
+  may be models. The region engine has none, and its model run gave the same report as the flat
+  one.
 * Placement, routing and hold analysis have been run only unit by unit, on the units and
   reduced-size runs listed in the Layout section of the microarchitecture, never on the whole
   block. The synthesis figures have no wire load. The clock uncertainty of the constraints

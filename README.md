@@ -111,9 +111,32 @@ figures in the table further down predate the clock uncertainty.
 | input to output | +3,463.3 ps | `paddr_i` to `prdata_o` |
 | clock crossings | +2,070.6 ps | APB read address into the core read bridge, bounded by the constraints |
 
-The large build was not synthesized as a whole. Each of its units with parameters of its own was
-synthesized alone with the large-build parameters, and the units that are the same in both builds
-are marked "either" below.
+The whole large-build top was synthesized in parts and timed flat (`make synth-parts
+SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer
+bpf_vertex_finder"`). The region engine, the regionizer and the vertex finder were each
+synthesized alone, and the top around them with the three as black boxes, all four side by side
+in 31 min and 5.3 GB together. One region engine netlist serves all nine instances, because the
+engine has no build parameter. The joined netlist was then timed flat in OpenSTA in 7.5 min at a
+peak of 16.6 GB. It has 4,536,677 cells (592,948.7 um2, 36 register-file macros) and meets setup
+at WC with +174.8 ps and no failing endpoint. A single hierarchical run was estimated at four to
+five hours, so it was not attempted. The parts do not give exactly the mapping of one
+hierarchical run: on two small units compared both ways the cell counts differed by 0.15 % and
+0.5 % and the worst slack by up to 31 ps.
+
+| path group | worst setup slack at WC | path |
+|---|---|---|
+| register to register | +174.8 ps | a configuration bit of `u_register_block.u_cfg_ctrl` into the look-ahead count of each link state machine of `u_ingress`, over two nets of fanout 123 and 96 that are unbuffered before placement (the ten worst paths) |
+| input to register | +336.6 ps | `bc0_i` into the registered slot start of `u_error_ctrl` |
+| register to output | +1,424.3 ps | `u_output_framer` to `out_valid_o` |
+| input to output | +3,429.4 ps | `paddr_i` to `prdata_o` |
+| clock crossings | +2,070.0 ps | APB read address into the core read bridge, bounded by the constraints |
+
+With `SYNTH_PARTS_MODELS=bpf_region_engine` the nine engines are timed as one liberty model
+of the engine, and the same report came out at 4.7 GB in 4 min. The engine alone has +489.2 ps,
+inside a pile-up lane.
+
+Each unit with parameters of its own was also synthesized alone with the large-build
+parameters, and the units that are the same in both builds are marked "either" below.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
