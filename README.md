@@ -53,6 +53,7 @@ make coverage weights formal mutants
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator and commit copy |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
+| `make synth-parts` | synthesis of a large top in parts side by side (`SYNTH_PARTS`), the others as black boxes, then a port check of the boxes and flat slow-corner timing of the joined netlist in OpenSTA (outside CI) |
 | `make equiv` | Yosys equivalence of every module that differs between two trees (`EQUIV_GOLD`, `EQUIV_GATE`), at its default parameters in both builds, with children as black boxes. It shows that a parameter added for a reduced-size layout leaves the product unchanged (outside CI) |
 | `make pnr` | layout of one unit with the stock OpenROAD flow, then a check of routing, DRC, and setup and hold slack at both corners (outside CI) |
 | `make gate` | a `bpf_top` netlist in Icarus: reset from X with every control output known, and a replay of a top-level test (`tb_gate_smoke` by default) against the model's outputs, in Icarus or with `GATE_SIM=verilator` in Verilator (outside CI) |
