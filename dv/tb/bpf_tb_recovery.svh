@@ -892,6 +892,121 @@ task automatic test_bc0_late_past();
       realigned, RECOVERY_SLOTS);
 endtask
 
+// Slots of the specification's schedule around a resynchronization
+
+typedef struct {
+  longint start;
+  int slot;
+  bit skipped;
+  bit resync;
+} planned_slot_t;
+
+// Slot starts from `from` to `to` around the resynchronization at `resync`: the old phase from
+// the first bc0 stops before that clock, the new phase counts it as c = 0, and its slot 0 drops
+// out when expected_skips() says so. Only the first new-phase event must carry the resync bit,
+// because later ones depend on how fast the links qualify.
+function automatic void planned_slots(longint resync, longint from, longint to,
+                                      output planned_slot_t slots[$]);
+  int skips;
+  slots.delete();
+  for (longint orbit_start = first_bc0; orbit_start < resync; orbit_start += ORBIT_CLOCKS) begin
+    for (int k = 0; k < SLOTS_PER_ORBIT; k++) begin
+      longint n;
+      n = orbit_start + src_frame_offset + longint'(k) * SLOT_CLOCKS;
+      if (n >= resync) break;
+      if (n >= from && n <= to) slots.push_back('{n, k, 1'b0, 1'b0});
+    end
+  end
+  skips = expected_skips(resync);
+  for (int k = skips; k < SLOTS_PER_ORBIT; k++) begin
+    longint n;
+    n = resync + src_frame_offset + longint'(k) * SLOT_CLOCKS;
+    if (n > to) break;
+    if (n >= from) slots.push_back('{n, k, 1'(k == skips && skips != 0), 1'(k == skips)});
+  end
+endfunction
+
+// Events of the block whose slot start, taken from word 0, lies within three slots of the
+// resynchronization, against the planned slots: start, slot index and crossing ID of the
+// trailer, and the skipped and resync bits
+function automatic void check_schedule_around(longint resync);
+  planned_slot_t plan[$];
+  seen_event got[$];
+  longint from;
+  longint to;
+  from = resync - 3 * SLOT_CLOCKS;
+  to   = resync + src_frame_offset + 3 * SLOT_CLOCKS;
+  planned_slots(resync, from, to, plan);
+  foreach (sb.seen[i]) begin
+    longint start;
+    start = sb.seen[i].word0 - (DESKEW - 1 + LATENCY);
+    if (start >= from && start <= to) got.push_back(sb.seen[i]);
+  end
+  if (got.size() != plan.size()) begin
+    fail($sformatf(
+         "%0d events start from %0d to %0d around the resynchronization at %0d, the schedule has %0d",
+         got.size(),
+         from,
+         to,
+         resync,
+         plan.size()
+         ));
+  end
+  foreach (plan[i]) begin
+    seen_event e;
+    word_t trailer;
+    int crossing;
+    longint start;
+    crossing = (src_bx_offset + 6 * plan[i].slot) % CROSSINGS;
+    $display("schedule: slot %0d at %0d (resync at %0d)%s%s", plan[i].slot, plan[i].start, resync,
+             plan[i].skipped ? ", after a skip" : "",
+             plan[i].resync ? ", first of the new phase" : "");
+    if (i >= got.size()) break;
+    e = got[i];
+    trailer = e.words[0][65];
+    start = e.word0 - (DESKEW - 1 + LATENCY);
+    if (start != plan[i].start || int'(trailer[29:20]) != plan[i].slot ||
+        int'(trailer[19:8]) != crossing) begin
+      fail($sformatf(
+           "event %0d around the resynchronization at %0d: slot %0d crossing %0d at %0d, the schedule gives slot %0d crossing %0d at %0d",
+           i,
+           resync,
+           trailer[29:20],
+           trailer[19:8],
+           start,
+           plan[i].slot,
+           crossing,
+           plan[i].start
+           ));
+    end
+    if (e.error_word() [ERR_SKIPPED] != plan[i].skipped) begin
+      fail($sformatf(
+           "slot %0d at %0d: skipped bit %0d, expected %0d",
+           plan[i].slot,
+           plan[i].start,
+           e.error_word() [ERR_SKIPPED],
+           plan[i].skipped
+           ));
+    end
+    if (plan[i].start < resync && e.error_word() [ERR_RESYNC]) begin
+      fail($sformatf("old-phase slot %0d at %0d carries the resync bit", plan[i].slot, plan[i].start
+           ));
+    end
+    if (plan[i].resync && !e.error_word() [ERR_RESYNC]) begin
+      fail($sformatf(
+           "first new-phase slot %0d at %0d lacks the resync bit", plan[i].slot, plan[i].start));
+    end
+  end
+endfunction
+
+// A late bc0 on the clock where old-phase slot 1 of the missed orbit would start, moved by
+// `offset` clocks. The frame offset comes from +frame_offset=N (23 unless given).
+task automatic test_bc0_shift_slot(input int offset);
+  int frame_offset;
+  if (!$value$plusargs("frame_offset=%d", frame_offset)) frame_offset = 23;
+  test_bc0_shift(effective_offset(frame_offset) + SLOT_CLOCKS + offset, frame_offset);
+endtask
+
 task automatic run_recovery(output bit found);
   found = 1;
   case (test_name)
@@ -905,6 +1020,9 @@ task automatic run_recovery(output bit found);
     "tb_load_hadronic": test_load_hadronic();
     "tb_bc0_late_far": test_bc0_shift(ORBIT_CLOCKS / 2 - 1);
     "tb_bc0_late_past": test_bc0_late_past();
+    "tb_bc0_shift_on_slot": test_bc0_shift_slot(0);
+    "tb_bc0_shift_before_slot": test_bc0_shift_slot(-1);
+    "tb_bc0_shift_after_slot": test_bc0_shift_slot(1);
     default: found = 0;
   endcase
 endtask

@@ -463,27 +463,30 @@ task automatic test_frame_errors();
   end
 endtask
 
-// Old-phase slots run on from the first bc0 until the resynchronization at `resync`; the
-// new-phase slot 0 is skipped when it would start less than 66 clocks after the last of them.
+// Old-phase slots run from the first bc0 up to the clock before the resynchronization at
+// `resync`. That clock is c = 0 of the new phase, so an old-phase slot due on it never starts.
+// The new-phase slot 0 is skipped when it would start less than 66 clocks after the last
+// old-phase start.
 function automatic int expected_skips(longint resync);
   longint previous;
   previous = -1;
-  for (longint orbit_start = first_bc0; orbit_start <= resync; orbit_start += ORBIT_CLOCKS) begin
+  for (longint orbit_start = first_bc0; orbit_start < resync; orbit_start += ORBIT_CLOCKS) begin
     for (int k = 0; k < SLOTS_PER_ORBIT; k++) begin
       longint n;
       n = orbit_start + src_frame_offset + longint'(k) * SLOT_CLOCKS;
-      if (n <= resync) previous = n;
+      if (n < resync) previous = n;
     end
   end
   return resync + src_frame_offset - previous < SLOT_CLOCKS ? 1 : 0;
 endfunction
 
-task automatic test_bc0_shift(input int delta);
+task automatic test_bc0_shift(input int delta, input int frame_offset = 0);
   tb_config cfg;
   int skipped;
   int bc0_flag;
   longint resync_at;
   cfg = new();
+  cfg.frame_offset = frame_offset;
   bpf_gen_set("pileup_x10", 20);
   standard_start(cfg, 3);
   shift_orbits(1, delta);
@@ -506,6 +509,9 @@ task automatic test_bc0_shift(input int delta);
     fail($sformatf(
          "%0d events carry the skipped bit, expected %0d", skipped, expected_skips(resync_at)));
   end
+  check_schedule_around(resync_at);
+  expect_counter(REG_SKIPPED, expected_skips(resync_at));
+  expect_counter(REG_RESYNCS, 2);
   // Region overflow depends on the event's data, so only the other bits must be clear
   foreach (sb.seen[i]) begin
     word_t flags;
@@ -519,8 +525,8 @@ task automatic test_bc0_shift(input int delta);
            ));
     end
   end
-  $display("bc0 shift %0d: %0d skipped, %0d bc0 flags, realigned at clock %0d", delta, skipped,
-           bc0_flag, resync_at);
+  $display("bc0 shift %0d, frame offset %0d: %0d skipped, %0d bc0 flags, realigned at clock %0d",
+           delta, src_frame_offset, skipped, bc0_flag, resync_at);
   if (delta > 0) check_source_orbits();
 endtask
 
