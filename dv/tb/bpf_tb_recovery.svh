@@ -957,10 +957,13 @@ function automatic void check_schedule_around(longint resync);
     word_t trailer;
     int crossing;
     longint start;
+    string note;
     crossing = (src_bx_offset + 6 * plan[i].slot) % CROSSINGS;
-    $display("schedule: slot %0d at %0d (resync at %0d)%s%s", plan[i].slot, plan[i].start, resync,
-             plan[i].skipped ? ", after a skip" : "",
-             plan[i].resync ? ", first of the new phase" : "");
+    note = "";
+    if (plan[i].skipped) note = {note, ", after a skip"};
+    if (plan[i].resync) note = {note, ", first of the new phase"};
+    $display("schedule: slot %0d at %0d (resync at %0d)%s", plan[i].slot, plan[i].start, resync,
+             note);
     if (i >= got.size()) break;
     e = got[i];
     trailer = e.words[0][65];
