@@ -63,10 +63,21 @@ Known weaknesses
   error, because either counts it once.
 * The large-build tests at the top level run at three seeds each in ``make test``. Seeds 101 to
   115 were run by hand as well and passed, but only two of those runs are tests.
-* ``expected_skips()`` of the top-level testbench appears, on reading, to count an old-phase slot
-  that starts on the very clock of a resynchronization as skipped. This was found by reading the
-  code and not confirmed by a run. ``tb_bc0_late_past`` passes with a bc0 19,602 clocks late, so
-  its schedule does not reach that case, but no test aims at it either.
+* A resynchronization performed on the clock where an old-phase slot is due is tested with a late
+  bc0 only, on the small build. ``tb_bc0_shift_on_slot``, ``tb_bc0_shift_before_slot`` and
+  ``tb_bc0_shift_after_slot`` put the late bc0 on that clock and one clock either side, at frame
+  offsets 0, 23 and 65, and check the slots around it against the specification's schedule. A
+  ``CTRL.RESYNC`` or a misplaced bc0 reaches that clock only at frame offset 0, where the bc0
+  that performs it falls on old-phase slot 0 (``tb_resync_ctrl``, ``tb_resync_bc0_error``). The
+  interface specification settles the case only through its definitions. The resynchronization
+  clock becomes ``c = 0``, so the old-phase slot due on it never starts and is not a skip, but no
+  sentence says so. ``expected_skips()`` of the top-level testbench used to count that slot as
+  started and would have expected a skip there. It was corrected. The eight runs of the new tests
+  pass, and so do ``tb_bc0_early``, ``tb_bc0_late``, ``tb_bc0_late_ocr`` and ``tb_bc0_late_far``,
+  which use the same function (``make test TEST_FILTER='tb_bc0_*'``). The bc0 of
+  ``tb_bc0_late_past`` is 19,602 clocks (297 slots) late, so at frame offset 0 it also falls on
+  an old-phase slot start. That test counts skips by its own rule, which already left the slot
+  out, and passes.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
