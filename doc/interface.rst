@@ -160,7 +160,9 @@ orbit in which ``N(k)`` was scheduled.
 The timebase only ever lengthens a slot. At a resynchronization the slot in progress completes.
 A new-phase slot that would start less than 66 clocks after the previous slot start is skipped:
 it is not scheduled, it produces no event, and the next scheduled event carries the skipped bit.
-At most one slot is skipped per resynchronization. Every scheduled slot produces exactly one
+At most one slot is skipped per resynchronization. An old-phase slot due on the clock of a
+resynchronization does not start, because that clock is already ``c = 0`` of the new phase, and
+it does not count as skipped. Every scheduled slot produces exactly one
 output event, whatever its input.
 
 Each scheduled slot gets an event tag: slot index ``k``, expected crossing ID, expected orbit ID

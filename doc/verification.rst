@@ -528,6 +528,17 @@ tb_bc0_late_past      The bc0 of the second orbit is 19,602 clocks late, half an
                       middle of that orbit brings both back to 0 at the next orbit start.
 tb_bc0_late_past_skip The same with the bc0 26,000 clocks late, so the first new-phase slot
                       would start 62 clocks after the last old-phase one and is skipped.
+tb_bc0_shift_on_slot  The bc0 of the second orbit is late by the frame offset plus 66 clocks,
+                      so the resynchronization falls on the clock where old-phase slot 1 of
+                      the missed orbit is due. That slot must not start and the new-phase
+                      slot 0 must not be skipped. Slot starts, slot indexes, crossing IDs and
+                      the skipped and resync bits within three slots of the resynchronization
+                      are checked against the schedule, and so are ``SKIPPED`` and
+                      ``RESYNCS``. Frame offset 23, and 0 and 65 with ``+frame_offset``.
+                      ``tb_bc0_shift_before_slot`` and ``tb_bc0_shift_after_slot`` move the
+                      bc0 one clock earlier and later. One clock later the old-phase slot
+                      starts one clock before the resynchronization, and new-phase slot 0 is
+                      skipped unless the frame offset is 65.
 tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
                       region, 72 over links 2 and 3, and a track on every word of links 0
                       and 1. Every event must be bit-exact.
