@@ -10,9 +10,12 @@ module bpf_tb;
   localparam int NR = LARGE ? 9 : 3;
   localparam int NEVER = 0;
 
-  // Clock periods in ns: core 440.88 MHz, APB unrelated
+  // Core clock 440.88 MHz
   localparam realtime CLK_HALF = 1.134ns;
-  localparam realtime PCLK_HALF = 4.885ns;
+
+  // APB half period, +pclk_half_ps=N (4,885 by default). Set before the first pclk edge and
+  // read by every check that counts pclk cycles in time.
+  realtime pclk_half = 4.885ns;
 
   // Core clocks from an APB write to the clock at which the model applies it
   localparam int APB_TO_CORE = 24;
@@ -71,13 +74,23 @@ module bpf_tb;
     forever #(CLK_HALF) clk = ~clk;
   end
 
-  // APB clock phase: pclk stays low for +pclk_start_ps=N ps before it starts (3,300 by default)
+  // APB clock: low for +pclk_start_ps=N ps (3,300 by default), then toggling every pclk_half
   initial begin
     int start_ps;
+    int half_ps;
     if (!$value$plusargs("pclk_start_ps=%d", start_ps)) start_ps = 3300;
+    if ($value$plusargs("pclk_half_ps=%d", half_ps)) begin
+      if (half_ps <= 0) begin
+        $display("FAIL: +pclk_half_ps=%0d is not a half period", half_ps);
+        $fatal(1, "pclk_half_ps");
+      end
+      pclk_half = half_ps * 1ps;
+    end
+    $display("pclk_i: period %0d ps, first rising edge at %0d ps", int'(2 * pclk_half / 1ps),
+             int'((start_ps * 1ps + pclk_half) / 1ps));
     pclk = 1'b0;
     #(start_ps * 1ps);
-    forever #(PCLK_HALF) pclk = ~pclk;
+    forever #(pclk_half) pclk = ~pclk;
   end
 
   // Test state

@@ -460,7 +460,7 @@ function automatic void cover_apb_step();
     apb_wdata = pwdata;
     apb_after_apb_reset = presetn && presetn_was_low;
     apb_after_core_reset = core_release_armed && rst_ni &&
-        $realtime - core_release_time <= 4 * PCLK_HALF;
+        $realtime - core_release_time <= 4 * pclk_half;
     if (rst_ni) core_release_armed = 0;
     apb_core_reset_seen  = !rst_ni;
     apb_pending_at_start = bpf_model_commit_pending() != 0;

@@ -586,7 +586,7 @@ endtask
 
 // Core clocks after rst_ni rises within which the APB side may still see the core in reset
 function automatic int reset_window_clocks();
-  return 8 + int'($ceil(4.0 * PCLK_HALF / CLK_HALF));
+  return 8 + int'($ceil(4.0 * pclk_half / CLK_HALF));
 endfunction
 
 task automatic test_large_reset_reads();

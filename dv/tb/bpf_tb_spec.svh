@@ -221,7 +221,14 @@ task automatic test_large_mem_unplaced();
 endtask
 
 // Window after a core reset in which the APB side may still see the core in reset
-localparam realtime SPEC_RESET_WINDOW = 8 * 2 * CLK_HALF + 4 * 2 * PCLK_HALF;
+function automatic realtime spec_reset_window();
+  return 8 * 2 * CLK_HALF + 4 * 2 * pclk_half;
+endfunction
+
+// Core clocks spanned by n pclk cycles, rounded up
+function automatic int spec_pclk_clocks(int n);
+  return int'($ceil(n * pclk_half / CLK_HALF));
+endfunction
 
 // Outcomes of the writes that started inside the window, for the summary
 int spec_window_writes = 0;
@@ -305,10 +312,16 @@ task automatic spec_commit_case(input tb_config cfg, input int delay, input int 
   bit refused;
   int masked;
   int expected_error;
+  int hold;
+  int after;
   what = $sformatf("CTRL %0h at %0d clocks", data, delay);
   reset_start = cycle + 20;
   reset_from.push_back(reset_start);
-  reset_to.push_back(reset_start + (delay < 0 ? 400 : 150));
+  // Each write in the reset takes about three pclk cycles, so a slow pclk needs a longer reset
+  // than the 150 or 400 clocks that the default period needs
+  hold = delay < 0 ? spec_pclk_clocks(40) : spec_pclk_clocks(10);
+  if (hold < (delay < 0 ? 350 : 100)) hold = delay < 0 ? 350 : 100;
+  reset_to.push_back(reset_start + 50 + hold);
   wait_clock(reset_start + 50);
   masked = $urandom_range(NL - 1, 0);
   cfg.link_mask = 1 << masked;
@@ -325,7 +338,8 @@ task automatic spec_commit_case(input tb_config cfg, input int delay, input int 
     apb_write(REG_CTRL, CTRL_COMMIT | CTRL_RESYNC);
     apb_write(REG_CTRL, CTRL_COMMIT | CTRL_CLEAR);
     spec_expect_status(0, {what, ", refused"});
-    delay = 40;
+    after = int'($ceil(spec_reset_window() / (2 * CLK_HALF))) + 8;
+    delay = after > 40 ? after : 40;
   end
   if (rst_ni) begin
     fail($sformatf("%s: the core reset ended before the writes", what));
@@ -335,7 +349,7 @@ task automatic spec_commit_case(input tb_config cfg, input int delay, input int 
   rise = $realtime;
   repeat (delay) @(posedge clk);
   spec_raw_write(data, error, start);
-  in_window = start - rise < SPEC_RESET_WINDOW;
+  in_window = start - rise < spec_reset_window();
 
   // Inside the window either outcome is allowed and the model follows the one seen. COMMIT alone
   // never has PSLVERR, so its ABORT_CORE tells.
@@ -374,16 +388,24 @@ task automatic spec_commit_case(input tb_config cfg, input int delay, input int 
   spec_expect_bank(restart, masked, !refused, what);
 endtask
 
-// CTRL.COMMIT written in a core reset, and alone or with RESYNC at several delays from the
-// start of the window after it to well past its end
+// CTRL.COMMIT written in a core reset, and alone or with RESYNC at six delays from the start of
+// the window after it to well past its end
 task automatic test_commit_after_reset();
   tb_config cfg;
+  int step;
   cfg = new();
   standard_start(cfg, 1);
   min_events = 40;
   wait_clock(first_bc0 + 8 * SLOT_CLOCKS + DESKEW + LATENCY + OUT_WORDS);
+
+  // Steps of 8 clocks while the window is short, longer ones so that the last delay stays at
+  // least 8 clocks past the end of a longer window
+  step = 8;
+  while (5 * step * 2 * CLK_HALF < spec_reset_window() + 8 * 2 * CLK_HALF) step += 8;
+  $display("reset window %0.1f ns, delays 0 to %0d clocks", spec_reset_window() / 1ns, 5 * step);
+
   spec_commit_case(cfg, -1, CTRL_COMMIT);
-  for (int delay = 0; delay <= 40; delay += 8) begin
+  for (int delay = 0; delay <= 5 * step; delay += step) begin
     spec_commit_case(cfg, delay, CTRL_COMMIT);
     spec_commit_case(cfg, delay, CTRL_COMMIT | CTRL_RESYNC);
   end
