@@ -10,7 +10,12 @@ without failing it.
 Failing tests
 =============
 
-No test fails at present.
+* ``tb_apb_reset_window_slow_apb`` (seed 2102, ``pclk_i`` period 100 ns) fails in the testbench.
+  Its read of ``EVENTS`` set up at edge 4 waits four ``pclk_i`` cycles for the core handshake,
+  which is 176 core clocks, so the counter moves by up to three events during the transfer. The
+  block returns 0xCC, between the model values at the setup edge (0xCA) and at the completion
+  (0xCE), and the test accepts only those two. The checked reads of the other tests accept any
+  count between the two values, and this test needs the same rule for counters.
 
 Missed targets
 ==============
@@ -41,9 +46,18 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
-* ``tb_commit_after_reset`` and ``tb_commit_window_sweep`` run at five phases of ``pclk_i`` but at
-  its one period of 9.77 ns. The reset window of the commit tests and some cover points are
-  computed from that constant, so another period needs them changed first.
+* The interface specification gives no period or ratio for ``pclk_i``. ``tb_commit_after_reset``,
+  ``tb_commit_window_sweep`` and ``tb_apb_reset_window`` run at 9.77 ns (the commit tests at five
+  phases) and, as the tests ending in ``_fast_apb`` and ``_slow_apb``, at 1.37 ns and 100 ns, one
+  period below the core clock period and one well above the default. No other period was run.
+* At a 100 ns ``pclk_i`` the commit tests never reach the part of the window in which the APB side
+  still sees the core in reset. A write issued after ``rst_ni`` rises is set up on the second
+  ``pclk_i`` edge at the earliest, 132 ns after the release in these runs, and every write was
+  then taken as normal (0 of 66 inside the window). The sweep moves the release by only 0 to 4
+  core clocks, about a tenth of a ``pclk_i`` period, and its last write starts at 170 ns, so at
+  this period it checks no write after the 418 ns window either. The writes after the window at
+  100 ns come from ``tb_commit_after_reset_slow_apb``, whose delays stretch to 200 core clocks
+  (``make test TEST_FILTER='tb_commit_*_apb'``).
 * ``tb_apb_reset_window`` releases ``presetn_i`` on a ``pclk_i`` edge only. The specification
   counts the three cycles of the window from the release and does not say how a release between
   two edges counts.
