@@ -11,11 +11,11 @@ Failing tests
 =============
 
 * ``tb_apb_reset_window_slow_apb`` (seed 2102, ``pclk_i`` period 100 ns) fails in the testbench.
-  Its read of ``EVENTS`` set up at edge 4 waits four ``pclk_i`` cycles for the core handshake,
-  which is 176 core clocks, so the counter moves by up to three events during the transfer. The
-  block returns 0xCC, between the model values at the setup edge (0xCA) and at the completion
-  (0xCE), and the test accepts only those two. The checked reads of the other tests accept any
-  count between the two values, and this test needs the same rule for counters.
+  Its read of ``EVENTS`` set up at edge 4 waits four ``pclk_i`` cycles (176 core clocks) for the
+  core handshake, and in that time the model's count moves from 0xCA at the setup edge to 0xCE at
+  the completion. The block returns 0xCC, but the test accepts only the two end values. The
+  checked reads of the other tests accept any count between them, and this test needs the same
+  rule for counters.
 
 Missed targets
 ==============
