@@ -37,7 +37,8 @@ clock        reset         domain
 ============ ============= =================================================================
 
 The core clock runs at 440.88 MHz, eleven clocks per bunch crossing. The APB clock is
-asynchronous to it. Both resets are active low and asynchronous. Inside the block each reset is
+asynchronous to it and has no specified frequency. The synthesis constraints assume 100 MHz, and
+the commit and reset-window tests also run at periods of 1.37 ns and 100 ns. Both resets are active low and asynchronous. Inside the block each reset is
 released synchronously, two clocks of its own domain after the input deasserts.
 
 Core reset alone

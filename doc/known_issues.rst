@@ -5,18 +5,11 @@ Known issues
 Failing tests
 =============
 
-One test of ``make test`` fails, listed below. A test that fails is listed here and in
+No test of ``make test`` fails. A test that fails is listed here and in
 ``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
 failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
 failure of ``make formal`` (Known weaknesses), and the gate-level replay fails on the synthesized
 top (Features and sign-off steps not built yet).
-
-* ``tb_apb_reset_window_slow_apb`` (seed 2102, ``pclk_i`` period 100 ns) fails in the testbench.
-  Its read of ``EVENTS`` set up at edge 4 waits four ``pclk_i`` cycles (176 core clocks) for the
-  core handshake, and in that time the model's count moves from 0xCA at the setup edge to 0xCE at
-  the completion. The block returns 0xCC, but the test accepts only the two end values. The
-  checked reads of the other tests accept any count between them, and this test needs the same
-  rule for counters.
 
 Missed targets
 ==============
@@ -49,18 +42,18 @@ Features and sign-off steps not built yet
 Known weaknesses
 ================
 
-* The interface specification gives no period or ratio for ``pclk_i``. ``tb_commit_after_reset``,
+* The interface specification gives no frequency for ``pclk_i``. ``tb_commit_after_reset``,
   ``tb_commit_window_sweep`` and ``tb_apb_reset_window`` run at 9.77 ns (the commit tests at five
   phases) and, as the tests ending in ``_fast_apb`` and ``_slow_apb``, at 1.37 ns and 100 ns, one
   period below the core clock period and one well above the default. No other period was run.
 * At a 100 ns ``pclk_i`` the commit tests never reach the part of the window in which the APB side
   still sees the core in reset. A write issued after ``rst_ni`` rises is set up on the second
-  ``pclk_i`` edge at the earliest, 132 ns after the release in these runs, and every write was
-  then taken as normal (0 of 66 inside the window). The sweep moves the release by only 0 to 4
-  core clocks, about a tenth of a ``pclk_i`` period, and its last write starts at 170 ns, so at
-  this period it checks no write after the 418 ns window either. The writes after the window at
-  100 ns come from ``tb_commit_after_reset_slow_apb``, whose delays stretch to 200 core clocks
-  (``make test TEST_FILTER='tb_commit_*_apb'``).
+  ``pclk_i`` edge at the earliest, and every write inside the window was then taken as normal.
+  The sweep moves the release in steps of a quarter ``pclk_i`` period at this clock, and its
+  writes started from 114 ns to 216 ns after the release, all inside the 418 ns window and all
+  taken as normal (``make test TEST_FILTER='tb_commit_window_sweep_slow_apb'``). The writes after
+  the window at 100 ns come from ``tb_commit_after_reset_slow_apb``, whose delays stretch to 200
+  core clocks.
 * ``tb_apb_reset_window`` releases ``presetn_i`` on a ``pclk_i`` edge only. The specification
   counts the three cycles of the window from the release and does not say how a release between
   two edges counts.

@@ -626,16 +626,29 @@ Clock phases
 ------------
 
 The testbench takes ``+pclk_start_ps=N``, the time in ps for which ``pclk_i`` stays low before it
-starts (3,300 by default). The period stays at 9.77 ns, because the reset window of the commit
-tests and some cover points are computed from it. Note that a phase alone hardly moves the
+starts (3,300 by default), and ``+pclk_half_ps=N``, the half period in ps (4,885 by default, a
+period of 9.77 ns). The reset window of the commit tests, the window of
+``cp_apb_after_core_reset`` and the read window of ``tb_large_reset_reads`` follow the period.
+Note that a phase alone hardly moves the
 change-over in ``tb_commit_after_reset``. Every case of that test starts on the ``pclk_i`` edge
 that ends an APB transfer, so the release of ``rst_ni`` always falls at nearly the same point of a
 ``pclk_i`` period, and a phase moves that point by less than one core clock.
 ``tb_commit_window_sweep`` therefore starts each case 0 to 4 core clocks later, which walks the
 release over a whole ``pclk_i`` period, and writes ``CTRL`` at every core clock from 0 to 11 after
-the release (``COMMIT`` alone at even delays, with ``RESYNC`` at odd ones). The outcomes allowed
-are those of ``tb_commit_after_reset``. Both tests also run at ``+pclk_start_ps`` 4,300, 6,800,
-9,500 and 12,100, as tests named with ``_pclk`` and the value.
+the release (``COMMIT`` alone at even delays, with ``RESYNC`` at odd ones). With a ``pclk_i``
+period above five core clocks the start moves in steps of a quarter period instead. The outcomes
+allowed are those of ``tb_commit_after_reset``. Both tests also run at ``+pclk_start_ps`` 4,300,
+6,800, 9,500 and 12,100, as tests named with ``_pclk`` and the value.
+
+The two commit tests and ``tb_apb_reset_window`` also run at ``pclk_i`` periods of 1.37 ns and
+100 ns, as tests ending in ``_fast_apb`` and ``_slow_apb``. When the window is longer than 33 core
+clocks, ``tb_commit_after_reset`` lengthens its delay step so that the last delay falls at least
+8 clocks after the window, and the commit tests hold the core reset for at least 10 ``pclk_i``
+cycles (40 with writes inside the reset). At 100 ns a core-side read of the reset-window test
+waits four ``pclk_i`` cycles, 176 core clocks, in which a counter steps several times, so a
+counter read there may return any value between the model's values at its setup and at its
+completion, as the other checked reads of the testbench allow. Before that rule the slow run
+failed on an ``EVENTS`` read of 0xCC between 0xCA and 0xCE.
 
 The figures below were measured with ``make test TEST_FILTER='tb_commit_*'``. The starts are
 counted from the release of ``rst_ni``. In the sweep every write that started up to 21.0 ns after
@@ -658,6 +671,10 @@ tb_commit_window_sweep_pclk4300  4,300      60       17       21.0        21.5
 tb_commit_window_sweep_pclk6800  6,800      60       17       20.6        21.3
 tb_commit_window_sweep_pclk9500  9,500      60       17       21.0        21.5
 tb_commit_window_sweep_pclk12100 12,100     60       17       20.7        21.3
+tb_commit_after_reset_fast_apb   3,300      4        2        2.5         19.6
+tb_commit_after_reset_slow_apb   3,300      6        0        none        141.5
+tb_commit_window_sweep_fast_apb  3,300      50       25       11.7        12.7
+tb_commit_window_sweep_slow_apb  3,300      60       0        none        114.3
 ================================ ========== ======== ======== =========== ===========
 
 Within one sweep the change-over does move with the release. At the default phase, for example,

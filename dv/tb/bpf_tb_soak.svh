@@ -78,7 +78,7 @@ task automatic soak_window_case(input int hold, input int setup, input bit write
 endtask
 
 // Completion of a window transfer against the model. A core-side read may return the value of
-// the model at its setup or at its completion.
+// the model at its setup or at its completion, and a counter any value between the two.
 function automatic void soak_window_check(string what, bit write, int unsigned addr,
                                           int unsigned data, int unsigned first_value,
                                           int first_error);
@@ -93,6 +93,14 @@ function automatic void soak_window_check(string what, bit write, int unsigned a
   end
   value = bpf_model_apb_read(addr, expected_error);
   if (addr >= 'h400 && prdata == first_value && int'(pslverr) == first_error) return;
+
+  // A counter can step more than once while a slow pclk waits for the core
+  if (addr >= 'h500 && addr < 'h800 && !pslverr && first_error == 0 && expected_error == 0 &&
+      prdata >= (first_value < value ? first_value : value) &&
+      prdata <= (first_value < value ? value : first_value)) begin
+    return;
+  end
+
   if (prdata != value || int'(pslverr) != expected_error) begin
     fail($sformatf(
          "%s: data %08h PSLVERR %0d, expected %08h PSLVERR %0d",
@@ -148,18 +156,21 @@ endtask
 
 // CTRL.COMMIT alone and with RESYNC at every core clock from the release of rst_ni to about
 // 45 ns after it. Each case starts on the pclk_i edge of an APB transfer, which would tie the
-// release to one phase of pclk_i, so the start is moved by 0 to 4 core clocks to walk the release
-// over a whole pclk_i period.
+// release to one phase of pclk_i, so the start is moved in five steps to walk the release over a
+// whole pclk_i period. A step is one core clock up to a pclk_i period of five core clocks, and a
+// quarter period above that.
 task automatic test_commit_window_sweep();
   tb_config cfg;
+  int shift_step;
   cfg = new();
+  shift_step = spec_pclk_clocks(1) > 5 ? (spec_pclk_clocks(1) + 3) / 4 : 1;
   standard_start(cfg, 1);
   min_events = 150;
   max_cycles = 400000;
   wait_clock(first_bc0 + 8 * SLOT_CLOCKS + DESKEW + LATENCY + OUT_WORDS);
   for (int shift = 0; shift < 5; shift++) begin
     for (int delay = 0; delay < 12; delay++) begin
-      wait_clocks(shift);
+      wait_clocks(shift * shift_step);
       spec_commit_case(cfg, delay, delay % 2 ? CTRL_COMMIT | CTRL_RESYNC : CTRL_COMMIT);
     end
   end
