@@ -214,14 +214,15 @@ equiv:
 
 # Gate-level check of a bpf_top netlist with the ASAP7 RVT cell models: reset from X in Icarus,
 # then a replay of GATE_TEST with the model's expected outputs, dumped from its Verilator run.
-# GATE_SIM=verilator runs the replay in Verilator, for a netlist too large for Icarus. The reset
-# check stays in Icarus because Verilator has no X. NETLIST defaults to the make synth result of
-# bpf_top. GATE_CHECKS=reset runs the first check only, and GATE_CLOCKS=N stops the replay after
-# N core clocks, which counts as a failure. The register-file macros start at X (random bits in
-# Verilator, from GATE_SEED), or at zero in the replay with GATE_RAM_ZERO=1. GATE_TIMEOUT bounds
-# the compile and each check on its own, and GATE_MEMORY_GB their resident memory. GATE_EXPAND=1
-# gives Icarus every combinational cell as one assignment composed of its model's gates, which
-# takes about half the memory of a cell instance and propagates X the same way.
+# GATE_SIM=verilator runs the replay in Verilator (GATE_JOBS compile jobs), which is much faster.
+# The reset check stays in Icarus because Verilator has no X. NETLIST defaults to the make synth
+# result of bpf_top. GATE_CHECKS=reset runs the first check only, and GATE_CLOCKS=N stops the
+# replay after N core clocks, which counts as a failure. The register-file macros start at X
+# (random bits in Verilator, from GATE_SEED), or at zero in the replay with GATE_RAM_ZERO=1.
+# GATE_TIMEOUT bounds the compile and each check on its own, and GATE_MEMORY_GB their resident
+# memory. GATE_EXPAND=1 gives Icarus every cell as the gates of its model, a combinational cell as
+# one assignment, which takes about half the memory of the cell instances and propagates X the
+# same way.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_gate_smoke

@@ -186,10 +186,12 @@ def defined_names(paths):
     return names
 
 
-def cell_functions(cells):
-    """Output expressions of every combinational cell model, composed from the model's own gates,
-    so that X passes through them exactly as through the gates."""
-    functions = {}
+def cell_models(cells):
+    """Gates of every cell model, from the function part of its Verilog. A combinational cell gets
+    an expression per output composed of its and, or, not and buf gates, so that X passes through
+    exactly as through the gates. Any other cell keeps its list of gates and primitives, with the
+    pins delayed for the timing checks read as the pins themselves."""
+    models = {}
     for path in cells:
         text = path.read_text(errors="replace")
         for found in re.finditer(r"^module\s+(\w+)\s*\(.*?\);(.*?)^endmodule", text, re.S | re.M):
@@ -198,45 +200,50 @@ def cell_functions(cells):
                 continue
             head, function = body.split("// Function", 1)
             function = function.split("// Timing", 1)[0]
-            if re.search(r"^\s*reg\b", head, re.M):
-                continue
             pins = {kind: [pin.strip() for group in re.findall(rf"^\s*{kind}\s+([^;]+);", head, re.M)
                            for pin in group.split(",")] for kind in ("input", "output")}
-            gates = {}
+            gates = []
             for line in function.splitlines():
                 line = line.strip()
                 if not line or line.startswith("wire "):
                     continue
-                gate = re.fullmatch(r"(and|or|not|buf)\s*\((.*)\);", line)
+                gate = re.fullmatch(r"(\w+)\s*\((.*)\);", line)
                 if not gate:
-                    gates = None
-                    break
-                terminals = [term.strip() for term in gate.group(2).split(",")]
-                gates[terminals[0]] = (gate.group(1), terminals[1:])
+                    raise GateError(f"{path}: cannot read {line} in {name}")
+                terminals = [re.sub(r"^delayed_", "", term.strip())
+                             for term in gate.group(2).split(",")]
+                gates.append((gate.group(1), terminals))
             if not gates:
                 continue
+            if all(kind in ("and", "or", "not", "buf") for kind, _ in gates) \
+                    and "notifier" not in head:
+                driver = {terminals[0]: (kind, terminals[1:]) for kind, terminals in gates}
 
-            def expression(net):
-                if net in pins["input"]:
-                    return "{" + net + "}"
-                if net in ("1'b0", "1'b1"):
-                    return net
-                kind, terms = gates[net]
-                parts = [expression(term) for term in terms]
-                if kind == "not":
-                    return f"~{parts[0]}"
-                if kind == "buf":
-                    return parts[0]
-                return "(" + (" & " if kind == "and" else " | ").join(parts) + ")"
+                def expression(net):
+                    if net in pins["input"]:
+                        return "{" + net + "}"
+                    if net in ("1'b0", "1'b1"):
+                        return net
+                    kind, terms = driver[net]
+                    parts = [expression(term) for term in terms]
+                    if kind == "not":
+                        return f"~{parts[0]}"
+                    if kind == "buf":
+                        return parts[0]
+                    return "(" + (" & " if kind == "and" else " | ").join(parts) + ")"
 
-            functions[name] = {pin: expression(pin) for pin in pins["output"]}
-    return functions
+                models[name] = {"outputs": {pin: expression(pin) for pin in pins["output"]}}
+            else:
+                models[name] = {"gates": gates, "pins": pins["input"] + pins["output"]}
+    return models
 
 
-def expand_netlist(netlist, functions, target):
-    """Write the netlist again with every combinational cell as continuous assignments. Icarus
-    gives every module instance a scope of its own, which costs about twice the memory of the
-    assignment. Flops and macros stay instances of their models."""
+def expand_netlist(netlist, models, target):
+    """Write the netlist again with every cell as the gates of its model: a combinational cell
+    as one continuous assignment per output, any other cell as its gates and primitives. Icarus
+    gives every module instance a scope of its own, which takes more than twice the memory of
+    the gates. The never-driven notifier of the timing checks becomes a constant X, and the
+    attribute lines go."""
     instance = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\S+)\s*\($")
     connection = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
     cells = 0
@@ -245,24 +252,50 @@ def expand_netlist(netlist, functions, target):
         for number, line in enumerate(source, 1):
             if cell is None:
                 found = instance.match(line)
-                if found and found.group(1) in functions:
-                    cell, pins = found.group(1), {}
-                else:
+                if found and found.group(1) in models:
+                    cell, name, pins = found.group(1), found.group(2).strip(), {}
+                elif not re.fullmatch(r"\s*\(\*.*\*\)\s*", line):
                     text.write(line)
                 continue
-            if line.strip() == ");":
-                # An escaped name ends at white space, so every operand gets one before its bracket
-                for output, value in functions[cell].items():
-                    if pins.get(output):
-                        value = re.sub(r"\{(\w+)\}", lambda pin: f"({pins[pin.group(1)]} )", value)
-                        text.write(f"  assign {pins[output]} = {value};\n")
-                cells += 1
-                cell = None
+            if line.strip() != ");":
+                found = connection.match(line)
+                if not found:
+                    raise GateError(f"{netlist}:{number}: cannot read the cell connection "
+                                    f"{line.strip()}")
+                pins[found.group(1)] = found.group(2).strip()
                 continue
-            found = connection.match(line)
-            if not found:
-                raise GateError(f"{netlist}:{number}: cannot read the cell connection {line.strip()}")
-            pins[found.group(1)] = found.group(2).strip()
+
+            # An escaped name ends at white space, so every operand gets one before its bracket
+            model = models[cell]
+            cells += 1
+            cell = None
+            if "outputs" in model:
+                for output, value in model["outputs"].items():
+                    if not pins.get(output):
+                        continue
+                    if not all(pins.get(pin) for pin in re.findall(r"\{(\w+)\}", value)):
+                        raise GateError(f"{netlist}:{number}: {name} has an open input")
+                    value = re.sub(r"\{(\w+)\}", lambda pin: f"({pins[pin.group(1)]} )", value)
+                    text.write(f"  assign {pins[output]} = {value};\n")
+                continue
+            local = "\\" + name.removeprefix("\\") + "/"
+            internal = set()
+
+            def net(term):
+                if term == "notifier":
+                    return "1'bx"
+                if term in model["pins"] and pins.get(term):
+                    return pins[term] + " "
+                if term.startswith("1'b"):
+                    return term
+                internal.add(local + term + " ")
+                return local + term + " "
+
+            lines = [f"  {kind} ({', '.join(net(term) for term in terms)});\n"
+                     for kind, terms in model["gates"]]
+            if internal:
+                text.write(f"  wire {', '.join(sorted(internal))};\n")
+            text.writelines(lines)
     if cell is not None:
         raise GateError(f"{netlist} ends inside a {cell} instance")
     return cells
@@ -282,11 +315,12 @@ def split_lines(netlist, target):
 
 
 def derive(netlist, target, models, step, report, write):
-    """Make a copy of the netlist with write(), unless the one there is newer than the netlist
-    and the models and was made from the same netlist."""
+    """Make a copy of the netlist with write(), unless the one there is newer than the netlist,
+    the models and this script and was made from the same netlist."""
     stamp = target.with_suffix(".source")
+    inputs = [*models, netlist, Path(__file__).resolve()]
     if (target.is_file() and stamp.is_file() and stamp.read_text() == str(netlist)
-            and target.stat().st_mtime > max(path.stat().st_mtime for path in [*models, netlist])):
+            and target.stat().st_mtime > max(path.stat().st_mtime for path in inputs)):
         report.append(f"{step}: reused {target}")
         return
     stamp.unlink(missing_ok=True)
@@ -299,7 +333,7 @@ def derive(netlist, target, models, step, report, write):
 def compile_bench(simulator, sources, netlist, out, options, report):
     """Compile the bench with the netlist, unless the compiled bench is newer than every source
     and of the same netlist. Returns the command that runs it."""
-    netlist = str(netlist) + (" expanded" if options.expand else "")
+    netlist = str(netlist) + (" expanded" if options.expand and simulator == "icarus" else "")
     if simulator == "icarus":
         target = out / "gate.vvp"
         stamp = out / "gate.netlist"
@@ -351,7 +385,7 @@ def main():
     parser.add_argument("--ram-zero", action="store_true",
                         help="start the macro words of the replay at zero instead of X")
     parser.add_argument("--expand", action="store_true",
-                        help="give the simulators the combinational cells as assignments")
+                        help="give Icarus every cell as the gates of its model")
     options = parser.parse_args()
 
     out = options.out.resolve()
@@ -410,27 +444,27 @@ def main():
             if not (dump / name).is_file() or (dump / name).stat().st_size == 0:
                 raise GateError(f"the Verilator run wrote no {name}")
 
-    # Netlist copies for each simulator, written again when the netlist changes. Icarus can take
-    # the combinational cells as assignments, and Verilator the wide port connections over many
-    # lines.
-    simulated = netlist
-    if options.expand:
-        simulated = out / "netlist_expanded.v"
-        functions = cell_functions(cells_of(models))
-        derive(netlist, simulated, models, "expand", report,
-               lambda: f"{expand_netlist(netlist, functions, simulated)} combinational "
-               "cells as assignments")
+    # Netlist copies, written again when the netlist changes. Icarus can take the cells as their
+    # gates, and Verilator takes the wide port connections over many lines. Verilator keeps the
+    # cell instances, because a unit netlist with its flops written as primitives read back wrong
+    # data in Verilator.
+    icarus_netlist = netlist
+    if options.expand and "icarus" in simulator_of.values():
+        icarus_netlist = out / "netlist_expanded.v"
+        gates = cell_models(cells_of(models))
+        derive(netlist, icarus_netlist, models, "expand", report,
+               lambda: f"{expand_netlist(netlist, gates, icarus_netlist)} cells as gates")
     verilator_netlist = out / "netlist_lines.v"
     if "verilator" in simulator_of.values():
-        derive(simulated, verilator_netlist, models, "split", report,
-               lambda: f"{split_lines(simulated, verilator_netlist)} long lines split")
+        derive(netlist, verilator_netlist, models, "split", report,
+               lambda: f"{split_lines(netlist, verilator_netlist)} long lines split")
 
     # Compile once per simulator in use
     runners = {}
     for simulator in SIMULATORS:
         if simulator in simulator_of.values():
             if simulator == "icarus":
-                sources = [*models, simulated]
+                sources = [*models, icarus_netlist]
             else:
                 sources = [*models, verilator_netlist]
             runners[simulator] = compile_bench(simulator, sources, netlist, out, options, report)
