@@ -221,8 +221,7 @@ equiv:
 # (random bits in Verilator, from GATE_SEED), or at zero in the replay with GATE_RAM_ZERO=1.
 # GATE_TIMEOUT bounds the compile and each check on its own, and GATE_MEMORY_GB their resident
 # memory. GATE_EXPAND=1 gives Icarus every cell as the gates of its model, a combinational cell as
-# one assignment, which takes about half the memory of the cell instances and propagates X the
-# same way.
+# one assignment, which takes less memory than the cell instances and propagates X the same way.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_gate_smoke

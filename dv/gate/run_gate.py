@@ -241,9 +241,9 @@ def cell_models(cells):
 def expand_netlist(netlist, models, target):
     """Write the netlist again with every cell as the gates of its model: a combinational cell
     as one continuous assignment per output, any other cell as its gates and primitives. Icarus
-    gives every module instance a scope of its own, which takes more than twice the memory of
-    the gates. The never-driven notifier of the timing checks becomes a constant X, and the
-    attribute lines go."""
+    gives every module instance a scope of its own, which takes more memory than the gates. The
+    never-driven notifier of the timing checks becomes a constant X, and the attribute lines
+    go."""
     instance = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\S+)\s*\($")
     connection = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
     cells = 0
