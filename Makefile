@@ -222,6 +222,8 @@ equiv:
 # GATE_TIMEOUT bounds the compile and each check on its own, and GATE_MEMORY_GB their resident
 # memory. GATE_EXPAND=1 gives Icarus every cell as the gates of its model, a combinational cell as
 # one assignment, which takes less memory than the cell instances and propagates X the same way.
+# With it, GATE_START=random starts the flops and macro words of the Icarus replay at random values
+# from GATE_SEED instead of X, as in Verilator.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_gate_smoke
@@ -235,15 +237,17 @@ GATE_MEMORY_GB ?= 12
 GATE_JOBS ?= 4
 GATE_RAM_ZERO ?=
 GATE_EXPAND ?=
+GATE_START ?= x
 
 .PHONY: gate
 gate:
 	$(if $(findstring replay,$(GATE_CHECKS)),$(MAKE) test TEST_FILTER=$(GATE_TEST))
 	$(PYTHON) dv/gate/run_gate.py --netlist $(NETLIST) --out $(BUILD_DIR)/gate \
-	  --checks $(GATE_CHECKS) --simulator $(GATE_SIM) --seed $(GATE_SEED) --test $(GATE_TEST) \
-	  --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim --horizon $(GATE_HORIZON) \
-	  --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) --memory-gb $(GATE_MEMORY_GB) \
-	  --jobs $(GATE_JOBS) $(if $(GATE_RAM_ZERO),--ram-zero) $(if $(GATE_EXPAND),--expand)
+	  --checks $(GATE_CHECKS) --simulator $(GATE_SIM) --start $(GATE_START) --seed $(GATE_SEED) \
+	  --test $(GATE_TEST) --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim \
+	  --horizon $(GATE_HORIZON) --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) \
+	  --memory-gb $(GATE_MEMORY_GB) --jobs $(GATE_JOBS) $(if $(GATE_RAM_ZERO),--ram-zero) \
+	  $(if $(GATE_EXPAND),--expand)
 
 # Word-level Yosys netlist of the small-build top for bringing up make gate without a synthesis:
 # make gate-word-netlist, then make gate NETLIST=$(BUILD_DIR)/gate/bpf_top_word.v

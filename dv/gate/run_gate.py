@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import random
 import re
 import resource
 import shlex
@@ -192,6 +193,7 @@ def cell_models(cells):
     exactly as through the gates. Any other cell keeps its list of gates and primitives, with the
     pins delayed for the timing checks read as the pins themselves."""
     models = {}
+    primitives = set(sequential_primitives(cells))
     for path in cells:
         text = path.read_text(errors="replace")
         for found in re.finditer(r"^module\s+(\w+)\s*\(.*?\);(.*?)^endmodule", text, re.S | re.M):
@@ -234,16 +236,46 @@ def cell_models(cells):
 
                 models[name] = {"outputs": {pin: expression(pin) for pin in pins["output"]}}
             else:
-                models[name] = {"gates": gates, "pins": pins["input"] + pins["output"]}
+                stateful = {kind for kind, _ in gates if kind in primitives}
+                models[name] = {"gates": gates, "pins": pins["input"] + pins["output"],
+                                "stateful": stateful}
     return models
 
 
-def expand_netlist(netlist, models, target):
+def sequential_primitives(cells):
+    """Text of every user-defined primitive of the cell models that holds state, by name."""
+    found = {}
+    for path in cells:
+        text = path.read_text(errors="replace")
+        for primitive in re.finditer(r"^primitive\s+(\w+)\s*\(.*?^endprimitive", text,
+                                     re.S | re.M):
+            if re.search(r"^\s*reg\s+\w+\s*;", primitive.group(0), re.M):
+                found.setdefault(primitive.group(1), primitive.group(0))
+    return found
+
+
+def start_primitives(cells):
+    """Copies of the stateful primitives that start at 0 (name_start0) or 1 (name_start1), with
+    the tables of the models."""
+    copies = []
+    for name, text in sequential_primitives(cells).items():
+        output = re.search(r"^\s*reg\s+(\w+)\s*;", text, re.M).group(1)
+        for value in (0, 1):
+            copy = re.sub(rf"^primitive\s+{name}\b", f"primitive {name}_start{value}", text,
+                          flags=re.M)
+            copy = re.sub(r"^(\s*)table\b", rf"\1initial {output} = 1'b{value};\n\1table",
+                          copy, count=1, flags=re.M)
+            copies.append(copy)
+    return "\n\n".join(copies) + "\n"
+
+
+def expand_netlist(netlist, models, target, start=None):
     """Write the netlist again with every cell as the gates of its model: a combinational cell
     as one continuous assignment per output, any other cell as its gates and primitives. Icarus
     gives every module instance a scope of its own, which takes more memory than the gates. The
-    never-driven notifier of the timing checks becomes a constant X, and the attribute lines
-    go."""
+    never-driven notifier of the timing checks becomes a constant X, and the attribute lines go.
+    With a random generator as start, every stateful primitive becomes a copy that starts at 0
+    or 1 (see start_primitives)."""
     instance = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\S+)\s*\($")
     connection = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
     cells = 0
@@ -291,8 +323,11 @@ def expand_netlist(netlist, models, target):
                 internal.add(local + term + " ")
                 return local + term + " "
 
-            lines = [f"  {kind} ({', '.join(net(term) for term in terms)});\n"
-                     for kind, terms in model["gates"]]
+            lines = []
+            for kind, terms in model["gates"]:
+                if start is not None and kind in model["stateful"]:
+                    kind = f"{kind}_start{start.getrandbits(1)}"
+                lines.append(f"  {kind} ({', '.join(net(term) for term in terms)});\n")
             if internal:
                 text.write(f"  wire {', '.join(sorted(internal))};\n")
             text.writelines(lines)
@@ -330,40 +365,37 @@ def derive(netlist, target, models, step, report, write):
     report.append(f"{step}: {done}, {time.time() - start:.0f} s")
 
 
-def compile_bench(simulator, sources, netlist, out, options, report):
+def compile_bench(bench, sources, stamp_text, out, options, report):
     """Compile the bench with the netlist, unless the compiled bench is newer than every source
-    and of the same netlist. Returns the command that runs it."""
-    netlist = str(netlist) + (" expanded" if options.expand and simulator == "icarus" else "")
-    if simulator == "icarus":
-        target = out / "gate.vvp"
-        stamp = out / "gate.netlist"
-    else:
+    and was made from the same netlist and options. Returns the command that runs it."""
+    if bench == "verilator":
         target = out / "verilator" / "gate_sim"
-        stamp = out / "gate_verilator.netlist"
-    fresh = (target.is_file() and stamp.is_file() and stamp.read_text() == str(netlist)
+    else:
+        target = out / f"{bench}.vvp"
+    stamp = target.with_suffix(".netlist")
+    fresh = (target.is_file() and stamp.is_file() and stamp.read_text() == stamp_text
              and target.stat().st_mtime > max(path.stat().st_mtime for path in sources))
     if fresh:
-        report.append(f"compile {simulator}: reused {target}")
+        report.append(f"compile {bench}: reused {target}")
     else:
         target.unlink(missing_ok=True)
         stamp.unlink(missing_ok=True)
-        if simulator == "icarus":
-            command = ["iverilog", "-g2012", "-s", BENCH_TOP, "-o", target, *sources]
-            log = out / "compile.log"
-        else:
+        if bench == "verilator":
             command = ["verilator", *VERILATOR_FLAGS, "-j", options.jobs, "--Mdir",
                        target.parent, "-o", target.name, "--top-module", BENCH_TOP, *sources]
-            log = out / "compile_verilator.log"
+        else:
+            command = ["iverilog", "-g2012", "-s", BENCH_TOP, "-o", target, *sources]
+        log = out / f"compile_{bench}.log"
         code, wall, memory = run(command, log, options.timeout, options.memory_gb,
-                                 address_limit=simulator == "icarus")
-        report.append(f"compile {simulator}: exit {code}, {wall:.0f} s, {memory:.2f} GB")
+                                 address_limit=bench != "verilator")
+        report.append(f"compile {bench}: exit {code}, {wall:.0f} s, {memory:.2f} GB")
         if code != 0 or not target.is_file():
             print("\n".join(report))
-            raise GateError(f"{simulator} compile failed, see {log}")
-        stamp.write_text(str(netlist))
-    if simulator == "icarus":
-        return ["vvp", "-n", target]
-    return [target, "+verilator+rand+reset+2", f"+verilator+seed+{options.seed}"]
+            raise GateError(f"{bench} compile failed, see {log}")
+        stamp.write_text(stamp_text)
+    if bench == "verilator":
+        return [target, "+verilator+rand+reset+2", f"+verilator+seed+{options.seed}"]
+    return ["vvp", "-n", target]
 
 
 def main():
@@ -375,7 +407,9 @@ def main():
     parser.add_argument("--simulator", default="icarus", choices=SIMULATORS,
                         help="simulator of the replay, the reset check always runs in Icarus")
     parser.add_argument("--jobs", default="4", help="C++ compile jobs of the Verilator build")
-    parser.add_argument("--seed", type=int, default=1, help="Verilator seed of the replay")
+    parser.add_argument("--seed", type=int, default=1, help="seed of a random start")
+    parser.add_argument("--start", default="x", choices=("x", "random"),
+                        help="start of the flops in the Icarus replay")
     parser.add_argument("--test", default="tb_ties")
     parser.add_argument("--sim", type=Path, help="Verilator binary of the small top-level build")
     parser.add_argument("--horizon", type=int, default=1024)
@@ -410,9 +444,18 @@ def main():
     if not checks:
         raise GateError("no check selected")
 
-    # The reset check needs X, which only Icarus has
-    simulator_of = {check: "icarus" if check == "reset" else options.simulator
-                    for check in checks}
+    # The reset check needs X, which only Icarus has. The Icarus replay starts from X as well,
+    # or with GATE_START=random from random flops, and the Verilator replay from random values.
+    bench_of = {}
+    for check in checks:
+        if check == "replay" and options.simulator == "verilator":
+            bench_of[check] = "verilator"
+        elif check == "replay" and options.start == "random":
+            bench_of[check] = "icarus_start"
+        else:
+            bench_of[check] = "icarus"
+    if "icarus_start" in bench_of.values() and not options.expand:
+        raise GateError("a random start in Icarus needs the expanded netlist (GATE_EXPAND=1)")
 
     models = [BENCH, *(REGFILE_DIR / name for name in REGFILE_MODELS), *cells,
               cell_dir / "empty.v"]
@@ -448,42 +491,55 @@ def main():
     # gates, and Verilator takes the wide port connections over many lines. Verilator keeps the
     # cell instances, because a unit netlist with its flops written as primitives read back wrong
     # data in Verilator.
-    icarus_netlist = netlist
-    if options.expand and "icarus" in simulator_of.values():
-        icarus_netlist = out / "netlist_expanded.v"
-        gates = cell_models(cells_of(models))
-        derive(netlist, icarus_netlist, models, "expand", report,
-               lambda: f"{expand_netlist(netlist, gates, icarus_netlist)} cells as gates")
-    verilator_netlist = out / "netlist_lines.v"
-    if "verilator" in simulator_of.values():
-        derive(netlist, verilator_netlist, models, "split", report,
-               lambda: f"{split_lines(netlist, verilator_netlist)} long lines split")
-
-    # Compile once per simulator in use
+    gates = cell_models(cells_of(models)) if options.expand else {}
     runners = {}
-    for simulator in SIMULATORS:
-        if simulator in simulator_of.values():
-            if simulator == "icarus":
-                sources = [*models, icarus_netlist]
-            else:
-                sources = [*models, verilator_netlist]
-            runners[simulator] = compile_bench(simulator, sources, netlist, out, options, report)
+    for bench in sorted(set(bench_of.values())):
+        if bench == "verilator":
+            copy = out / "netlist_lines.v"
+            derive(netlist, copy, models, "split", report,
+                   lambda: f"{split_lines(netlist, copy)} long lines split")
+            sources = [*models, copy]
+        elif not options.expand:
+            sources = [*models, netlist]
+        elif bench == "icarus":
+            copy = out / "netlist_expanded.v"
+            derive(netlist, copy, models, "expand", report,
+                   lambda: f"{expand_netlist(netlist, gates, copy)} cells as gates")
+            sources = [*models, copy]
+        else:
+            copy = out / f"netlist_start{options.seed}.v"
+            derive(netlist, copy, models, "expand with random flops", report,
+                   lambda: f"{expand_netlist(netlist, gates, copy, random.Random(options.seed))} "
+                   f"cells as gates, seed {options.seed}")
+            starts = out / "start_primitives.v"
+            text = start_primitives(cells_of(models))
+            if not starts.is_file() or starts.read_text() != text:
+                starts.write_text(text)
+            sources = [*models, starts, copy]
+        stamp_text = f"{netlist} {bench} expand={options.expand}"
+        if bench == "icarus_start":
+            stamp_text += f" seed={options.seed}"
+        runners[bench] = compile_bench(bench, sources, stamp_text, out, options, report)
 
     # Checks
     for check in checks:
-        simulator = simulator_of[check]
-        command = [*runners[simulator], f"+check={check}", f"+horizon={options.horizon}",
+        bench = bench_of[check]
+        command = [*runners[bench], f"+check={check}", f"+horizon={options.horizon}",
                    "+progress=256"]
         if check == "replay":
             command += [f"+dump={dump}", f"+clocks={options.clocks}"]
-        command.append("+regfile_zero" if check == "replay" and options.ram_zero else "+regfile_x")
+        # The macro model draws random words when given neither plusarg
+        if check == "replay" and options.ram_zero:
+            command.append("+regfile_zero")
+        elif bench != "icarus_start":
+            command.append("+regfile_x")
         log = out / f"{check}.log"
         code, wall, memory = run(command, log, options.timeout, options.memory_gb,
-                                 address_limit=simulator == "icarus")
+                                 address_limit=bench != "verilator")
         passed, failures, summary = result_of(log, check)
         passed = passed and code == 0
         ok = ok and passed
-        report.append(f"{check} ({simulator}): {'PASS' if passed else 'FAIL'}, exit {code}, "
+        report.append(f"{check} ({bench}): {'PASS' if passed else 'FAIL'}, exit {code}, "
                       f"{wall:.0f} s, {memory:.2f} GB")
         report += [f"  {line}" for line in summary + failures[:10]]
 
