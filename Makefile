@@ -223,7 +223,10 @@ equiv:
 # memory. GATE_EXPAND=1 gives Icarus every cell as the gates of its model, a combinational cell as
 # one assignment, which takes less memory than the cell instances and propagates X the same way.
 # With it, GATE_START=random starts the flops and macro words of the Icarus replay at random values
-# from GATE_SEED instead of X, as in Verilator.
+# from GATE_SEED instead of X, as in Verilator. GATE_WAVE lists the scopes below bpf_top that
+# Icarus dumps into an FST file per check, each as instance/instance with an optional depth in
+# front (1:u_vertex_finder), from core clock GATE_WAVE_FROM on. GATE_LOCK names a file that the
+# compile holds with flock, and GATE_DIR is the folder of the copies, logs and results.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_gate_smoke
@@ -238,16 +241,21 @@ GATE_JOBS ?= 4
 GATE_RAM_ZERO ?=
 GATE_EXPAND ?=
 GATE_START ?= x
+GATE_WAVE ?=
+GATE_WAVE_FROM ?= 0
+GATE_LOCK ?=
+GATE_DIR ?= $(BUILD_DIR)/gate
 
 .PHONY: gate
 gate:
 	$(if $(findstring replay,$(GATE_CHECKS)),$(MAKE) test TEST_FILTER=$(GATE_TEST))
-	$(PYTHON) dv/gate/run_gate.py --netlist $(NETLIST) --out $(BUILD_DIR)/gate \
+	$(PYTHON) dv/gate/run_gate.py --netlist $(NETLIST) --out $(GATE_DIR) \
 	  --checks $(GATE_CHECKS) --simulator $(GATE_SIM) --start $(GATE_START) --seed $(GATE_SEED) \
 	  --test $(GATE_TEST) --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim \
 	  --horizon $(GATE_HORIZON) --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) \
 	  --memory-gb $(GATE_MEMORY_GB) --jobs $(GATE_JOBS) $(if $(GATE_RAM_ZERO),--ram-zero) \
-	  $(if $(GATE_EXPAND),--expand)
+	  $(if $(GATE_EXPAND),--expand) $(if $(GATE_WAVE),--wave '$(GATE_WAVE)' --wave-from $(GATE_WAVE_FROM)) \
+	  $(if $(GATE_LOCK),--lock $(GATE_LOCK))
 
 # Word-level Yosys netlist of the small-build top for bringing up make gate without a synthesis:
 # make gate-word-netlist, then make gate NETLIST=$(BUILD_DIR)/gate/bpf_top_word.v

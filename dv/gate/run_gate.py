@@ -2,6 +2,7 @@
 """Gate-level check of a bpf_top netlist (see the gate block of the Makefile)."""
 
 import argparse
+import fcntl
 import os
 import random
 import re
@@ -365,6 +366,28 @@ def derive(netlist, target, models, step, report, write):
     report.append(f"{step}: {done}, {time.time() - start:.0f} s")
 
 
+def wave_module(scopes, first_clock):
+    """Module that dumps the given scopes of the netlist into the file of the +wave plusarg, from
+    core clock first_clock on. A scope is a path below the netlist top with / between instances
+    and an optional depth in front (2:u_vertex_finder), 0 (every level) by default."""
+    lines = ["module bpf_gate_wave;", "  reg [8*512-1:0] file;", "  initial begin",
+             '    if ($value$plusargs("wave=%s", file)) begin', "      $dumpfile(file);"]
+    for scope in scopes:
+        depth, _, path = scope.rpartition(":")
+        if depth and not depth.isdigit():
+            raise GateError(f"cannot read the wave scope {scope}")
+        parts = []
+        for name in path.split("/"):
+            if not name:
+                raise GateError(f"cannot read the wave scope {scope}")
+            parts.append(name if re.fullmatch(r"[A-Za-z_][\w$]*", name) else f"\\{name} ")
+        lines.append(f"      $dumpvars({depth or 0}, bpf_gate_tb.u_dut.{'.'.join(parts)});")
+    lines += ["      if (bpf_gate_tb.core_edges < FIRST) begin", "        $dumpoff;",
+              "        wait (bpf_gate_tb.core_edges >= FIRST);", "        $dumpon;", "      end",
+              "    end", "  end", "endmodule", ""]
+    return "\n".join(lines).replace("FIRST", str(first_clock))
+
+
 def compile_bench(bench, sources, stamp_text, out, options, report):
     """Compile the bench with the netlist, unless the compiled bench is newer than every source
     and was made from the same netlist and options. Returns the command that runs it."""
@@ -384,10 +407,21 @@ def compile_bench(bench, sources, stamp_text, out, options, report):
             command = ["verilator", *VERILATOR_FLAGS, "-j", options.jobs, "--Mdir",
                        target.parent, "-o", target.name, "--top-module", BENCH_TOP, *sources]
         else:
-            command = ["iverilog", "-g2012", "-s", BENCH_TOP, "-o", target, *sources]
+            tops = ["-s", BENCH_TOP]
+            if options.wave:
+                tops += ["-s", "bpf_gate_wave"]
+            command = ["iverilog", "-g2012", *tops, "-o", target, *sources]
         log = out / f"compile_{bench}.log"
-        code, wall, memory = run(command, log, options.timeout, options.memory_gb,
-                                 address_limit=bench != "verilator")
+
+        # Other large jobs on the machine can hold the lock, so waiting for it is timed
+        with open(options.lock or os.devnull, "a") as lock:
+            waited = time.time()
+            if options.lock:
+                fcntl.flock(lock, fcntl.LOCK_EX)
+                report.append(f"compile {bench}: waited {time.time() - waited:.0f} s for "
+                              f"{options.lock}")
+            code, wall, memory = run(command, log, options.timeout, options.memory_gb,
+                                     address_limit=bench != "verilator")
         report.append(f"compile {bench}: exit {code}, {wall:.0f} s, {memory:.2f} GB")
         if code != 0 or not target.is_file():
             print("\n".join(report))
@@ -420,7 +454,13 @@ def main():
                         help="start the macro words of the replay at zero instead of X")
     parser.add_argument("--expand", action="store_true",
                         help="give Icarus every cell as the gates of its model")
+    parser.add_argument("--wave", default="",
+                        help="scopes below the netlist top that Icarus dumps, space separated")
+    parser.add_argument("--wave-from", type=int, default=0,
+                        help="core clock from which the scopes are dumped")
+    parser.add_argument("--lock", help="file locked with flock while a bench compiles")
     options = parser.parse_args()
+    options.wave = options.wave.split()
 
     out = options.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -459,6 +499,13 @@ def main():
 
     models = [BENCH, *(REGFILE_DIR / name for name in REGFILE_MODELS), *cells,
               cell_dir / "empty.v"]
+    if options.wave:
+        if options.simulator == "verilator" and checks == ["replay"]:
+            raise GateError("GATE_WAVE dumps from Icarus, and this run has no Icarus bench")
+        wave = out / "wave.v"
+        text = wave_module(options.wave, options.wave_from)
+        if not wave.is_file() or wave.read_text() != text:
+            wave.write_text(text)
     start = time.time()
     modules, instances, unknown_constants = scan_netlist(netlist, defined_names(models))
     report.append(f"netlist: {netlist}, {modules} modules, {instances} cells and macros, "
@@ -516,7 +563,9 @@ def main():
             if not starts.is_file() or starts.read_text() != text:
                 starts.write_text(text)
             sources = [*models, starts, copy]
-        stamp_text = f"{netlist} {bench} expand={options.expand}"
+        if options.wave and bench != "verilator":
+            sources.append(wave)
+        stamp_text = f"{netlist} {bench} expand={options.expand} wave={' '.join(options.wave)}"
         if bench == "icarus_start":
             stamp_text += f" seed={options.seed}"
         runners[bench] = compile_bench(bench, sources, stamp_text, out, options, report)
@@ -526,6 +575,8 @@ def main():
         bench = bench_of[check]
         command = [*runners[bench], f"+check={check}", f"+horizon={options.horizon}",
                    "+progress=256"]
+        if options.wave and bench != "verilator":
+            command[len(runners[bench]):0] = ["-fst", f"+wave={out / f'wave_{check}.fst'}"]
         if check == "replay":
             command += [f"+dump={dump}", f"+clocks={options.clocks}"]
         # The macro model draws random words when given neither plusarg
