@@ -1213,6 +1213,22 @@ SECDED codeword, for the replay only. The protected RAMs neither count nor write
 has not been written since the core reset (Microarchitecture, section Protected RAM), so an X word
 stays in its buffer until it is written and never reaches a macro's write enable or address.
 
+A flop without reset can also stay at X in Icarus where the RTL clears it, because synthesis may
+fold the clear into the logic of the next value. For example, a bit of a running sum may be
+written as ``~q & q`` on the clearing clock, which is 0 in silicon and X in simulation. With
+``GATE_EXPAND=1``, ``GATE_START=random`` therefore starts every flop and macro word of the Icarus
+replay at a random value drawn from ``GATE_SEED``, as the top-level tests and silicon do. The reset
+check always starts from X.
+
+To find where an X comes from, ``GATE_WAVE`` names the netlist scopes that Icarus dumps into
+``wave_<check>.fst`` in the run folder, as instance paths below ``bpf_top`` with ``/`` between
+the instances and an optional depth in front. ``GATE_WAVE='u_output_framer 1:u_vertex_finder'``
+dumps the whole output framer and the nets of the vertex finder's own level, and
+``GATE_WAVE_FROM=N`` starts the dump at core clock N. ``GATE_DIR`` moves the run folder (default
+``build/gate`` under ``BUILD_DIR``), so that two netlists can be checked side by side. The compile
+of the synthesized top needs about 12 GB, so on a shared machine ``GATE_LOCK=<file>`` holds that
+file with ``flock`` while a bench compiles.
+
 Gate-level results
 ------------------
 
