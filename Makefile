@@ -222,6 +222,8 @@ equiv:
 # GATE_TIMEOUT bounds the compile and each check on its own, and GATE_MEMORY_GB their resident
 # memory. GATE_EXPAND=1 gives Icarus every cell as the gates of its model, a combinational cell as
 # one assignment, which takes less memory than the cell instances and propagates X the same way.
+# GATE_EXPAND=table writes a combinational cell as a table primitive instead, its rows evaluated
+# from the same gates, which takes about half the memory again.
 # With it, GATE_START=random starts the flops and macro words of the Icarus replay at random values
 # from GATE_SEED instead of X, as in Verilator. GATE_WAVE lists the scopes below bpf_top that
 # Icarus dumps into an FST file per check, each as instance/instance with an optional depth in
@@ -254,7 +256,8 @@ gate:
 	  --test $(GATE_TEST) --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim \
 	  --horizon $(GATE_HORIZON) --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) \
 	  --memory-gb $(GATE_MEMORY_GB) --jobs $(GATE_JOBS) $(if $(GATE_RAM_ZERO),--ram-zero) \
-	  $(if $(GATE_EXPAND),--expand) $(if $(GATE_WAVE),--wave '$(GATE_WAVE)' --wave-from $(GATE_WAVE_FROM)) \
+	  $(if $(GATE_EXPAND),--expand $(if $(filter table,$(GATE_EXPAND)),table,assign)) \
+	  $(if $(GATE_WAVE),--wave '$(GATE_WAVE)' --wave-from $(GATE_WAVE_FROM)) \
 	  $(if $(GATE_LOCK),--lock $(GATE_LOCK))
 
 # Word-level Yosys netlist of the small-build top for bringing up make gate without a synthesis:

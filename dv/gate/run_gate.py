@@ -3,6 +3,7 @@
 
 import argparse
 import fcntl
+import itertools
 import os
 import random
 import re
@@ -235,12 +236,63 @@ def cell_models(cells):
                         return parts[0]
                     return "(" + (" & " if kind == "and" else " | ").join(parts) + ")"
 
-                models[name] = {"outputs": {pin: expression(pin) for pin in pins["output"]}}
+                models[name] = {"outputs": {pin: expression(pin) for pin in pins["output"]},
+                                "tables": {pin: truth_table(driver, pins["input"], pin)
+                                           for pin in pins["output"]}}
             else:
                 stateful = {kind for kind, _ in gates if kind in primitives}
                 models[name] = {"gates": gates, "pins": pins["input"] + pins["output"],
-                                "stateful": stateful}
+                                "output_pins": pins["output"], "stateful": stateful}
     return models
+
+
+def truth_table(driver, inputs, output):
+    """Inputs that an output depends on and its value for every 0, 1 and X on them, from the
+    cell's and, or, not and buf gates, so that the table passes X exactly as the gates do."""
+    def support(net):
+        if net in inputs:
+            return {net}
+        if net in ("1'b0", "1'b1"):
+            return set()
+        return set().union(*(support(term) for term in driver[net][1]))
+
+    def value(net, levels):
+        if net in levels:
+            return levels[net]
+        if net in ("1'b0", "1'b1"):
+            return net[-1]
+        kind, terms = driver[net]
+        parts = [value(term, levels) for term in terms]
+        if kind == "not":
+            return {"0": "1", "1": "0"}.get(parts[0], "x")
+        if kind == "buf":
+            return parts[0]
+        dominant = "0" if kind == "and" else "1"
+        if dominant in parts:
+            return dominant
+        return "x" if "x" in parts else {"0": "1", "1": "0"}[dominant]
+
+    used = [pin for pin in inputs if pin in support(output)]
+    rows = [(levels, value(output, dict(zip(used, levels))))
+            for levels in itertools.product("01x", repeat=len(used))]
+    return used, rows
+
+
+def table_primitives(models):
+    """A user-defined primitive per output of every combinational cell, named after both."""
+    text = []
+    for cell, model in sorted(models.items()):
+        for output, (used, rows) in sorted(model.get("tables", {}).items()):
+            if not used:
+                continue
+            ports = ", ".join(["y", *used])
+            text.append(f"primitive {cell}__{output} ({ports});\n  output y;\n")
+            if used:
+                text.append(f"  input {', '.join(used)};\n")
+            text.append("  table\n")
+            text += [f"    {' '.join(levels)} : {level} ;\n" for levels, level in rows]
+            text.append("  endtable\nendprimitive\n\n")
+    return "".join(text)
 
 
 def sequential_primitives(cells):
@@ -270,7 +322,7 @@ def start_primitives(cells):
     return "\n\n".join(copies) + "\n"
 
 
-def expand_netlist(netlist, models, target, start=None):
+def expand_netlist(netlist, models, target, start=None, tables=False):
     """Write the netlist again with every cell as the gates of its model: a combinational cell
     as one continuous assignment per output, any other cell as its gates and primitives. Icarus
     gives every module instance a scope of its own, which takes more memory than the gates. The
@@ -301,22 +353,38 @@ def expand_netlist(netlist, models, target, start=None):
             # An escaped name ends at white space, so every operand gets one before its bracket
             model = models[cell]
             cells += 1
-            cell = None
+            cell_kind, cell = cell, None
             if "outputs" in model:
                 for output, value in model["outputs"].items():
                     if not pins.get(output):
                         continue
                     if not all(pins.get(pin) for pin in re.findall(r"\{(\w+)\}", value)):
                         raise GateError(f"{netlist}:{number}: {name} has an open input")
+                    if tables and model["tables"][output][0]:
+                        used = model["tables"][output][0]
+                        terms = ", ".join(f"{pins[pin]} " for pin in [output, *used])
+                        text.write(f"  {cell_kind}__{output} ({terms});\n")
+                        continue
                     value = re.sub(r"\{(\w+)\}", lambda pin: f"({pins[pin.group(1)]} )", value)
                     text.write(f"  assign {pins[output]} = {value};\n")
                 continue
             local = "\\" + name.removeprefix("\\") + "/"
             internal = set()
 
+            # A buffer from an internal wire to an output pin goes, and the wire becomes the pin
+            alias = {}
+            skipped = set()
+            for index, (kind, terms) in enumerate(model["gates"]):
+                if (kind == "buf" and terms[0] in model["output_pins"] and pins.get(terms[0])
+                        and terms[1] not in model["pins"] and not terms[1].startswith("1'b")
+                        and terms[1] not in alias):
+                    alias[terms[1]] = terms[0]
+                    skipped.add(index)
+
             def net(term):
                 if term == "notifier":
                     return "1'bx"
+                term = alias.get(term, term)
                 if term in model["pins"] and pins.get(term):
                     return pins[term] + " "
                 if term.startswith("1'b"):
@@ -325,7 +393,9 @@ def expand_netlist(netlist, models, target, start=None):
                 return local + term + " "
 
             lines = []
-            for kind, terms in model["gates"]:
+            for index, (kind, terms) in enumerate(model["gates"]):
+                if index in skipped:
+                    continue
                 if start is not None and kind in model["stateful"]:
                     kind = f"{kind}_start{start.getrandbits(1)}"
                 lines.append(f"  {kind} ({', '.join(net(term) for term in terms)});\n")
@@ -452,8 +522,9 @@ def main():
     parser.add_argument("--memory-gb", type=float, default=12.0)
     parser.add_argument("--ram-zero", action="store_true",
                         help="start the macro words of the replay at zero instead of X")
-    parser.add_argument("--expand", action="store_true",
-                        help="give Icarus every cell as the gates of its model")
+    parser.add_argument("--expand", nargs="?", const="assign", choices=("assign", "table"),
+                        help="give Icarus every cell as the gates of its model, a combinational "
+                        "cell as an assignment or as a table primitive")
     parser.add_argument("--wave", default="",
                         help="scopes below the netlist top that Icarus dumps, space separated")
     parser.add_argument("--wave-from", type=int, default=0,
@@ -539,6 +610,14 @@ def main():
     # cell instances, because a unit netlist with its flops written as primitives read back wrong
     # data in Verilator.
     gates = cell_models(cells_of(models)) if options.expand else {}
+    tables = options.expand == "table"
+    kind = "tables" if tables else "expanded"
+    helpers = []
+    if tables:
+        helpers = [out / "table_primitives.v"]
+        text = table_primitives(gates)
+        if not helpers[0].is_file() or helpers[0].read_text() != text:
+            helpers[0].write_text(text)
     runners = {}
     for bench in sorted(set(bench_of.values())):
         if bench == "verilator":
@@ -549,20 +628,20 @@ def main():
         elif not options.expand:
             sources = [*models, netlist]
         elif bench == "icarus":
-            copy = out / "netlist_expanded.v"
+            copy = out / f"netlist_{kind}.v"
             derive(netlist, copy, models, "expand", report,
-                   lambda: f"{expand_netlist(netlist, gates, copy)} cells as gates")
-            sources = [*models, copy]
+                   lambda: f"{expand_netlist(netlist, gates, copy, tables=tables)} cells as gates")
+            sources = [*models, *helpers, copy]
         else:
-            copy = out / f"netlist_start{options.seed}.v"
+            copy = out / f"netlist_{kind}_start{options.seed}.v"
             derive(netlist, copy, models, "expand with random flops", report,
-                   lambda: f"{expand_netlist(netlist, gates, copy, random.Random(options.seed))} "
+                   lambda: f"{expand_netlist(netlist, gates, copy, random.Random(options.seed), tables)} "
                    f"cells as gates, seed {options.seed}")
             starts = out / "start_primitives.v"
             text = start_primitives(cells_of(models))
             if not starts.is_file() or starts.read_text() != text:
                 starts.write_text(text)
-            sources = [*models, starts, copy]
+            sources = [*models, *helpers, starts, copy]
         if options.wave and bench != "verilator":
             sources.append(wave)
         stamp_text = f"{netlist} {bench} expand={options.expand} wave={' '.join(options.wave)}"
