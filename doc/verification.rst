@@ -1234,22 +1234,45 @@ Gate-level results
 
 The synthesized small-build top (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``,
 ``1_2_yosys.v``, 311 modules and 1,592,058 cells) did not compile in Icarus within 12 GB with one
-instance per cell. With ``GATE_EXPAND=1`` the run script writes each of its 1,421,352
-combinational cells as one assignment of its model's gates, which propagates X in the same way,
-and the netlist compiles in 130 s at 11.7 GB. The figures below come from ``make gate`` on that
-netlist with ``GATE_EXPAND=1`` and the macro words at X.
+instance per cell. With ``GATE_EXPAND=1``, each of its 1,421,352 combinational cells written as
+one assignment, it compiled in 130 s at 11.7 GB and a run took 3.4 GB. That was measured before the
+flop output buffers were dropped from the copy and has not been run since. With
+``GATE_EXPAND=table`` the same netlist compiles in about 115 s at 5.2 GB and a run takes 1.4 GB.
+On a copy of this netlist without the link stages and pile-up weighting, both forms gave the same
+value on each of the 223,832 dumped nets at every clock edge of an 830-clock replay from X. The
+figures below come from ``make gate`` with ``GATE_EXPAND=table`` unless the row says otherwise.
 
-================================ ==============================================================
-run                              result
-================================ ==============================================================
-check 1, ``GATE_HORIZON=1024``   passed in 458 s, 3.4 GB, control outputs known from clock 4,
-                                 ``out_valid_o`` high on 453 clocks
-check 2, ``tb_ties``             failed in 2,752 s, 3.4 GB: all 5,767 clocks and 9,918 output
-                                 words replayed, 9,475 failures, ``out_data_o`` at X from clock
-                                 808 and the output buffers' macro write enable at X
-================================ ==============================================================
+========================================== ====================================================
+run                                        result
+========================================== ====================================================
+check 1 from X, ``GATE_HORIZON=1024``      passed in 269 s, 1.4 GB, control outputs known from
+                                           clock 4, ``out_valid_o`` high on 453 clocks
+check 2, ``tb_gate_smoke``,                passed in 551 s, 1.4 GB: 1,671 clocks, 2,020 output
+``GATE_START=random``, ``GATE_SEED=1``     words, 38 reads and 6 writes compared
+check 2, ``tb_gate_smoke`` from X          failed in 522 s, 1.4 GB, 1,890 failures: word 0 of
+                                           link 0 at X from clock 661 (``xxx0000000xxxxxx``,
+                                           expected zero), candidate words at X from clock 728,
+                                           the output buffers' macro write enable at X from
+                                           clock 750
+check 2, ``tb_ties`` from X,               failed in 2,752 s, 3.4 GB: all 5,767 clocks and 9,918
+``GATE_EXPAND=1``                          output words replayed, 9,475 failures, ``out_data_o``
+                                           at X from clock 808
+========================================== ====================================================
 
-The replay failure is a known issue. ``tb_gate_smoke`` has not been run on this netlist.
+The replay from X fails because of the vertex histogram. Its running sums (``weight_q`` and
+``fine_q`` of each bin) have no reset, because the first row of every event clears them. In the
+netlist the clear is folded into the adder, and for some bits the next value on the clearing clock
+is ``(~q | 0) & (0 | q)``. That is 0 for either value of ``q`` but X in simulation, so these bits
+never leave X. After the first event, 19 bits of the held weights and 11 of the held fine sums are
+X, and through the window sums and the best sum so is the valid bit of every vertex. Word 0 of link
+0 carries the vertex, and the CRC of that link's trailer covers it. The vertex also goes to the
+pile-up weighting of every region engine, whose candidates then carry X through the candidate
+buffers and the global sorter into the output buffers. There the scrubber decodes an X word, and
+its write-back makes the macro write enable X on clocks without a live write. In silicon and with
+random start values these bits are cleared as the RTL intends, so this is a limit of X simulation
+and not a design fault. The link stages' outputs also carry X bits on most events from the second
+on (between 34 and 49 of 3,624 in the first region engine), whose source has not been traced. The
+replay therefore runs with ``GATE_START=random``, and check 1 stays from X.
 
 Before the synthesized netlist existed, both checks ran on the word-level netlist of ``make
 gate-word-netlist`` (Yosys after ``proc`` and ``flatten``, the macros as instances), which has the
