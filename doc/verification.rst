@@ -1216,7 +1216,7 @@ stays in its buffer until it is written and never reaches a macro's write enable
 A flop without reset can also stay at X in Icarus where the RTL clears it, because synthesis may
 fold the clear into the logic of the next value. For example, a bit of a running sum may be
 written as ``~q & q`` on the clearing clock, which is 0 in silicon and X in simulation. With
-``GATE_EXPAND=1``, ``GATE_START=random`` therefore starts every flop and macro word of the Icarus
+``GATE_EXPAND`` set, ``GATE_START=random`` therefore starts every flop and macro word of the Icarus
 replay at a random value drawn from ``GATE_SEED``, as the top-level tests and silicon do. The reset
 check always starts from X.
 

@@ -287,9 +287,7 @@ def table_primitives(models):
                 continue
             ports = ", ".join(["y", *used])
             text.append(f"primitive {cell}__{output} ({ports});\n  output y;\n")
-            if used:
-                text.append(f"  input {', '.join(used)};\n")
-            text.append("  table\n")
+            text.append(f"  input {', '.join(used)};\n  table\n")
             text += [f"    {' '.join(levels)} : {level} ;\n" for levels, level in rows]
             text.append("  endtable\nendprimitive\n\n")
     return "".join(text)
@@ -324,7 +322,9 @@ def start_primitives(cells):
 
 def expand_netlist(netlist, models, target, start=None, tables=False):
     """Write the netlist again with every cell as the gates of its model: a combinational cell
-    as one continuous assignment per output, any other cell as its gates and primitives. Icarus
+    as one continuous assignment per output, or with tables as one table primitive per output
+    (see table_primitives), any other cell as its gates and primitives. A buffer from a
+    primitive's output to an output pin is left out. Icarus
     gives every module instance a scope of its own, which takes more memory than the gates. The
     never-driven notifier of the timing checks becomes a constant X, and the attribute lines go.
     With a random generator as start, every stateful primitive becomes a copy that starts at 0
