@@ -224,11 +224,11 @@ equiv:
 # one assignment, which takes less memory than the cell instances and propagates X the same way.
 # GATE_EXPAND=table writes a combinational cell as a table primitive instead, its rows evaluated
 # from the same gates, which takes about half the memory again. With either, GATE_START=random
-# starts the flops and macro words of the Icarus replay at random values from GATE_SEED instead
-# of X, as in Verilator. GATE_WAVE lists the scopes below bpf_top that
-# Icarus dumps into an FST file per check, each as instance/instance with an optional depth in
-# front (1:u_vertex_finder), from core clock GATE_WAVE_FROM on. GATE_LOCK names a file that the
-# compile holds with flock, and GATE_DIR is the folder of the copies, logs and results.
+# starts the flops and macro words of the Icarus replay at random values from GATE_SEED instead of
+# X, as in Verilator. GATE_WAVE lists the scopes below bpf_top that Icarus dumps into an FST file
+# per check, each as instance/instance with an optional depth in front (1:u_vertex_finder), from
+# core clock GATE_WAVE_FROM on. GATE_LOCK names a file that the compile holds with flock, and
+# GATE_DIR is the folder of the copies, logs and results.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_gate_smoke
