@@ -1250,6 +1250,8 @@ check 1 from X, ``GATE_HORIZON=1024``      passed in 269 s, 1.4 GB, control outp
 check 2, ``tb_gate_smoke``,                passed in 551 s, 1.4 GB: 1,671 clocks, 2,020 output
 ``GATE_START=random``, ``GATE_SEED=1``     words, 38 reads and 6 writes compared
 the same with ``GATE_SEED=2``              passed in 584 s, 1.4 GB, the same counts
+check 2, ``tb_ties``,                      passed in 1,717 s, 1.4 GB: 5,776 clocks, 9,936 output
+``GATE_START=random``, ``GATE_SEED=1``     words, 61 reads and 1 write compared
 check 2, ``tb_gate_smoke`` from X          failed in 522 s, 1.4 GB, 1,890 failures: word 0 of
                                            link 0 at X from clock 661 (``xxx0000000xxxxxx``,
                                            expected zero), candidate words at X from clock 728,
