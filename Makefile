@@ -283,14 +283,21 @@ equiv:
 
 # Gate-level check of a bpf_top netlist with the ASAP7 RVT cell models: reset from X in Icarus,
 # then a replay of GATE_TEST with the model's expected outputs, dumped from its Verilator run.
-# GATE_SIM=verilator runs the replay in Verilator, for a netlist too large for Icarus. The reset
-# check stays in Icarus because Verilator has no X. NETLIST defaults to the make synth result of
-# bpf_top. GATE_CHECKS=reset runs the first check only, and GATE_CLOCKS=N stops the replay after
-# N core clocks, which counts as a failure. The register-file macros start at X (random bits in
-# Verilator, from GATE_SEED), or at zero in the replay with GATE_RAM_ZERO=1. GATE_TIMEOUT bounds
-# the compile and each check on its own, and GATE_MEMORY_GB their resident memory. GATE_EXPAND=1
-# gives Icarus every combinational cell as one assignment composed of its model's gates, which
-# takes about half the memory of a cell instance and propagates X the same way.
+# GATE_SIM=verilator runs the replay in Verilator (GATE_JOBS compile jobs), which is much faster.
+# The reset check stays in Icarus because Verilator has no X. NETLIST defaults to the make synth
+# result of bpf_top. GATE_CHECKS=reset runs the first check only, and GATE_CLOCKS=N stops the
+# replay after N core clocks, which counts as a failure. The register-file macros start at X
+# (random bits in Verilator, from GATE_SEED), or at zero in the replay with GATE_RAM_ZERO=1.
+# GATE_TIMEOUT bounds the compile and each check on its own, and GATE_MEMORY_GB their resident
+# memory. GATE_EXPAND=1 gives Icarus every cell as the gates of its model, a combinational cell as
+# one assignment, which takes less memory than the cell instances and propagates X the same way.
+# GATE_EXPAND=table writes a combinational cell as a table primitive instead, its rows evaluated
+# from the same gates, which takes about half the memory again. With either, GATE_START=random
+# starts the flops and macro words of the Icarus replay at random values from GATE_SEED instead of
+# X, as in Verilator. GATE_WAVE lists the scopes below bpf_top that Icarus dumps into an FST file
+# per check, each as instance/instance with an optional depth in front (1:u_vertex_finder), from
+# core clock GATE_WAVE_FROM on. GATE_LOCK names a file that the compile holds with flock, and
+# GATE_DIR is the folder of the copies, logs and results.
 GATE_BASE = $(SYNTH_DIR)/bpf_top/results/asap7/bpf_top/base
 NETLIST ?= $(firstword $(wildcard $(GATE_BASE)/1_synth.v) $(GATE_BASE)/1_2_yosys.v)
 GATE_TEST ?= tb_gate_smoke
@@ -304,15 +311,23 @@ GATE_MEMORY_GB ?= 12
 GATE_JOBS ?= 4
 GATE_RAM_ZERO ?=
 GATE_EXPAND ?=
+GATE_START ?= x
+GATE_WAVE ?=
+GATE_WAVE_FROM ?= 0
+GATE_LOCK ?=
+GATE_DIR ?= $(BUILD_DIR)/gate
 
 .PHONY: gate
 gate:
 	$(if $(findstring replay,$(GATE_CHECKS)),$(MAKE) test TEST_FILTER=$(GATE_TEST))
-	$(PYTHON) dv/gate/run_gate.py --netlist $(NETLIST) --out $(BUILD_DIR)/gate \
-	  --checks $(GATE_CHECKS) --simulator $(GATE_SIM) --seed $(GATE_SEED) --test $(GATE_TEST) \
-	  --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim --horizon $(GATE_HORIZON) \
-	  --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) --memory-gb $(GATE_MEMORY_GB) \
-	  --jobs $(GATE_JOBS) $(if $(GATE_RAM_ZERO),--ram-zero) $(if $(GATE_EXPAND),--expand)
+	$(PYTHON) dv/gate/run_gate.py --netlist $(NETLIST) --out $(GATE_DIR) \
+	  --checks $(GATE_CHECKS) --simulator $(GATE_SIM) --start $(GATE_START) --seed $(GATE_SEED) \
+	  --test $(GATE_TEST) --sim $(BUILD_DIR)/test/dv/tb/tb_small/obj/sim \
+	  --horizon $(GATE_HORIZON) --clocks $(GATE_CLOCKS) --timeout $(GATE_TIMEOUT) \
+	  --memory-gb $(GATE_MEMORY_GB) --jobs $(GATE_JOBS) $(if $(GATE_RAM_ZERO),--ram-zero) \
+	  $(if $(GATE_EXPAND),--expand $(if $(filter table,$(GATE_EXPAND)),table,assign)) \
+	  $(if $(GATE_WAVE),--wave '$(GATE_WAVE)' --wave-from $(GATE_WAVE_FROM)) \
+	  $(if $(GATE_LOCK),--lock $(GATE_LOCK))
 
 # Word-level Yosys netlist of the small-build top for bringing up make gate without a synthesis:
 # make gate-word-netlist, then make gate NETLIST=$(BUILD_DIR)/gate/bpf_top_word.v

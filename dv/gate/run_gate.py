@@ -2,7 +2,10 @@
 """Gate-level check of a bpf_top netlist (see the gate block of the Makefile)."""
 
 import argparse
+import fcntl
+import itertools
 import os
+import random
 import re
 import resource
 import shlex
@@ -186,10 +189,13 @@ def defined_names(paths):
     return names
 
 
-def cell_functions(cells):
-    """Output expressions of every combinational cell model, composed from the model's own gates,
-    so that X passes through them exactly as through the gates."""
-    functions = {}
+def cell_models(cells):
+    """Gates of every cell model, from the function part of its Verilog. A combinational cell gets
+    an expression per output composed of its and, or, not and buf gates, so that X passes through
+    exactly as through the gates. Any other cell keeps its list of gates and primitives, with the
+    pins delayed for the timing checks read as the pins themselves."""
+    models = {}
+    primitives = set(sequential_primitives(cells))
     for path in cells:
         text = path.read_text(errors="replace")
         for found in re.finditer(r"^module\s+(\w+)\s*\(.*?\);(.*?)^endmodule", text, re.S | re.M):
@@ -198,45 +204,131 @@ def cell_functions(cells):
                 continue
             head, function = body.split("// Function", 1)
             function = function.split("// Timing", 1)[0]
-            if re.search(r"^\s*reg\b", head, re.M):
-                continue
             pins = {kind: [pin.strip() for group in re.findall(rf"^\s*{kind}\s+([^;]+);", head, re.M)
                            for pin in group.split(",")] for kind in ("input", "output")}
-            gates = {}
+            gates = []
             for line in function.splitlines():
                 line = line.strip()
                 if not line or line.startswith("wire "):
                     continue
-                gate = re.fullmatch(r"(and|or|not|buf)\s*\((.*)\);", line)
+                gate = re.fullmatch(r"(\w+)\s*\((.*)\);", line)
                 if not gate:
-                    gates = None
-                    break
-                terminals = [term.strip() for term in gate.group(2).split(",")]
-                gates[terminals[0]] = (gate.group(1), terminals[1:])
+                    raise GateError(f"{path}: cannot read {line} in {name}")
+                terminals = [re.sub(r"^delayed_", "", term.strip())
+                             for term in gate.group(2).split(",")]
+                gates.append((gate.group(1), terminals))
             if not gates:
                 continue
+            if all(kind in ("and", "or", "not", "buf") for kind, _ in gates) \
+                    and "notifier" not in head:
+                driver = {terminals[0]: (kind, terminals[1:]) for kind, terminals in gates}
 
-            def expression(net):
-                if net in pins["input"]:
-                    return "{" + net + "}"
-                if net in ("1'b0", "1'b1"):
-                    return net
-                kind, terms = gates[net]
-                parts = [expression(term) for term in terms]
-                if kind == "not":
-                    return f"~{parts[0]}"
-                if kind == "buf":
-                    return parts[0]
-                return "(" + (" & " if kind == "and" else " | ").join(parts) + ")"
+                def expression(net):
+                    if net in pins["input"]:
+                        return "{" + net + "}"
+                    if net in ("1'b0", "1'b1"):
+                        return net
+                    kind, terms = driver[net]
+                    parts = [expression(term) for term in terms]
+                    if kind == "not":
+                        return f"~{parts[0]}"
+                    if kind == "buf":
+                        return parts[0]
+                    return "(" + (" & " if kind == "and" else " | ").join(parts) + ")"
 
-            functions[name] = {pin: expression(pin) for pin in pins["output"]}
-    return functions
+                models[name] = {"outputs": {pin: expression(pin) for pin in pins["output"]},
+                                "tables": {pin: truth_table(driver, pins["input"], pin)
+                                           for pin in pins["output"]}}
+            else:
+                stateful = {kind for kind, _ in gates if kind in primitives}
+                models[name] = {"gates": gates, "pins": pins["input"] + pins["output"],
+                                "output_pins": pins["output"], "stateful": stateful}
+    return models
 
 
-def expand_netlist(netlist, functions, target):
-    """Write the netlist again with every combinational cell as continuous assignments. Icarus
-    gives every module instance a scope of its own, which costs about twice the memory of the
-    assignment. Flops and macros stay instances of their models."""
+def truth_table(driver, inputs, output):
+    """Inputs that an output depends on and its value for every 0, 1 and X on them, from the
+    cell's and, or, not and buf gates, so that the table passes X exactly as the gates do."""
+    def support(net):
+        if net in inputs:
+            return {net}
+        if net in ("1'b0", "1'b1"):
+            return set()
+        return set().union(*(support(term) for term in driver[net][1]))
+
+    def value(net, levels):
+        if net in levels:
+            return levels[net]
+        if net in ("1'b0", "1'b1"):
+            return net[-1]
+        kind, terms = driver[net]
+        parts = [value(term, levels) for term in terms]
+        if kind == "not":
+            return {"0": "1", "1": "0"}.get(parts[0], "x")
+        if kind == "buf":
+            return parts[0]
+        dominant = "0" if kind == "and" else "1"
+        if dominant in parts:
+            return dominant
+        return "x" if "x" in parts else {"0": "1", "1": "0"}[dominant]
+
+    used = [pin for pin in inputs if pin in support(output)]
+    rows = [(levels, value(output, dict(zip(used, levels))))
+            for levels in itertools.product("01x", repeat=len(used))]
+    return used, rows
+
+
+def table_primitives(models):
+    """A user-defined primitive per output of every combinational cell, named after both."""
+    text = []
+    for cell, model in sorted(models.items()):
+        for output, (used, rows) in sorted(model.get("tables", {}).items()):
+            if not used:
+                continue
+            ports = ", ".join(["y", *used])
+            text.append(f"primitive {cell}__{output} ({ports});\n  output y;\n")
+            text.append(f"  input {', '.join(used)};\n  table\n")
+            text += [f"    {' '.join(levels)} : {level} ;\n" for levels, level in rows]
+            text.append("  endtable\nendprimitive\n\n")
+    return "".join(text)
+
+
+def sequential_primitives(cells):
+    """Text of every user-defined primitive of the cell models that holds state, by name."""
+    found = {}
+    for path in cells:
+        text = path.read_text(errors="replace")
+        for primitive in re.finditer(r"^primitive\s+(\w+)\s*\(.*?^endprimitive", text,
+                                     re.S | re.M):
+            if re.search(r"^\s*reg\s+\w+\s*;", primitive.group(0), re.M):
+                found.setdefault(primitive.group(1), primitive.group(0))
+    return found
+
+
+def start_primitives(cells):
+    """Copies of the stateful primitives that start at 0 (name_start0) or 1 (name_start1), with
+    the tables of the models."""
+    copies = []
+    for name, text in sequential_primitives(cells).items():
+        output = re.search(r"^\s*reg\s+(\w+)\s*;", text, re.M).group(1)
+        for value in (0, 1):
+            copy = re.sub(rf"^primitive\s+{name}\b", f"primitive {name}_start{value}", text,
+                          flags=re.M)
+            copy = re.sub(r"^(\s*)table\b", rf"\1initial {output} = 1'b{value};\n\1table",
+                          copy, count=1, flags=re.M)
+            copies.append(copy)
+    return "\n\n".join(copies) + "\n"
+
+
+def expand_netlist(netlist, models, target, start=None, tables=False):
+    """Write the netlist again with every cell as the gates of its model: a combinational cell
+    as one continuous assignment per output, or with tables as one table primitive per output
+    (see table_primitives), any other cell as its gates and primitives. A buffer from a
+    primitive's output to an output pin is left out. Icarus
+    gives every module instance a scope of its own, which takes more memory than the gates. The
+    never-driven notifier of the timing checks becomes a constant X, and the attribute lines go.
+    With a random generator as start, every stateful primitive becomes a copy that starts at 0
+    or 1 (see start_primitives)."""
     instance = re.compile(r"^\s*(\w+)\s+(\\\S+\s|\S+)\s*\($")
     connection = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
     cells = 0
@@ -245,24 +337,71 @@ def expand_netlist(netlist, functions, target):
         for number, line in enumerate(source, 1):
             if cell is None:
                 found = instance.match(line)
-                if found and found.group(1) in functions:
-                    cell, pins = found.group(1), {}
-                else:
+                if found and found.group(1) in models:
+                    cell, name, pins = found.group(1), found.group(2).strip(), {}
+                elif not re.fullmatch(r"\s*\(\*.*\*\)\s*", line):
                     text.write(line)
                 continue
-            if line.strip() == ");":
-                # An escaped name ends at white space, so every operand gets one before its bracket
-                for output, value in functions[cell].items():
-                    if pins.get(output):
-                        value = re.sub(r"\{(\w+)\}", lambda pin: f"({pins[pin.group(1)]} )", value)
-                        text.write(f"  assign {pins[output]} = {value};\n")
-                cells += 1
-                cell = None
+            if line.strip() != ");":
+                found = connection.match(line)
+                if not found:
+                    raise GateError(f"{netlist}:{number}: cannot read the cell connection "
+                                    f"{line.strip()}")
+                pins[found.group(1)] = found.group(2).strip()
                 continue
-            found = connection.match(line)
-            if not found:
-                raise GateError(f"{netlist}:{number}: cannot read the cell connection {line.strip()}")
-            pins[found.group(1)] = found.group(2).strip()
+
+            # An escaped name ends at white space, so every operand gets one before its bracket
+            model = models[cell]
+            cells += 1
+            cell_kind, cell = cell, None
+            if "outputs" in model:
+                for output, value in model["outputs"].items():
+                    if not pins.get(output):
+                        continue
+                    if not all(pins.get(pin) for pin in re.findall(r"\{(\w+)\}", value)):
+                        raise GateError(f"{netlist}:{number}: {name} has an open input")
+                    if tables and model["tables"][output][0]:
+                        used = model["tables"][output][0]
+                        terms = ", ".join(f"{pins[pin]} " for pin in [output, *used])
+                        text.write(f"  {cell_kind}__{output} ({terms});\n")
+                        continue
+                    value = re.sub(r"\{(\w+)\}", lambda pin: f"({pins[pin.group(1)]} )", value)
+                    text.write(f"  assign {pins[output]} = {value};\n")
+                continue
+            local = "\\" + name.removeprefix("\\") + "/"
+            internal = set()
+
+            # A buffer from an internal wire to an output pin goes, and the wire becomes the pin
+            alias = {}
+            skipped = set()
+            for index, (kind, terms) in enumerate(model["gates"]):
+                if (kind == "buf" and terms[0] in model["output_pins"] and pins.get(terms[0])
+                        and terms[1] not in model["pins"] and not terms[1].startswith("1'b")
+                        and terms[1] not in alias):
+                    alias[terms[1]] = terms[0]
+                    skipped.add(index)
+
+            def net(term):
+                if term == "notifier":
+                    return "1'bx"
+                term = alias.get(term, term)
+                if term in model["pins"] and pins.get(term):
+                    return pins[term] + " "
+                if term.startswith("1'b"):
+                    return term
+                internal.add(local + term + " ")
+                return local + term + " "
+
+            lines = []
+            for index, (kind, terms) in enumerate(model["gates"]):
+                if index in skipped:
+                    continue
+                if start is not None and kind in model["stateful"]:
+                    kind = f"{kind}_start{start.getrandbits(1)}"
+                lines.append(f"  {kind} ({', '.join(net(term) for term in terms)});\n")
+            if internal:
+                text.write(f"  wire {', '.join(sorted(internal))};\n")
+            text.writelines(lines)
     if cell is not None:
         raise GateError(f"{netlist} ends inside a {cell} instance")
     return cells
@@ -282,11 +421,12 @@ def split_lines(netlist, target):
 
 
 def derive(netlist, target, models, step, report, write):
-    """Make a copy of the netlist with write(), unless the one there is newer than the netlist
-    and the models and was made from the same netlist."""
+    """Make a copy of the netlist with write(), unless the one there is newer than the netlist,
+    the models and this script and was made from the same netlist."""
     stamp = target.with_suffix(".source")
+    inputs = [*models, netlist, Path(__file__).resolve()]
     if (target.is_file() and stamp.is_file() and stamp.read_text() == str(netlist)
-            and target.stat().st_mtime > max(path.stat().st_mtime for path in [*models, netlist])):
+            and target.stat().st_mtime > max(path.stat().st_mtime for path in inputs)):
         report.append(f"{step}: reused {target}")
         return
     stamp.unlink(missing_ok=True)
@@ -296,40 +436,70 @@ def derive(netlist, target, models, step, report, write):
     report.append(f"{step}: {done}, {time.time() - start:.0f} s")
 
 
-def compile_bench(simulator, sources, netlist, out, options, report):
+def wave_module(scopes, first_clock):
+    """Module that dumps the given scopes of the netlist into the file of the +wave plusarg, from
+    core clock first_clock on. A scope is a path below the netlist top with / between instances
+    and an optional depth in front (2:u_vertex_finder), 0 (every level) by default."""
+    lines = ["module bpf_gate_wave;", "  reg [8*512-1:0] file;", "  initial begin",
+             '    if ($value$plusargs("wave=%s", file)) begin', "      $dumpfile(file);"]
+    for scope in scopes:
+        depth, _, path = scope.rpartition(":")
+        if depth and not depth.isdigit():
+            raise GateError(f"cannot read the wave scope {scope}")
+        parts = []
+        for name in path.split("/"):
+            if not name:
+                raise GateError(f"cannot read the wave scope {scope}")
+            parts.append(name if re.fullmatch(r"[A-Za-z_][\w$]*", name) else f"\\{name} ")
+        lines.append(f"      $dumpvars({depth or 0}, bpf_gate_tb.u_dut.{'.'.join(parts)});")
+    lines += ["      if (bpf_gate_tb.core_edges < FIRST) begin", "        $dumpoff;",
+              "        wait (bpf_gate_tb.core_edges >= FIRST);", "        $dumpon;", "      end",
+              "    end", "  end", "endmodule", ""]
+    return "\n".join(lines).replace("FIRST", str(first_clock))
+
+
+def compile_bench(bench, sources, stamp_text, out, options, report):
     """Compile the bench with the netlist, unless the compiled bench is newer than every source
-    and of the same netlist. Returns the command that runs it."""
-    netlist = str(netlist) + (" expanded" if options.expand else "")
-    if simulator == "icarus":
-        target = out / "gate.vvp"
-        stamp = out / "gate.netlist"
-    else:
+    and was made from the same netlist and options. Returns the command that runs it."""
+    if bench == "verilator":
         target = out / "verilator" / "gate_sim"
-        stamp = out / "gate_verilator.netlist"
-    fresh = (target.is_file() and stamp.is_file() and stamp.read_text() == str(netlist)
+    else:
+        target = out / f"{bench}.vvp"
+    stamp = target.with_suffix(".netlist")
+    fresh = (target.is_file() and stamp.is_file() and stamp.read_text() == stamp_text
              and target.stat().st_mtime > max(path.stat().st_mtime for path in sources))
     if fresh:
-        report.append(f"compile {simulator}: reused {target}")
+        report.append(f"compile {bench}: reused {target}")
     else:
         target.unlink(missing_ok=True)
         stamp.unlink(missing_ok=True)
-        if simulator == "icarus":
-            command = ["iverilog", "-g2012", "-s", BENCH_TOP, "-o", target, *sources]
-            log = out / "compile.log"
-        else:
+        if bench == "verilator":
             command = ["verilator", *VERILATOR_FLAGS, "-j", options.jobs, "--Mdir",
                        target.parent, "-o", target.name, "--top-module", BENCH_TOP, *sources]
-            log = out / "compile_verilator.log"
-        code, wall, memory = run(command, log, options.timeout, options.memory_gb,
-                                 address_limit=simulator == "icarus")
-        report.append(f"compile {simulator}: exit {code}, {wall:.0f} s, {memory:.2f} GB")
+        else:
+            tops = ["-s", BENCH_TOP]
+            if options.wave:
+                tops += ["-s", "bpf_gate_wave"]
+            command = ["iverilog", "-g2012", *tops, "-o", target, *sources]
+        log = out / f"compile_{bench}.log"
+
+        # Other large jobs on the machine can hold the lock, so waiting for it is timed
+        with open(options.lock or os.devnull, "a") as lock:
+            waited = time.time()
+            if options.lock:
+                fcntl.flock(lock, fcntl.LOCK_EX)
+                report.append(f"compile {bench}: waited {time.time() - waited:.0f} s for "
+                              f"{options.lock}")
+            code, wall, memory = run(command, log, options.timeout, options.memory_gb,
+                                     address_limit=bench != "verilator")
+        report.append(f"compile {bench}: exit {code}, {wall:.0f} s, {memory:.2f} GB")
         if code != 0 or not target.is_file():
             print("\n".join(report))
-            raise GateError(f"{simulator} compile failed, see {log}")
-        stamp.write_text(str(netlist))
-    if simulator == "icarus":
-        return ["vvp", "-n", target]
-    return [target, "+verilator+rand+reset+2", f"+verilator+seed+{options.seed}"]
+            raise GateError(f"{bench} compile failed, see {log}")
+        stamp.write_text(stamp_text)
+    if bench == "verilator":
+        return [target, "+verilator+rand+reset+2", f"+verilator+seed+{options.seed}"]
+    return ["vvp", "-n", target]
 
 
 def main():
@@ -341,7 +511,9 @@ def main():
     parser.add_argument("--simulator", default="icarus", choices=SIMULATORS,
                         help="simulator of the replay, the reset check always runs in Icarus")
     parser.add_argument("--jobs", default="4", help="C++ compile jobs of the Verilator build")
-    parser.add_argument("--seed", type=int, default=1, help="Verilator seed of the replay")
+    parser.add_argument("--seed", type=int, default=1, help="seed of a random start")
+    parser.add_argument("--start", default="x", choices=("x", "random"),
+                        help="start of the flops in the Icarus replay")
     parser.add_argument("--test", default="tb_ties")
     parser.add_argument("--sim", type=Path, help="Verilator binary of the small top-level build")
     parser.add_argument("--horizon", type=int, default=1024)
@@ -350,9 +522,16 @@ def main():
     parser.add_argument("--memory-gb", type=float, default=12.0)
     parser.add_argument("--ram-zero", action="store_true",
                         help="start the macro words of the replay at zero instead of X")
-    parser.add_argument("--expand", action="store_true",
-                        help="give the simulators the combinational cells as assignments")
+    parser.add_argument("--expand", nargs="?", const="assign", choices=("assign", "table"),
+                        help="give Icarus every cell as the gates of its model, a combinational "
+                        "cell as an assignment or as a table primitive")
+    parser.add_argument("--wave", default="",
+                        help="scopes below the netlist top that Icarus dumps, space separated")
+    parser.add_argument("--wave-from", type=int, default=0,
+                        help="core clock from which the scopes are dumped")
+    parser.add_argument("--lock", help="file locked with flock while a bench compiles")
     options = parser.parse_args()
+    options.wave = options.wave.split()
 
     out = options.out.resolve()
     out.mkdir(parents=True, exist_ok=True)
@@ -376,12 +555,28 @@ def main():
     if not checks:
         raise GateError("no check selected")
 
-    # The reset check needs X, which only Icarus has
-    simulator_of = {check: "icarus" if check == "reset" else options.simulator
-                    for check in checks}
+    # The reset check needs X, which only Icarus has. The Icarus replay starts from X as well,
+    # or with GATE_START=random from random flops, and the Verilator replay from random values.
+    bench_of = {}
+    for check in checks:
+        if check == "replay" and options.simulator == "verilator":
+            bench_of[check] = "verilator"
+        elif check == "replay" and options.start == "random":
+            bench_of[check] = "icarus_start"
+        else:
+            bench_of[check] = "icarus"
+    if "icarus_start" in bench_of.values() and not options.expand:
+        raise GateError("a random start in Icarus needs the expanded netlist (GATE_EXPAND=1)")
 
     models = [BENCH, *(REGFILE_DIR / name for name in REGFILE_MODELS), *cells,
               cell_dir / "empty.v"]
+    if options.wave:
+        if options.simulator == "verilator" and checks == ["replay"]:
+            raise GateError("GATE_WAVE dumps from Icarus, and this run has no Icarus bench")
+        wave = out / "wave.v"
+        text = wave_module(options.wave, options.wave_from)
+        if not wave.is_file() or wave.read_text() != text:
+            wave.write_text(text)
     start = time.time()
     modules, instances, unknown_constants = scan_netlist(netlist, defined_names(models))
     report.append(f"netlist: {netlist}, {modules} modules, {instances} cells and macros, "
@@ -410,46 +605,71 @@ def main():
             if not (dump / name).is_file() or (dump / name).stat().st_size == 0:
                 raise GateError(f"the Verilator run wrote no {name}")
 
-    # Netlist copies for each simulator, written again when the netlist changes. Icarus can take
-    # the combinational cells as assignments, and Verilator the wide port connections over many
-    # lines.
-    simulated = netlist
-    if options.expand:
-        simulated = out / "netlist_expanded.v"
-        functions = cell_functions(cells_of(models))
-        derive(netlist, simulated, models, "expand", report,
-               lambda: f"{expand_netlist(netlist, functions, simulated)} combinational "
-               "cells as assignments")
-    verilator_netlist = out / "netlist_lines.v"
-    if "verilator" in simulator_of.values():
-        derive(simulated, verilator_netlist, models, "split", report,
-               lambda: f"{split_lines(simulated, verilator_netlist)} long lines split")
-
-    # Compile once per simulator in use
+    # Netlist copies, written again when the netlist changes. Icarus can take the cells as their
+    # gates, and Verilator takes the wide port connections over many lines. Verilator keeps the
+    # cell instances, because a unit netlist with its flops written as primitives read back wrong
+    # data in Verilator.
+    gates = cell_models(cells_of(models)) if options.expand else {}
+    tables = options.expand == "table"
+    kind = "tables" if tables else "expanded"
+    helpers = []
+    if tables:
+        helpers = [out / "table_primitives.v"]
+        text = table_primitives(gates)
+        if not helpers[0].is_file() or helpers[0].read_text() != text:
+            helpers[0].write_text(text)
     runners = {}
-    for simulator in SIMULATORS:
-        if simulator in simulator_of.values():
-            if simulator == "icarus":
-                sources = [*models, simulated]
-            else:
-                sources = [*models, verilator_netlist]
-            runners[simulator] = compile_bench(simulator, sources, netlist, out, options, report)
+    for bench in sorted(set(bench_of.values())):
+        if bench == "verilator":
+            copy = out / "netlist_lines.v"
+            derive(netlist, copy, models, "split", report,
+                   lambda: f"{split_lines(netlist, copy)} long lines split")
+            sources = [*models, copy]
+        elif not options.expand:
+            sources = [*models, netlist]
+        elif bench == "icarus":
+            copy = out / f"netlist_{kind}.v"
+            derive(netlist, copy, models, "expand", report,
+                   lambda: f"{expand_netlist(netlist, gates, copy, tables=tables)} cells as gates")
+            sources = [*models, *helpers, copy]
+        else:
+            copy = out / f"netlist_{kind}_start{options.seed}.v"
+            derive(netlist, copy, models, "expand with random flops", report,
+                   lambda: f"{expand_netlist(netlist, gates, copy, random.Random(options.seed), tables)} "
+                   f"cells as gates, seed {options.seed}")
+            starts = out / "start_primitives.v"
+            text = start_primitives(cells_of(models))
+            if not starts.is_file() or starts.read_text() != text:
+                starts.write_text(text)
+            sources = [*models, *helpers, starts, copy]
+        if options.wave and bench != "verilator":
+            sources.append(wave)
+        stamp_text = f"{netlist} {bench} expand={options.expand} wave={' '.join(options.wave)}"
+        if bench == "icarus_start":
+            stamp_text += f" seed={options.seed}"
+        runners[bench] = compile_bench(bench, sources, stamp_text, out, options, report)
 
     # Checks
     for check in checks:
-        simulator = simulator_of[check]
-        command = [*runners[simulator], f"+check={check}", f"+horizon={options.horizon}",
+        bench = bench_of[check]
+        command = [*runners[bench], f"+check={check}", f"+horizon={options.horizon}",
                    "+progress=256"]
+        if options.wave and bench != "verilator":
+            command[len(runners[bench]):0] = ["-fst", f"+wave={out / f'wave_{check}.fst'}"]
         if check == "replay":
             command += [f"+dump={dump}", f"+clocks={options.clocks}"]
-        command.append("+regfile_zero" if check == "replay" and options.ram_zero else "+regfile_x")
+        # The macro model draws random words when given neither plusarg
+        if check == "replay" and options.ram_zero:
+            command.append("+regfile_zero")
+        elif bench != "icarus_start":
+            command.append("+regfile_x")
         log = out / f"{check}.log"
         code, wall, memory = run(command, log, options.timeout, options.memory_gb,
-                                 address_limit=simulator == "icarus")
+                                 address_limit=bench != "verilator")
         passed, failures, summary = result_of(log, check)
         passed = passed and code == 0
         ok = ok and passed
-        report.append(f"{check} ({simulator}): {'PASS' if passed else 'FAIL'}, exit {code}, "
+        report.append(f"{check} ({bench}): {'PASS' if passed else 'FAIL'}, exit {code}, "
                       f"{wall:.0f} s, {memory:.2f} GB")
         report += [f"  {line}" for line in summary + failures[:10]]
 
