@@ -8,8 +8,8 @@ Failing tests
 No test of ``make test`` fails. A test that fails is listed here and in
 ``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
 failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
-failure of ``make formal`` (Known weaknesses), and the gate-level replay fails on the synthesized
-top (Features and sign-off steps not built yet).
+failure of ``make formal``, and the gate-level replay of the synthesized top fails when its flops
+start from X (both under Known weaknesses).
 
 Missed targets
 ==============
@@ -26,18 +26,8 @@ Missed targets
 Features and sign-off steps not built yet
 =========================================
 
-* The gate-level replay fails on the synthesized netlist of the small-build top (``make gate
-  NETLIST=<1_2_yosys.v of make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1> GATE_EXPAND=1
-  GATE_TEST=tb_ties``). The reset check passes on that netlist in Icarus, with every control
-  output known from clock 4. The replay of ``tb_ties`` then runs all 5,767 clocks and 9,918 output
-  words in 46 min and fails 9,475 of them: ``out_data_o`` is X from clock 808, and the write
-  enable of the output buffers' register-file macros is X. Both checks pass on the word-level
-  netlist, which resolves an X in a condition one way, so we suspect that a flop without reset
-  (which the RTL tests start from random values) or the X pessimism of the cell models keeps the
-  write enable at X, but the cause has not been found yet. A compile of the netlist with one
-  instance per cell needed more than 12 GB in Icarus, so the check writes each combinational cell
-  as one assignment of its model's gates (``GATE_EXPAND=1``, 11.7 GB). ``tb_gate_smoke``, the
-  new default replay with a commit during traffic, has not been run on the netlist.
+No sign-off step is left unbuilt. The layouts that are still missing are listed under Units not
+laid out.
 
 Known weaknesses
 ================
@@ -162,6 +152,18 @@ Known weaknesses
   reach would therefore show as missed. In the last full run these were the eta rows of
   ``bpf_region_member.sv`` alone, which ``region_member_large`` now covers.
 
+* The gate-level replay of the synthesized small-build top passes only when its flops and
+  macro words start at random values (``make gate NETLIST=<1_2_yosys.v of make synth
+  SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1> GATE_EXPAND=table GATE_START=random``). Started from X,
+  ``tb_gate_smoke`` fails 1,890 words from clock 661. The cause is X pessimism of the cell
+  models, not a design fault. The running sums of the vertex histogram have no reset, and the
+  RTL clears them on the first row of an event. Synthesis folds that clear into the adder, so a
+  bit's next value on the clearing clock is written as ``~q & q``, which is 0 in silicon and X in
+  simulation. The X then reaches the vertex word, the pile-up weighting, and through the
+  scrubber's write-back the output buffers' macro write enable. The reset check always starts
+  from X and passes. The link stage's output into the pile-up weighting of region 0 also
+  carries 34 to 49 X bits of 3,624 on most events from the second on in the replay from X. That
+  is probably the same kind of pessimism, but its source has not been traced.
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for
   it. Reads are checked against the model.

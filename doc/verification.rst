@@ -1380,8 +1380,9 @@ stays pending until 640 clocks after the flip at the first bc0, checks that a sh
 refused meanwhile and accepted afterwards, and reads the status registers, every counter of link
 0, the missing count of every link and every counter of the full region against the model. It
 runs 1,671 core clocks with 15 whole events, 2,020 output words and 38 reads, against 5,767
-clocks for ``tb_ties``, as the replay check of ``make gate`` counts them (its ``replay:`` line). Every top-level test ends two APB edges after its last read, so that the
-dump holds that read's completion. ``GATE_SIM=verilator`` runs the replay in Verilator instead of
+clocks for ``tb_ties``, as the replay check of ``make gate`` counts them (its ``replay:`` line).
+Every top-level test ends two APB edges after its last read, so that the dump holds that read's
+completion. ``GATE_SIM=verilator`` runs the replay in Verilator instead of
 Icarus, with the macro words and the flops at random values from ``GATE_SEED``, so only check 1
 sees X. ``make gate`` runs the test through ``make test`` first, then runs its Verilator binary
 again with ``+gate_dump=<folder>``, which must pass as well. The hook in

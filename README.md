@@ -77,7 +77,7 @@ Every figure below names the target that measured it.
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.7 % (2,543 of 2,550), branches 99.1 % (751 of 758) after 4 exclusions; the 7 lines missed are the arms that only a reduced-size layout build takes (the region engine's slot map, the link stage's unbuilt slots), which no test build reaches; 55 of 55 cover points hit | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 53 s. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
-| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | reset check passes on the synthesized small-build top (1,592,058 cells, Icarus, every combinational cell written as one assignment): control outputs known from clock 4 to 1,024, compile 130 s at 11.7 GB, run 458 s at 3.4 GB. The replay of `tb_ties` on the same netlist fails: 5,767 clocks and 9,918 output words replayed in 46 min, 9,475 failures, `out_data_o` at X from clock 808, with the output buffers' register-file write enable at X (a known issue). Both checks pass on the word-level Yosys netlist, and the replay there also passes in Verilator | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=1 GATE_TEST=tb_ties` |
+| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top (1,592,058 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 119 s at 5.2 GB, run 269 s at 1.4 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 551 s at 1.4 GB, seeds 1 and 2), and so does `tb_ties` (5,776 clocks, 1,717 s). Started from X the replay fails on the X pessimism of the cell models, a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | CI time | aim of half an hour | 38 min 51 s on a clean clone with an empty HOME, missed, with two layouts running beside it (one of them killed for memory during the run): `make coverage` 1,654 s of tests (the large top-level build 1,314 s) and its report, `make formal` 76 s, `make mutants` 409 s, and the checks, lint, elaboration and `make weights` | `.ci/run` |
 
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
