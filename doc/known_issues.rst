@@ -183,8 +183,9 @@ The block has been laid out only unit by unit, and some units only at a reduced 
 section of the microarchitecture). The units below have no passing layout. Every unit that is too
 large for a whole run now has reduced-size parameters, and the table gives the reduced run we
 plan for it, with its cell count after ``make synth``. Those marked "time" were not reached in the
-time given to the layouts. Layouts of 20,000 to 30,000 cells needed 6 to 9 GB in detailed
-routing, so only two run side by side on the machine.
+time given to the layouts. Layouts of 20,000 to 30,000 cells needed 6 to 10.6 GB in detailed
+routing, so only two run side by side on the machine. The region engine's count is an estimate
+from its parts, not a ``make synth`` result.
 
 ========================== ====== ======================================================= ======= =============================
 unit                       build  reduced run (``PNR_PARAMS``)                            cells   reason
@@ -196,12 +197,8 @@ unit                       build  reduced run (``PNR_PARAMS``)                  
 ``bpf_link_stage``         either ``TRACKS 8 HAD_CLUSTERS 4 EM_CLUSTERS 4 MUONS 2``,      34,807  time
                                   at 5 %
 ``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  time
-``bpf_global_sorter``      large  ``LARGE 1 REGIONS 3 PAIRS 8``                           29,847  first run killed for memory
-                                                                                                  in detailed routing
 ``bpf_error_ctrl``         large  whole                                                   37,830  time
 ``bpf_register_block``     large  whole                                                           time
-``bpf_vertex_histogram``   large  ``LANES 9 HIST_W 26 FINE_W 28 BINS 8``                  23,830  killed for memory in
-                                                                                                  detailed routing
 ``bpf_region_slots``       large  whole, track kind, and hadronic kind                            time, hadronic stopped in
                                                                                                   routing
 ========================== ====== ======================================================= ======= =============================
@@ -233,14 +230,10 @@ The reduced ingress (``LINKS`` 2) was laid out before the protected RAM gained t
 holds a scrub read off a write of its word and a write-back off a live read of its word. The
 event buffer, the output buffer and the framer were laid out again with it and pass.
 
-The reduced-size vertex histogram (``make pnr PNR_TOP=bpf_vertex_histogram
-PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LANES 9 HIST_W 26 FINE_W 28 BINS 8"``) has 23,830 cells
-after the synthesis step of its layout, more than we expected, because the nine lanes' bin-mate
-match and partial sums stay whole at any bin count. Its run was killed by the kernel for lack of
-memory at 70 % of the first pass of detailed routing, with 3,285 violations open and 7.4 GB in
-use, while other layouts on the machine held most of the rest. After global routing, on
-estimated wires, hold repair had added 418 buffers and left +30.7 ps, and setup repair had
-nothing to do. A new run resumes after global routing and needs about 8 GB free.
+The reduced vertex histogram has 23,723 cells after layout, more than we expected, because the
+nine lanes' bin-mate match and partial sums stay whole at any bin count. It and the reduced global
+sorter were each killed for lack of memory in detailed routing once and then resumed after
+global routing, which is why the README gives their results as resumed.
 
 The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its

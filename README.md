@@ -200,9 +200,10 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_vertex_finder` | LARGE 1, LANES 4, BINS 8, with CORE_UTILIZATION 24 | 4 of 9 track lanes, 8 of 128 bins | 24,288 | +576.0 ps | +33.3 ps / +26.3 ps | 0 | 0 | pass |
 | `bpf_cand_buffer` | RANKS 16 | 16 of 32 words a bank | 15,107 | +531.6 ps | +70.7 ps / +30.8 ps | 0 | 0 | pass |
 | `bpf_region_sorter` | INPUTS 32, RANKS 16 | 32 of 68 inputs, 16 of 32 ranks | 23,919 | +542.5 ps | +79.3 ps / +32.0 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
+| `bpf_global_sorter` | LARGE 1, REGIONS 3, PAIRS 8 | 3 of 9 regions, 2 of 8 merge nodes | 30,287 | +577.3 ps | +45.2 ps / +27.4 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
+| `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,723 | +561.8 ps | +30.0 ps / +27.3 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
-| `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,830 after synthesis | not reached | not reached | not reached | not reached | not finished, killed for lack of memory at 70 % of the first detailed routing pass |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50 | whole | 15,200 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time in the second pass of detailed routing with 9,310 violations left by the first |
 
@@ -219,8 +220,8 @@ of a lone link lane (+50.5 ps).
 The ingress and the large timebase have more ports than pin positions on the edge of a die at
 40 % utilization. Their first runs stopped in pin placement, and they were laid out again with
 `CORE_UTILIZATION=30` and `CORE_UTILIZATION=18`. The two linkers also stopped in pin placement at
-40 % (3,455 and 3,120 ports) and were laid out again at 28 % and 33 %. The reduced-size vertex histogram was killed for
-lack of memory in detailed routing and did not finish. The units without a layout, by size or for
-time, are listed in the known issues (section Units not laid out).
+40 % (3,455 and 3,120 ports) and were laid out again at 28 % and 33 %. Detailed routing of the
+reduced global sorter and histogram took 8.5 to 10.6 GB. The units without a layout, by size or
+for time, are listed in the known issues (section Units not laid out).
 
 What is not built yet, and every failing test, is listed in the known issues.
