@@ -199,8 +199,8 @@ unit                       build  reduced run (``PNR_PARAMS``)                  
 ``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  time
 ``bpf_error_ctrl``         large  whole                                                   37,830  time
 ``bpf_register_block``     large  whole                                                           time
-``bpf_region_slots``       large  whole, track kind, and hadronic kind                            time, hadronic stopped in
-                                                                                                  routing
+``bpf_region_slots``       large  whole, track kind, and hadronic kind                            time, hadronic stopped twice
+                                                                                                  in detailed routing
 ========================== ====== ======================================================= ======= =============================
 
 The percentages are the ``CORE_UTILIZATION`` that a unit's ports need, estimated from the pin
@@ -225,6 +225,12 @@ candidate buffer with 16 ranks has a read selection one level shallower than wit
 The whole candidate buffer (``make pnr PNR_TOP=bpf_cand_buffer``, 28,001 cells after the
 synthesis step, its two banks of 32 words built from flops) was stopped at 70 % of the first
 pass of detailed routing to keep memory for other runs. Its reduced run with 16 ranks passes.
+
+The hadronic region slots (``make pnr PNR_TOP=bpf_region_slots PNR_PARAMS="CAP 24 LANES 4
+WIDTH 50"``, 15,200 cells after synthesis) were stopped for time twice in detailed routing. The
+second run resumed at detailed routing and left 7,940, 2,249 and 2,091 violations after its
+first three passes, so the router converged slowly at the default 40 % utilization. A next
+attempt should start from placement at a lower ``CORE_UTILIZATION``.
 
 The reduced ingress (``LINKS`` 2) was laid out before the protected RAM gained the compare that
 holds a scrub read off a write of its word and a write-back off a live read of its word. The

@@ -205,7 +205,7 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
-| `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50 | whole | 15,200 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time in the second pass of detailed routing with 9,310 violations left by the first |
+| `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50 | whole | 15,200 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time in the second pass of detailed routing with 9,310 violations left by the first, then resumed at detailed routing and stopped again for time in the third pass with 2,091 violations, converging slowly (7,940, 2,249, 2,091) |
 
 Every run that finished passes. The output framer, which missed hold at BC by 4.7 ps with the
 earlier 5 ps hold margin, passes with +25.8 ps. The event buffer, the output buffer and the framer
