@@ -20,8 +20,11 @@ Missed targets
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier.
+* The build of the large top-level testbench took 1,052 s in the last CI run, over its aim of
+  15 minutes, with a layout running beside it (``.ci/run``). The run before took 820 s with two
+  layouts beside it, so the figure depends on the load of the machine.
 * CI misses its aim of half an hour. The last run of ``.ci/run`` on a clean clone took
-  38 min 51 s, with two layouts running beside it on the machine.
+  34 min 1 s, with one layout running beside it on the machine.
 
 Features and sign-off steps not built yet
 =========================================

@@ -1198,15 +1198,13 @@ Measured figures
 ----------------
 
 The last whole run of ``make coverage`` was part of a CI run of ``.ci/run`` on a clean clone
-(38 min 51 s, with two layouts beside it). It ran all 234 tests that ``make test`` had then, and
-every one passed. With ``tb_large`` recording its cover points alone, the large and small
-regionizer builds plain and four exclusions, it hit 2,543 of 2,550 RTL lines (99.7 %), 751 of 758
-branches (99.1 %) and all 55 cover points. ``cp_output_full`` was hit 156 times, all in the large
-build. The 7 missed lines and 7 missed arms were those that only a reduced-size layout build
-takes, in the region engine's slot map and the link stage's unbuilt slots. The reduced-size unit
-builds ``link_stage_reduced`` and ``engine_reduced`` were added after that run, with six tests
-that reach these arms (see the runs of those two folders below), so the tree now has 240 tests.
-The whole target has not been run again since. With ``region_member_small`` alone the membership
+(34 min 1 s, with one layout beside it). It ran all 254 tests of ``make test``, and every one
+passed. With ``tb_large`` recording its cover points alone, the large and small regionizer builds
+plain and four exclusions, it hit every RTL line (2,555) and every branch (754) and all 55 cover
+points. ``cp_output_full`` was hit 156 times, all in the large build. The run before it had 7
+lines and 7 arms missed, in the region engine's slot map and the link stage's unbuilt slots. The
+reduced-size unit builds ``link_stage_reduced`` and ``engine_reduced`` and the slot map written
+with a result variable now reach them (see the runs of those two folders below). With ``region_member_small`` alone the membership
 keeps the miss of earlier runs (41 of 51 lines, 4 of 12 branches), so its eta rows are recorded
 by ``region_member_large``.
 

@@ -73,17 +73,17 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 234 passed, 0 failed: unit tests of every unit, formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.7 % (2,543 of 2,550), branches 99.1 % (751 of 758) after 4 exclusions; the 7 lines missed are the arms that only a reduced-size layout build takes (the region engine's slot map, the link stage's unbuilt slots), which no test build reaches; 55 of 55 cover points hit | `make coverage` |
+| tests | all pass | 254 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,555), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 53 s. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top (1,592,058 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 119 s at 5.2 GB, run 269 s at 1.4 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 551 s at 1.4 GB, seeds 1 and 2), and so does `tb_ties` (5,776 clocks, 1,717 s). Started from X the replay fails on the X pessimism of the cell models, a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 38 min 51 s on a clean clone with an empty HOME, missed, with two layouts running beside it (one of them killed for memory during the run): `make coverage` 1,654 s of tests (the large top-level build 1,314 s) and its report, `make formal` 76 s, `make mutants` 409 s, and the checks, lint, elaboration and `make weights` | `.ci/run` |
+| CI time | aim of half an hour | 34 min 1 s on a clean clone with an empty HOME, missed, with one layout running beside it. `make coverage` took 1,583 s of tests and its report, `make formal` 47 s and `make mutants` 265 s, and the rest went to the checks, lint, elaboration and `make weights` | `.ci/run` |
 
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
-usual optimisation and user coverage alone. In the CI run above its build took 820 s of wall time
-and 1,154 s of CPU time, against an aim of 15 minutes, and the small testbench with full coverage
-took 576 s.
+usual optimisation and user coverage alone. In the CI run above its build took 1,052 s of wall
+time and 1,385 s of CPU time, against an aim of 15 minutes, missed, and the small testbench with
+full coverage took 686 s.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
