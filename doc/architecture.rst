@@ -641,6 +641,7 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_cand_buffer``         15,107 32           2,242.1    +531.6 ps   +1,072.7 ps +70.7 ps +30.8 ps 49 min
 ``bpf_region_sorter``       23,919 9            2,902.4    +542.5 ps   +1,063.7 ps +79.3 ps +32.0 ps 97 min
 ``bpf_global_sorter``       30,287 194          4,462.9    +577.3 ps   +727.8 ps   +45.2 ps +27.4 ps 75 min
+``bpf_regionizer``          34,672 3,241        5,445.7    +694.4 ps   +1,113.7 ps +29.6 ps +16.7 ps 137 min
 ``bpf_vertex_histogram``    23,723 418          3,248.1    +561.8 ps   +1,355.1 ps +30.0 ps +27.3 ps 72 min
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 

@@ -193,8 +193,6 @@ from its parts, not a ``make synth`` result.
 ========================== ====== ======================================================= ======= =============================
 unit                       build  reduced run (``PNR_PARAMS``)                            cells   reason
 ========================== ====== ======================================================= ======= =============================
-``bpf_regionizer``         large  ``LARGE 1 REGIONS 1 TRACK_CAP 17 HAD_CAP 9 EM_CAP 2      31,818  time
-                                  MUON_CAP 2``
 ``bpf_region_engine``      either ``LINK_TRACKS 4 LINK_HAD_CLUSTERS 2 LINK_EM_CLUSTERS 2  51,000  time, alone on the machine,
                                   LINK_MUONS 1 PU_LANES 2 RANKS 4``, at 17 %                      about 50,000 cells
 ``bpf_link_stage``         either ``TRACKS 8 HAD_CLUSTERS 4 EM_CLUSTERS 4 MUONS 2``,      34,807  time

@@ -201,6 +201,7 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_cand_buffer` | RANKS 16 | 16 of 32 words a bank | 15,107 | +531.6 ps | +70.7 ps / +30.8 ps | 0 | 0 | pass |
 | `bpf_region_sorter` | INPUTS 32, RANKS 16 | 32 of 68 inputs, 16 of 32 ranks | 23,919 | +542.5 ps | +79.3 ps / +32.0 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
 | `bpf_global_sorter` | LARGE 1, REGIONS 3, PAIRS 8 | 3 of 9 regions, 2 of 8 merge nodes | 30,287 | +577.3 ps | +45.2 ps / +27.4 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
+| `bpf_regionizer` | LARGE 1, REGIONS 1, TRACK_CAP 17, HAD_CAP 9, EM_CAP 2, MUON_CAP 2 | 1 of 9 regions, 17 of 32 track, 9 of 24 hadronic, 2 of 12 EM and 2 of 4 muon slots | 34,672 | +694.4 ps | +29.6 ps / +16.7 ps | 0 | 0 | pass |
 | `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,723 | +561.8 ps | +30.0 ps / +27.3 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
@@ -221,7 +222,9 @@ The ingress and the large timebase have more ports than pin positions on the edg
 40 % utilization. Their first runs stopped in pin placement, and they were laid out again with
 `CORE_UTILIZATION=30` and `CORE_UTILIZATION=18`. The two linkers also stopped in pin placement at
 40 % (3,455 and 3,120 ports) and were laid out again at 28 % and 33 %. Detailed routing of the
-reduced global sorter and histogram took 8.5 to 10.6 GB. The units without a layout, by size or
+reduced global sorter and histogram took 8.5 to 10.6 GB, and the reduced regionizer, with 3,241
+hold buffers and 137 min of flow time, up to 12.7 GB there. Its worst hold slack at BC, +16.7 ps,
+is below the 30 ps that hold repair aims for but meets the check. The units without a layout, by size or
 for time, are listed in the known issues (section Units not laid out).
 
 What is not built yet, and every failing test, is listed in the known issues.
