@@ -92,12 +92,18 @@ proc design_totals { } {
   $instances finish
 }
 
+# The totals walk every instance once, whichever of the two is asked first
 proc design_cells { } {
-  design_totals
+  if { ![info exists ::design_cells] } {
+    design_totals
+  }
   return $::design_cells
 }
 
 proc design_area_um2 { } {
+  if { ![info exists ::design_area] } {
+    design_totals
+  }
   return $::design_area
 }
 
