@@ -785,6 +785,21 @@ module bpf_tb;
     end
   endtask
 
+  // Counter registers, which may step more than once while a read waits for the core
+  function automatic bit counter_addr(int unsigned addr);
+    return addr >= 'h500 && addr < 'h800;
+  endfunction
+
+  // A counter read is correct anywhere between the model's values at its two ends
+  function automatic bit counter_between(int unsigned seen, int unsigned first_value,
+                                         int unsigned last_value);
+    int unsigned lo;
+    int unsigned hi;
+    lo = first_value < last_value ? first_value : last_value;
+    hi = first_value < last_value ? last_value : first_value;
+    return seen >= lo && seen <= hi;
+  endfunction
+
   // Read checked against the model over the request window
   task automatic apb_checked_read(input int unsigned addr, output int unsigned data,
                                   output bit error);
@@ -806,13 +821,10 @@ module bpf_tb;
     end
     if (int'(error) != first_error && int'(error) != last_error) begin
       fail($sformatf("APB read %03h: PSLVERR %0d, expected %0d", addr, error, last_error));
-    end else if (addr >= 'h500 && addr < 'h800 && !error) begin
-      int unsigned lo;
-      int unsigned hi;
-      lo = first_value < last_value ? first_value : last_value;
-      hi = first_value < last_value ? last_value : first_value;
-      if (seen < lo || seen > hi) begin
-        fail($sformatf("APB read %03h: %0d, expected %0d to %0d", addr, seen, lo, hi));
+    end else if (counter_addr(addr) && !error) begin
+      if (!counter_between(seen, first_value, last_value)) begin
+        fail($sformatf(
+             "APB read %03h: %0d, expected %0d to %0d", addr, seen, first_value, last_value));
       end
     end else if (seen != first_value && seen != last_value) begin
       fail($sformatf("APB read %03h: %08h, expected %08h", addr, seen, last_value));

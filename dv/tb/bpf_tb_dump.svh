@@ -85,7 +85,7 @@ always @(posedge pclk) begin
         if (dump_read) begin
           last = bpf_model_apb_read(dump_addr, last_error);
           if (dump_addr == REG_STATUS) mask = ~32'd1;
-          kind = dump_addr >= 'h500 && dump_addr < 'h800 ? 2 : 1;
+          kind = counter_addr(dump_addr) ? 2 : 1;
         end
       end
       $fdisplay(dump_apb, "%0d %0d %b %b %b %b %03h %08h %0d %08h %08h %08h %0d%0d", dump_apb_edge,

@@ -95,9 +95,11 @@ function automatic void soak_window_check(string what, bit write, int unsigned a
   if (addr >= 'h400 && prdata == first_value && int'(pslverr) == first_error) return;
 
   // A counter can step more than once while a slow pclk waits for the core
-  if (addr >= 'h500 && addr < 'h800 && !pslverr && first_error == 0 && expected_error == 0 &&
-      prdata >= (first_value < value ? first_value : value) &&
-      prdata <= (first_value < value ? value : first_value)) begin
+  if (counter_addr(
+          addr
+      ) && !pslverr && first_error == 0 && expected_error == 0 && counter_between(
+          prdata, first_value, value
+      )) begin
     return;
   end
 
