@@ -1433,6 +1433,20 @@ dumps the whole output framer and the nets of the vertex finder's own level, and
 of the synthesized top needs about 12 GB, so on a shared machine ``GATE_LOCK=<file>`` holds that
 file with ``flock`` while a bench compiles.
 
+A dump shows where an X is but not whether silicon would have it too. ``dv/gate/x_cone.py`` reads
+one module of the netlist and the dump of one of its instances, takes the values 1 ps before a
+given core edge, and finds every flop of the module whose next value is X there. It then sets the
+X leaves of that flop's input cone (flop outputs and module inputs) to every combination of 0 and
+1. When all of them give the same next value, the X exists only in simulation, and the script
+names the cell where the two complementary inputs meet. A flop that holds an unknown value depends
+on its own output and is listed as such, which is correct. For example:
+
+.. code-block:: none
+
+   python3 dv/gate/x_cone.py --netlist <1_2_yosys.v> --module '<module of the instance>' \
+     --wave build/ci/gate/wave_replay.fst --scope '<instance path in the dump>' --edge 700 \
+     --flops 'sum_q.*'
+
 Gate-level results
 ------------------
 
