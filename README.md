@@ -64,6 +64,72 @@ NumPy, for `make synth` and `make pnr` the OpenROAD flow scripts with the ASAP7 
 
 ## Measured results
 
+### Release 1.0
+
+Release 1.0 contains both builds of `bpf_top` with the units below. Every top-level test runs
+every unit and compares every output word and the clock of word 0 with the model, so the table
+names only the tests aimed at each feature. Reruns of a test at other seeds, `pclk_i` phases,
+periods or frame offsets carry its name with a suffix and are left out. A cell reads "none" when
+no test of that build is aimed at the feature.
+
+| feature | small build (`tb_small`) | large build (`tb_large`) |
+|---|---|---|
+| link ingress, with frame checks, deskew, link states and event buffers | `tb_crc_error`, `tb_frame_errors`, `tb_crc_midframe`, `tb_event_timeout`, `tb_noise`, `tb_skew_sweep`, `tb_skew_high`, `tb_link_down`, `tb_recover_link_down`, `tb_recover_qual_max`, `tb_recover_bx_slip`, `tb_recover_orbit_slip`, `tb_cover_link_states`, `tb_mem_single`, `tb_mem_double`, `tb_mem_scrub`, `tb_mem_unread`, `tb_mem_masked`, `tb_mem_abandoned`, `tb_mem_rejected`, `tb_mem_late_row` | `tb_large_link_faults`, `tb_large_skew_sweep` |
+| timebase, bc0 and resynchronization (alignment to the orbit) | `tb_offsets`, `tb_bc0_early`, `tb_bc0_late`, `tb_bc0_late_ocr`, `tb_bc0_late_far`, `tb_bc0_late_past`, `tb_bc0_late_past_skip`, `tb_bc0_shift_on_slot`, `tb_bc0_shift_before_slot`, `tb_bc0_shift_after_slot`, `tb_resync_ctrl`, `tb_resync_bc0_error` | none |
+| regionizer | `tb_edges`, `tb_full_region`, `tb_occupancy`, `tb_largest_last`, `tb_load_hadronic` | `tb_large_edges`, `tb_large_corners`, `tb_large_full_region`, `tb_large_full_halo`, `tb_large_occupancy` |
+| vertex finder | `tb_no_tracks`, `tb_ties`, `tb_occupancy` | `tb_large_occupancy`, `tb_large_output_full` |
+| track-calorimeter and muon/EM linking | `tb_ties`, `tb_edges`, `tb_load_hadronic` | `tb_large_clamp_chain`, `tb_large_corners`, `tb_large_edges` |
+| pile-up weighting | `tb_alpha`, `tb_no_tracks`, `tb_occupancy` | `tb_large_smoke`, `tb_large_occupancy`, `tb_large_output_full` |
+| region sort and candidate buffers | `tb_largest_last`, `tb_ties`, `tb_mem_banks`, `tb_mem_middle`, `tb_mem_below_null` | `tb_large_output_full`, `tb_large_mem_unplaced` |
+| global sort | `tb_ties`, `tb_largest_last`, `tb_mem_middle`, `tb_mem_below_null` | `tb_large_output_full`, `tb_large_mem_unplaced` |
+| output framer and output buffers | `tb_offsets`, `tb_mem_single`, `tb_mem_double` | `tb_large_output_full` |
+| error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced` |
+| register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
+
+The targets are those of the requirements. The figures are the latest given further down and in
+the documents, and each row will take the figure of the final tree.
+
+| target | required | measured | measured by |
+|---|---|---|---|
+| latency | identical on every event, L + 8 <= 600 | 400 clocks on every event, both builds | `make test` (dv/tb) |
+| realignment after a link recovers | within one orbit (594 slots) | 5 slots with `QUAL_COUNT` 4, 256 with 255 | `make test TEST_FILTER='tb_re*'` |
+| pile-up weight, model | within 1/256 (0.0039) of double precision | worst 0.00241 | `make weights` |
+| pile-up term, model | within 3 x 10^-4 of P2 / d | worst 2.74 x 10^-4 | `make weights` |
+| pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00222 | `make test TEST_FILTER='pu_*'` |
+| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
+| core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps | `make synth-parts` with the large-build list and parameters |
+| pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
+| tests | all pass | 254 passed, 0 failed | `make coverage` |
+| line and branch coverage | 90 % each, every test plan cover point hit | 100 % of 2,555 lines and 754 branches, 55 of 55 points | `make coverage` |
+| formal proofs | all pass | 8 of 8 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal, 1 waived | `make mutants` |
+| gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
+| build of the large testbench | 15 minutes | 1,052 s, missed | `.ci/run` |
+| CI time | half an hour | 34 min 1 s, missed | `.ci/run` |
+
+Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
+meet setup. The small build was synthesized hierarchically and timed flat
+(`make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, 1,592,058 cells). The large build was
+synthesized in four parts, the region engine, the regionizer, the vertex finder and the top around
+them, and the joined netlist was timed flat in OpenSTA (`make synth-parts`, 4,536,677 cells). The
+block was laid out unit by unit (`make pnr PNR_TOP=<module>`). A unit above about 50,000 cells was
+laid out through its children and a reduced-size run of its own, such as the ingress with 2 of 16
+links, the regionizer with 1 of 9 regions and the vertex finder with 8 of 128 bins. Every layout
+that finished passes routing, DRC, and setup and hold at both corners. On the synthesized
+small-build top the reset check from X passes, and so do the replays of `tb_gate_smoke` (seeds 1
+and 2) and `tb_ties` with flops and macro words started at random values (`make gate`).
+
+The following is not done in this release:
+
+- layouts of the region engine, the link stage, the pile-up weighting, the error controller, the
+  register block and the track and hadronic region slots, and of the block as a whole (known
+  issues, section Units not laid out),
+- the area of the pile-up pair lane, the build time of the large testbench and the CI time
+  (known issues, section Missed targets),
+- the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
+  gate-level run of the large build and a single hierarchical synthesis of the large top (known
+  issues, section Known weaknesses).
+
 Every figure below names the target that measured it.
 
 | quantity | target | measured | measured by |
