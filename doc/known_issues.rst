@@ -8,8 +8,10 @@ Failing tests
 No test of ``make test`` fails. A test that fails is listed here and in
 ``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
 failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
-failure of ``make formal``, and the gate-level replay of the synthesized top fails when its flops
-start from X (both under Known weaknesses).
+failure of ``make formal``, the mutant M28 survives its test and is waived in ``make mutants``,
+and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when
+their flops start from X (all under Known weaknesses). Layouts that stopped or did not finish are
+listed under Units not laid out.
 
 Missed targets
 ==============
@@ -19,7 +21,12 @@ Missed targets
   of the lane removed, the 13 x 14 product ``R x V`` took about a third of the cells, and the
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
-  target needs a lane without a general multiplier.
+  target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
+  has 3,136 cells, hold buffers included.
+* ``make formal`` misses its target that every proof passes, for the long proof
+  ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
+  six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
+  FORMAL_FILTER=bpf_merge_node_queue4``). The default run proves the merge node with queues of 2.
 * The build of the large top-level testbench took 1,052 s in the last CI run, over its aim of
   15 minutes, with a layout running beside it (``.ci/run``). The run before took 820 s with two
   layouts beside it, so the figure depends on the load of the machine.
@@ -29,8 +36,9 @@ Missed targets
 Features and sign-off steps not built yet
 =========================================
 
-No sign-off step is left unbuilt. The layouts that are still missing are listed under Units not
-laid out.
+No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
+are listed under Units not laid out. The gate-level check has run on the small build only, and the
+large top was synthesized in parts rather than in one run (both under Known weaknesses).
 
 Known weaknesses
 ================
