@@ -46,7 +46,10 @@ Known weaknesses
 * The interface specification gives no frequency for ``pclk_i``. ``tb_commit_after_reset``,
   ``tb_commit_window_sweep`` and ``tb_apb_reset_window`` run at 9.77 ns (the commit tests at five
   phases) and, as the tests ending in ``_fast_apb`` and ``_slow_apb``, at 1.37 ns and 100 ns, one
-  period below the core clock period and one well above the default. No other period was run.
+  period below the core clock period and one well above the default. No other period was run at
+  the top level. The register block's unit tests run at ``pclk_i`` periods from 1.37 ns to
+  23.9 ns. The constraints assume 100 MHz, which sets the bound of the core read data path, and
+  must follow the real APB clock.
 * At a 100 ns ``pclk_i`` the commit tests never reach the part of the window in which the APB side
   still sees the core in reset. A write issued after ``rst_ni`` rises is set up on the second
   ``pclk_i`` edge at the earliest, and every write inside the window was then taken as normal.
@@ -73,7 +76,10 @@ Known weaknesses
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
   error, because either counts it once.
 * The large-build tests at the top level run at three seeds each in ``make test``. Seeds 101 to
-  115 were run by hand as well and passed, but only two of those runs are tests.
+  115 were run by hand as well and passed, but only two of those runs are tests. The directed
+  events of ``tb_large_corners``, ``tb_large_full_halo`` and ``tb_large_clamp_chain`` are the same
+  at every seed. Small-build tests were also run by hand at seeds 1001 to 1020 (Verification,
+  section Seeds), and 18 of those runs are tests.
 * A resynchronization performed on the clock where an old-phase slot is due is tested with a late
   bc0 only, on the small build. ``tb_bc0_shift_on_slot``, ``tb_bc0_shift_before_slot`` and
   ``tb_bc0_shift_after_slot`` put the late bc0 on that clock and one clock either side, at frame
@@ -91,6 +97,17 @@ Known weaknesses
   out, and passes.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
+* No large-build test at the top level is aimed at bc0 errors, ``CTRL.RESYNC``, a late bc0 or
+  errors in the event and output buffers. These run on the small build, and the large build's
+  timebase is tested alone by ``timebase_large``. The large build's memory test at the top level,
+  ``tb_large_mem_unplaced``, flips candidate buffer words only. The recovery figures are measured
+  on the small build, and ``tb_large_link_faults`` checks only that a link is delivered again
+  ``QUAL_COUNT`` slots after it comes back up.
+* The candidate buffer holds an event's ranks from the sorter's last write by ``W + 255``, but the
+  tests flip its words only from ``W + 277`` to ``W + 284``, the flip window of the
+  microarchitecture (Design review, T5). Flips between ``W + 256`` and ``W + 276`` are not tested.
+* The protected RAM cases T1 and T2 of the design review have no directed test. The random tests
+  ``common_ecc_ram_d8_l2`` and ``common_ecc_ram_d8_l3`` reach them and fail if they do not.
 * A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
   so the orbit number is incremented at both orbit starts and runs one above the upstream count.
   Every frame then has an ID error and no link qualifies until the next ``ocr_i``. This follows
@@ -113,6 +130,9 @@ Known weaknesses
   compares. The whole small-build top was synthesized again on the current RTL with the
   uncertainty (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) and meets setup with
   +404.9 ps.
+* The reset nets are not buffered before placement, so the syntheses time data pins only and
+  leave reset recovery and removal to placement. Neither whole top has been placed, so the reset
+  timing of the block as a whole is not checked.
 * The large build's whole top was synthesized in four parts (the region engine, the regionizer,
   the vertex finder and the top around them) and not in one hierarchical run, which was estimated
   at four to five hours alone on the machine. The joined netlist was timed flat, so every path
@@ -153,31 +173,49 @@ Known weaknesses
   with the guard shortened to 24 clocks. The same cover at 640 clocks (``bpf_cfg_ctrl_cover_640``)
   passes in 274 s and is left out of the default run to keep CI short. The global sorter as a
   whole and separate resets of the two clock domains are not proved.
+* The merge node is not proved with output credits and back pressure or with a stream that arrives
+  while the window is open, and the merge queue not with a ``LIMIT`` stream or pops of an empty
+  queue. The commit copy is not proved with the APB side on its own clock or with a new commit
+  sooner than 8 clocks after a withdrawn one, and its control pulses and the clearing of the reset
+  notice are not checked. The payload order, the store selection and the full capacity of 32 of the
+  region slots are not proved either (Verification, section Not proved). The proofs of the pulse
+  synchronizer and the read bridge do not model metastability, and the units' own assertions are
+  not part of any proof, because the units are read with ``SYNTHESIS`` defined.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
-  and ``bpf_region_member.sv`` were therefore written with a result variable, and their arms
-  are now counted.
+  and ``bpf_region_member.sv`` and the slot map of ``bpf_region_engine.sv`` were therefore
+  written with a result variable, and their arms are now counted. An arm of this kind written
+  later would read as missed.
 * ``make coverage`` records only the user cover points of the large top-level testbench, because
   line coverage would more than double its compile time. Its lines and branches come from the
   small top-level build and the unit tests alone. A line that only the large top-level tests
-  reach would therefore show as missed. In the last full run these were the eta rows of
-  ``bpf_region_member.sv`` alone, which ``region_member_large`` now covers.
+  reach would therefore show as missed. In the full run of 195 tests before the region membership
+  had tests of its own, these were the eta rows of ``bpf_region_member.sv`` alone, which
+  ``region_member_large`` now covers. The regionizer unit tests are built without coverage, so
+  the regionizer's lines and branches count from ``tb_small`` and the membership tests alone.
 
-* The gate-level replay of the synthesized small-build top passes only when its flops and
-  macro words start at random values (``make gate NETLIST=<1_2_yosys.v of make synth
+* The gate-level replay of the synthesized small-build top passes only when its flops and macro
+  words start at random values (``make gate NETLIST=<1_2_yosys.v of make synth
   SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1> GATE_EXPAND=table GATE_START=random``). Started from X,
-  ``tb_gate_smoke`` fails 1,890 words from clock 661. The cause is X pessimism of the cell
-  models, not a design fault. The running sums of the vertex histogram have no reset, and the
-  RTL clears them on the first row of an event. Synthesis folds that clear into the adder, so a
-  bit's next value on the clearing clock is written as ``~q & q``, which is 0 in silicon and X in
-  simulation. The X then reaches the vertex word, the pile-up weighting, and through the
+  ``tb_gate_smoke`` reports 1,890 failures from clock 661, and ``tb_ties`` reported 9,475
+  failures from clock 808 in an earlier run with ``GATE_EXPAND=1``, which has not been repeated
+  since the flop output buffers were dropped from the netlist copy. The cause is X pessimism of
+  the cell models, not a design fault. The running sums of the vertex histogram have no reset, and
+  the RTL clears them on the first row of an event. Synthesis folds that clear into the adder, so
+  a bit's next value on the clearing clock is written as ``~q & q``, which is 0 in silicon and X
+  in simulation. The X then reaches the vertex word, the pile-up weighting, and through the
   scrubber's write-back the output buffers' macro write enable. The reset check always starts
-  from X and passes. The link stage's output into the pile-up weighting of region 0 also
-  carries 34 to 49 X bits of 3,624 on most events from the second on in the replay from X. That
-  is probably the same kind of pessimism, but its source has not been traced.
+  from X and passes. The link stage's output into the pile-up weighting of region 0 also carries
+  34 to 49 X bits of 3,624 on most events from the second on in the replay from X. That is
+  probably the same kind of pessimism, but its source has not been traced. The table primitives
+  were compared with the one-assignment form of the cells only on a copy of the netlist without
+  the link stages and pile-up weighting.
+* The gate-level check has run only on the synthesized small-build top, before placement. The
+  large build's joined netlist of ``make synth-parts`` has not been simulated at gate level.
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for
-  it. Reads are checked against the model.
+  it. Reads are checked against the model, with bit 0 of ``STATUS`` masked, and a counter read
+  may return any value between the model's values at its setup and at its completion.
 * After a core reset the scrubbers leave every word alone until it is written again, so a
   single-bit error in a word written before the reset is neither repaired nor counted until then.
   A second flip in that time makes it a double-bit error. The counting rule of the
@@ -195,8 +233,9 @@ section of the microarchitecture). The units below have no passing layout. Every
 large for a whole run now has reduced-size parameters, and the table gives the reduced run we
 plan for it, with its cell count after ``make synth``. Those marked "time" were not reached in the
 time given to the layouts. Layouts of 20,000 to 30,000 cells needed 6 to 10.6 GB in detailed
-routing, so only two run side by side on the machine. The region engine's count is an estimate
-from its parts, not a ``make synth`` result.
+routing, and the reduced regionizer of 34,672 cells up to 12.7 GB, so only two run side by side on
+the machine. The region engine's count is an estimate from its parts, not a ``make synth``
+result.
 
 ========================== ====== ======================================================= ======= =============================
 unit                       build  reduced run (``PNR_PARAMS``)                            cells   reason
@@ -231,6 +270,12 @@ deep instead of 16, and leaves out the tree's four levels and the eight-stage le
 The region sorter over 32 inputs has shorter selection and count paths than over 68. The
 candidate buffer with 16 ranks has a read selection one level shallower than with 32.
 
+Only the reduced link stage and region engine are simulated, by unit builds at their layout
+sizes. The other reduced runs are not simulated, and ``make equiv`` shows only that their
+parameters leave the product unchanged at the defaults, with the registers of both sides started
+equal. The reduced regionizer meets hold at BC
+with +16.7 ps, below the 30 ps that hold repair aims for.
+
 The whole candidate buffer (``make pnr PNR_TOP=bpf_cand_buffer``, 28,001 cells after the
 synthesis step, its two banks of 32 words built from flops) was stopped at 70 % of the first
 pass of detailed routing to keep memory for other runs. Its reduced run with 16 ranks passes.
@@ -246,9 +291,9 @@ holds a scrub read off a write of its word and a write-back off a live read of i
 event buffer, the output buffer and the framer were laid out again with it and pass.
 
 The reduced vertex histogram has 23,723 cells after layout, more than we expected, because the
-nine lanes' bin-mate match and partial sums stay whole at any bin count. It and the reduced global
-sorter were each killed for lack of memory in detailed routing once and then resumed after
-global routing, which is why the README gives their results as resumed.
+nine lanes' bin-mate match and partial sums stay whole at any bin count. It, the reduced global
+sorter and the reduced region sorter were each killed once for lack of memory after global
+routing and then resumed from there, which is why the README gives their results as resumed.
 
 The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its
@@ -271,7 +316,9 @@ and the bounds have not been checked on extracted wires.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
-``bpf_ingress`` in the known weaknesses above, are not timed by any layout so far.
+``bpf_ingress`` in the known weaknesses above, are not timed by any layout so far. The port delays
+are measured from the clock pin of one of the unit's own flops, so the skew between that flop and
+the flop at a port enters every port slack, in either direction.
 
 The fast-corner libraries of the ASAP7 platform carry some arcs of the XOR, XNOR and half-adder
 cells that the slow-corner ones lack (OpenSTA warning STA-1111 at every load), so the timing
