@@ -139,8 +139,11 @@ every core copy and every halo copy of the row its rank within the row, and the 
 ``nc`` and ``nh`` turn the ranks into slots, including the evictions of the interface rules.
 The copies are written into the region store bank of the event's sequence parity, at most one
 write per slot per clock. The store is flops, ping-pong, and the complete bank is presented as a
-``bpf_region_store_t`` per region from ``W + 76`` for 66 clocks. Per region the truncation and
-halo drop counts and the overflow bit go to the error controller as ``bpf_region_report_t``.
+``bpf_region_store_t`` per region from ``W + 76`` for 66 clocks. The first row of an event clears
+the valid bit of every slot that it does not write. The rest of a slot is loaded only when the
+slot is written, because a slot whose valid bit is clear is presented as zero. Per region the
+truncation and halo drop counts and the overflow bit go to the error controller as
+``bpf_region_report_t``.
 
 Vertex finder (``bpf_vertex_finder``)
 -------------------------------------

@@ -2,8 +2,8 @@
 // Prefix counts over the kind's lanes rank every core and halo copy of a row, and the running
 // counts nc and nh turn the ranks into slots: core copies fill up from slot 0, halo copies fill
 // down from the top, and a core copy that finds the store full takes the newest halo slot. We write
-// into the bank of the event's parity, and the first row of an event also clears every slot it
-// does not write, which costs no extra clock.
+// into the bank of the event's parity, and the first row of an event also clears the valid bit of
+// every slot it does not write, which costs no extra clock.
 
 `include "bpf_assert.svh"
 
@@ -170,7 +170,8 @@ module bpf_region_slots
       end
     end
 
-    // Valid bits carry a reset, the rest of a slot does not need one
+    // Only the valid bits are reset and cleared. A body is loaded on a write alone and is never
+    // shown while its valid bit is clear.
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       logic             write;
       logic             clear;
@@ -193,8 +194,6 @@ module bpf_region_slots
       always_ff @(posedge clk_i) begin
         if (write) begin
           body_q <= {core_hit, payload};
-        end else if (clear) begin
-          body_q <= '0;
         end
       end
     end
