@@ -206,8 +206,20 @@ Known weaknesses
   in simulation. The X then reaches the vertex word, the pile-up weighting, and through the
   scrubber's write-back the output buffers' macro write enable. The reset check always starts
   from X and passes. The link stage's output into the pile-up weighting of region 0 also carries
-  34 to 49 X bits of 3,624 on most events from the second on in the replay from X. That is
-  probably the same kind of pessimism, but its source has not been traced. The table primitives
+  34 to 49 X bits of 3,624 on most events from the second on in the replay from X. This is the
+  same kind of pessimism, in the link stage's charged sums (``sum_q`` of ``bpf_link_stage``, one
+  per hadronic cluster). They have no reset, and the first pair of track pTs of an event replaces
+  them (``pair_first_q ? '0 : sum_q``). For a few bits synthesis writes the next value on that
+  clock as a cell whose inputs are ``q`` and ``~q``, each ORed with terms that are 0 there, for
+  example an ``OA211x2`` as ``(q | 0) & (~q | 0)``. Such a bit never leaves X, and through the
+  residual and its threshold neither do the neutral flag, pT and charged share of that cluster
+  whenever it is valid. That gives 34 X bits plus the set bits of its eta and phi. We found this
+  on the link stage synthesized alone (``make synth SYNTH_TOP=bpf_link_stage
+  SYNTH_HIERARCHICAL=1``) and run from X in Icarus with known stores and configuration. Bit 15
+  of the sums of clusters 2 and 20 and bit 17 of cluster 17 stayed X, and ``dv/gate/x_cone.py``
+  found each of them 0 for either value of the flop, merged in an ``OA211x2``, an ``AOI21x1`` and
+  an ``OA22x2``. No flop of the link stage is read by the RTL before a reset or a write has set
+  it. The table primitives
   were compared with the one-assignment form of the cells only on a copy of the netlist without
   the link stages and pile-up weighting.
 * The gate-level check has run only on the synthesized small-build top, before placement. The
