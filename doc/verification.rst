@@ -1492,8 +1492,9 @@ buffers and the global sorter into the output buffers. There the scrubber decode
 its write-back makes the macro write enable X on clocks without a live write. In silicon and with
 random start values these bits are cleared as the RTL intends, so this is a limit of X simulation
 and not a design fault. The link stages' outputs also carry X bits on most events from the second
-on (between 34 and 49 of 3,624 in the first region engine), whose source has not been traced. The
-replay therefore runs with ``GATE_START=random``, and check 1 stays from X.
+on (between 34 and 49 of 3,624 in the first region engine). They come from the same kind of clear,
+of the link stage's charged sums on the first pair of an event (Known issues, section Known
+weaknesses). The replay therefore runs with ``GATE_START=random``, and check 1 stays from X.
 
 Before the synthesized netlist existed, both checks ran on the word-level netlist of ``make
 gate-word-netlist`` (Yosys after ``proc`` and ``flatten``, the macros as instances), which has the
