@@ -215,11 +215,14 @@ Known weaknesses
   residual and its threshold neither do the neutral flag, pT and charged share of that cluster
   whenever it is valid. That gives 34 X bits plus the set bits of its eta and phi. We found this
   on the link stage synthesized alone (``make synth SYNTH_TOP=bpf_link_stage
-  SYNTH_HIERARCHICAL=1``) and run from X in Icarus with known stores and configuration. Bit 15
-  of the sums of clusters 2 and 20 and bit 17 of cluster 17 stayed X, and ``dv/gate/x_cone.py``
-  found each of them 0 for either value of the flop, merged in an ``OA211x2``, an ``AOI21x1`` and
-  an ``OA22x2``. No flop of the link stage is read by the RTL before a reset or a write has set
-  it. The table primitives
+  SYNTH_HIERARCHICAL=1``), run from X in Icarus by a short bench outside the tree that gave it
+  random but known stores and configuration. Bit 15 of the sums of clusters 2 and 20 and bit 17
+  of cluster 17 stayed X on every event, and ``dv/gate/x_cone.py`` found each of them 0 for either
+  value of the flop, merged in an ``OA211x2``, an ``AOI21x1`` and an ``OA22x2``. The trace has not
+  been repeated on the whole-top netlist, where each link stage is mapped again, so the bits and
+  cells of region 0 there may differ. In the RTL no flop of the link stage passes an unset value
+  into a result. Those read before their first write (the selected track pTs, the pair sums and
+  the best match of a linker lane that has none) are masked by a valid bit. The table primitives
   were compared with the one-assignment form of the cells only on a copy of the netlist without
   the link stages and pile-up weighting.
 * The gate-level check has run only on the synthesized small-build top, before placement. The
