@@ -195,36 +195,35 @@ Known weaknesses
   the regionizer's lines and branches count from ``tb_small`` and the membership tests alone.
 
 * The gate-level replay of the synthesized small-build top passes only when its flops and macro
-  words start at random values (``make gate NETLIST=<1_2_yosys.v of make synth
-  SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1> GATE_EXPAND=table GATE_START=random``). Started from X,
-  ``tb_gate_smoke`` reports 1,890 failures from clock 661, and ``tb_ties`` reported 9,475
-  failures from clock 808 in an earlier run with ``GATE_EXPAND=1``, which has not been repeated
-  since the flop output buffers were dropped from the netlist copy. The cause is X pessimism of
-  the cell models, not a design fault. The running sums of the vertex histogram have no reset, and
-  the RTL clears them on the first row of an event. Synthesis folds that clear into the adder, so
-  a bit's next value on the clearing clock is written as ``~q & q``, which is 0 in silicon and X
-  in simulation. The X then reaches the vertex word, the pile-up weighting, and through the
-  scrubber's write-back the output buffers' macro write enable. The reset check always starts
-  from X and passes. The link stage's output into the pile-up weighting of region 0 also carries
-  34 to 49 X bits of 3,624 on most events from the second on in the replay from X. This is the
-  same kind of pessimism, in the link stage's charged sums (``sum_q`` of ``bpf_link_stage``, one
-  per hadronic cluster). They have no reset, and the first pair of track pTs of an event replaces
-  them (``pair_first_q ? '0 : sum_q``). For a few bits synthesis writes the next value on that
-  clock as a cell whose inputs are ``q`` and ``~q``, each ORed with terms that are 0 there, for
-  example an ``OA211x2`` as ``(q | 0) & (~q | 0)``. Such a bit never leaves X, and through the
-  residual and its threshold neither do the neutral flag, pT and charged share of that cluster
-  whenever it is valid. That gives 34 X bits plus the set bits of its eta and phi. We found this
-  on the link stage synthesized alone (``make synth SYNTH_TOP=bpf_link_stage
-  SYNTH_HIERARCHICAL=1``), run from X in Icarus by a short bench outside the tree that gave it
-  random but known stores and configuration. Bit 15 of the sums of clusters 2 and 20 and bit 17
-  of cluster 17 stayed X on every event, and ``dv/gate/x_cone.py`` found each of them 0 for either
-  value of the flop, merged in an ``OA211x2``, an ``AOI21x1`` and an ``OA22x2``. The trace has not
-  been repeated on the whole-top netlist, where each link stage is mapped again, so the bits and
-  cells of region 0 there may differ. In the RTL no flop of the link stage passes an unset value
-  into a result. Those read before their first write (the selected track pTs, the pair sums and
-  the best match of a linker lane that has none) are masked by a valid bit. The table primitives
-  were compared with the one-assignment form of the cells only on a copy of the netlist without
-  the link stages and pile-up weighting.
+  words start at random values (``make gate NETLIST=<1_2_yosys.v of make synth SYNTH_TOP=bpf_top
+  SYNTH_HIERARCHICAL=1> GATE_EXPAND=table GATE_START=random``). Started from X, ``tb_gate_smoke``
+  reports 1,890 failures from clock 661, and ``tb_ties`` reported 9,475 failures from clock 808 in
+  an earlier run with ``GATE_EXPAND=1``, which has not been repeated since the flop output buffers
+  were dropped from the netlist copy. The cause is X pessimism of the cell models, not a design
+  fault. The running sums of the vertex histogram have no reset, and the RTL clears them on the
+  first row of an event. Synthesis folds that clear into the adder, so a bit's next value on the
+  clearing clock is written as ``~q & q``, which is 0 in silicon and X in simulation. The X then
+  reaches the vertex word, the pile-up weighting, and through the scrubber's write-back the output
+  buffers' macro write enable. The reset check always starts from X and passes. The link stage's
+  output into the pile-up weighting of region 0 also carries 34 to 49 X bits of 3,624 on most events
+  from the second on in the replay from X. This is the same kind of pessimism, in the link stage's
+  charged sums (``sum_q`` of ``bpf_link_stage``, one per hadronic cluster). They have no reset, and
+  the first pair of track pTs of an event replaces them (``pair_first_q ? '0 : sum_q``). For a few
+  bits synthesis writes the next value on that clock as a cell whose inputs are ``q`` and ``~q``,
+  each ORed with terms that are 0 there, for example an ``OA211x2`` as ``(q | 0) & (~q | 0)``. Such
+  a bit never leaves X. Through the residual and its threshold it makes the neutral flag of its
+  cluster X whenever it is valid, and with it every bit of the neutral and of the charged share that
+  differs between a neutral and none. We found this on the link stage synthesized alone (``make
+  synth SYNTH_TOP=bpf_link_stage SYNTH_HIERARCHICAL=1``), run from X in Icarus by a short bench
+  outside the tree that gave it random but known stores and configuration. Bit 15 of the sums of
+  clusters 2 and 20 and bit 17 of cluster 17 stayed X on every event, and ``dv/gate/x_cone.py``
+  found each of them 0 for either value of the flop, merged in an ``OA211x2``, an ``AOI21x1`` and an
+  ``OA22x2``. The trace has not been repeated on the whole-top netlist, where each link stage is
+  mapped again, so the bits and cells of region 0 there may differ. In the RTL no flop of the link
+  stage passes an unset value into a result. Those read before their first write (the selected track
+  pTs, the pair sums and the best match of a linker lane that has none) are masked by a valid bit.
+  The table primitives were compared with the one-assignment form of the cells only on a copy of the
+  netlist without the link stages and pile-up weighting.
 * The gate-level check has run only on the synthesized small-build top, before placement. The
   large build's joined netlist of ``make synth-parts`` has not been simulated at gate level.
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
