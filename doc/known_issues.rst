@@ -225,7 +225,11 @@ Known weaknesses
   The table primitives were compared with the one-assignment form of the cells only on a copy of the
   netlist without the link stages and pile-up weighting.
 * The gate-level check has run only on the synthesized small-build top, before placement. The
-  large build's joined netlist of ``make synth-parts`` has not been simulated at gate level.
+  large build's joined netlist of ``make synth-parts`` has not been simulated at gate level. The
+  small-build netlist of the gate-level results predates the change that loads a region slot's
+  body only on a write. A synthesis of the top with that change was killed for memory after
+  5 min and its rerun did not get the memory lock of the machine, so neither the synthesis
+  figures nor the gate-level results have been measured on it.
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for
   it. Reads are checked against the model, with bit 0 of ``STATUS`` masked, and a counter read
