@@ -928,9 +928,9 @@ which keeps its id from being used again. ``scripts/mutants.py draw`` then appen
 the table holds 30, drawing as many control rows and data rows as the table lacks. Rows are
 never replaced or redrawn. Every unit's own tests pass, so all 30 rows run in CI.
 
-Two rows name a test other than the unit test they were drawn with. M19 only changes the link
-index of the second EM link, which exists in the large build alone, so it runs against
-``regionizer_large``. M08 ran against ``ingress_small_cut_frame``, which sends a frame one word
+One row of the table names a test other than the unit test it was drawn with. M19 only changes
+the link index of the second EM link, which exists in the large build alone, so it runs against
+``regionizer_large``. M08 did the same with ``ingress_small_cut_frame``, which sends a frame one word
 short as the only frame of its buffer slot and expects the scrubber to correct a flip in its last
 row within 128 slots. The test stays, but M08 has left the table because its line went with the
 event buffer's own scrubber when the buffers moved to the protected RAM. Its replacement, M31,
@@ -969,9 +969,8 @@ and only roughly comparable, and the CPU times are the better measure. The CPU t
 builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in every run except
 M01, which its proof, since retired with the row, moved from waived to equivalent. Before these
 changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
-table, with M32 and M33 in place of M01 and M14, was last run in the CI run of Measured figures
-(Coverage), where ``make mutants`` took 409 s and gave 28 rows killed, M31 equivalent and M28
-waived, with none surviving.
+table, with M32 and M33 in place of M01 and M14, runs in every CI run, and the README (section
+Measured results) gives the time and the classes of the last one.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
