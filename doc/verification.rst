@@ -1196,16 +1196,16 @@ of every build count for the pass or fail of the target.
 Measured figures
 ----------------
 
-The last whole run of ``make coverage`` was part of a CI run of ``.ci/run`` on a clean clone
-(34 min 1 s, with one layout beside it). It ran all 254 tests of ``make test``, and every one
-passed. With ``tb_large`` recording its cover points alone, the large and small regionizer builds
-plain and four exclusions, it hit every RTL line (2,555) and every branch (754) and all 55 cover
-points. ``cp_output_full`` was hit 156 times, all in the large build. The run before it had 7
-lines and 7 arms missed, in the region engine's slot map and the link stage's unbuilt slots. The
-reduced-size unit builds ``link_stage_reduced`` and ``engine_reduced`` and the slot map written
-with a result variable now reach them (see the runs of those two folders below). With ``region_member_small`` alone the membership
-keeps the miss of earlier runs (41 of 51 lines, 4 of 12 branches), so its eta rows are recorded
-by ``region_member_large``.
+The last whole run of ``make coverage`` was part of a CI run of ``.ci/run`` on a clean clone.
+Its tests, lines, branches and cover points are given in the README (section Measured results).
+In that run ``tb_large`` recorded its cover points alone, the large and small regionizer builds
+ran plain and the four exclusions of ``dv/coverage`` applied. ``cp_output_full`` was hit 156
+times, all in the large build. The run before it had 7 lines and 7 arms missed, in the
+region engine's slot map and the link stage's unbuilt slots. The reduced-size unit builds
+``link_stage_reduced`` and ``engine_reduced`` and the slot map written with a result variable
+now reach them (see the runs of those two folders below). With ``region_member_small`` alone the
+membership keeps the miss of earlier runs (41 of 51 lines, 4 of 12 branches), so its eta rows
+are recorded by ``region_member_large``.
 
 The region membership tests (``region_member_small``, ``region_member_large`` and
 ``region_member_large_seed7``) drive one ``bpf_region_member`` lane. The lane gets every phi value
@@ -1312,17 +1312,19 @@ build                                        ``make test``    ``make coverage``
 The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
 for ``make test`` is the one given under Large build at the top level. In CI, ``make coverage``
 took 1,403 s in an earlier run on an otherwise idle machine, and its tests took 1,654 s in the
-last one, with two layouts beside it.
+run before the last, with two layouts beside it. The README (section Measured results) gives the
+time of the last CI run.
 
 The second table gives the build times of three runs. The filtered runs are ``make coverage``
 with ``TEST_FILTER`` set, at ``JOBS=4`` with a load average of about 18 on the 8 cores, made when
 the regionizer unit tests were first built without coverage. The earlier CI run is the
 clean-clone ``.ci/run`` of 33 min 6 s on an otherwise idle machine, in which ``tb_large`` was
-built plain and ``regionizer_small`` with coverage. The last CI run is the one of Measured
-figures, which did not record the unit builds.
+built plain and ``regionizer_small`` with coverage. The CI run with two layouts is the one
+before the run that the README reports (section Measured results), and it did not record the unit
+builds. The README gives the testbench builds of the last run.
 
 =============================== ===================== ===================== =====================
-build                           filtered runs         earlier CI run        last CI run
+build                           filtered runs         earlier CI run        CI run, two layouts
 =============================== ===================== ===================== =====================
 ``tb_large``, user coverage     939 s, CPU 1,197 s    788 s, CPU 1,340 s    820 s, CPU 1,154 s
 alone                                                 (plain)
