@@ -397,9 +397,10 @@ and the regionizer. Its build line has Verilator split the C++ into files of abo
 in 24 groups and compile the groups on four jobs, with the usual optimisation (``-Os``) on the
 fast path. Three such builds took 912 s to 984 s of CPU time (user and system) and 1,106 s to
 1,236 s of wall time, on the 8-core machine while other builds kept it loaded two to four times
-over (``make test``), and a fourth took 1,091 s of CPU time and 874 s of wall time. Each
-large-build test then runs in under a minute, the commit test in 38 s to 52 s and the others in
-5 s to 13 s.
+over (``make test``), and a fourth took 1,091 s of CPU time and 874 s of wall time. CI builds it
+with user coverage (Coverage), and the README (section Measured results) gives the time of that
+build in the last CI run against its aim of 15 minutes. Each large-build test then runs in under
+a minute, the commit test in 38 s to 52 s and the others in 5 s to 13 s.
 
 Full output events
 ------------------
@@ -467,8 +468,8 @@ tb_large_output_full      45, 139, 140  3 passed   7 s to 8 s
 The build took 874 s of wall time and 1,091 s of CPU time, with the machine loaded about twice
 over. The 25 runs at seeds 116 to 140 took 294 s of wall time and 207 s of CPU time together, and
 all 45 runs finished 142 s after the build at four jobs. ``tb_large_commit_traffic`` is the
-longest run at every seed. The added runs have not been timed inside ``.ci/run``, where they
-share the cores with the other tests.
+longest run at every seed. The last CI run of ``.ci/run`` contained all 45 runs, sharing the
+cores with the other tests, and the README (section Measured results) gives its times.
 
 Before these lines were added, every large-build test was also run by hand at seeds 101 to 105
 (75 runs), and the twelve tests other than the three directed ones at seeds 106 to 115 (120 runs),
