@@ -1077,8 +1077,11 @@ cp_link_<kind>_<state>      ``LINK_STATE`` shows a link of that kind (track, had
 
 The small-build tests reach every point but ``cp_output_full``, which needs the 128 output ranks
 of the large build and is reached by ``tb_large_output_full`` (Full output events). The other
-large-build tests reach fewer points, because the link, timebase and memory tests run on the
-small build only. Two tests exist only to reach points that the others leave out.
+large-build tests reach fewer points. Their link faults come from ``tb_large_link_faults`` and
+their memory errors from ``tb_large_mem_unplaced``, which flips candidate buffer words only. No
+large-build test is aimed at the timebase (bc0 errors, ``CTRL.RESYNC`` or a late bc0) or at
+errors in the event and output buffers. Two tests exist only to reach points that the others
+leave out.
 
 ==================== ==========================================================================
 test                 case and checks
