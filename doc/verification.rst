@@ -744,10 +744,11 @@ assertion with an implication without a message. The units are read with ``SYNTH
 so their own assertions are not part of the proofs. The first step of every proof is in reset,
 and reset can be asserted again at any later step.
 
-The proofs below were run with ``make formal``. In the last run the whole target took 53 s on
-two cores of a shared machine, and the slowest proofs were ``bpf_merge_node`` with 41 s and
+The proofs below were run with ``make formal``. In a run on two cores of a shared machine the
+whole target took 53 s, and the slowest proofs were ``bpf_merge_node`` with 41 s and
 ``bpf_cfg_ctrl`` with 27 s. Under heavier load ``bpf_merge_node`` has taken up to 198 s and
-``bpf_cfg_ctrl`` up to 51 s.
+``bpf_cfg_ctrl`` up to 51 s. The time of the target in the last CI run is given in the README
+(section Measured results).
 
 ====================== ================================================== ========================
 proof                  unit and size                                      method
@@ -1080,8 +1081,8 @@ of the large build and is reached by ``tb_large_output_full`` (Full output event
 large-build tests reach fewer points. Their link faults come from ``tb_large_link_faults`` and
 their memory errors from ``tb_large_mem_unplaced``, which flips candidate buffer words only. No
 large-build test is aimed at the timebase (bc0 errors, ``CTRL.RESYNC`` or a late bc0) or at
-errors in the event and output buffers. Two tests exist only to reach points that the others
-leave out.
+errors in the event and output buffers. Two small-build tests exist only to reach points that
+the others leave out.
 
 ==================== ==========================================================================
 test                 case and checks
