@@ -535,11 +535,13 @@ tb_bc0_shift_on_slot  The bc0 of the second orbit is late by the frame offset pl
                       slot 0 must not be skipped. Slot starts, slot indexes, crossing IDs and
                       the skipped and resync bits within three slots of the resynchronization
                       are checked against the schedule, and so are ``SKIPPED`` and
-                      ``RESYNCS``. Frame offset 23, and 0 and 65 with ``+frame_offset``.
+                      ``RESYNCS``. Frame offset 23, and 0 and 65 with ``+frame_offset`` in
+                      the tests ending in ``_f0`` and ``_f65``.
                       ``tb_bc0_shift_before_slot`` and ``tb_bc0_shift_after_slot`` move the
-                      bc0 one clock earlier and later. One clock later the old-phase slot
-                      starts one clock before the resynchronization, and new-phase slot 0 is
-                      skipped unless the frame offset is 65.
+                      bc0 one clock earlier and later, the earlier one at frame offsets 23
+                      and 0 only. One clock later the old-phase slot starts one clock before
+                      the resynchronization, and new-phase slot 0 is skipped unless the
+                      frame offset is 65.
 tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
                       region, 72 over links 2 and 3, and a track on every word of links 0
                       and 1. Every event must be bit-exact.
@@ -1383,7 +1385,7 @@ eight events over skewed links with ``QUAL_COUNT`` 1, writes a second commit dur
 stays pending until 640 clocks after the flip at the first bc0, checks that a shadow write is
 refused meanwhile and accepted afterwards, and reads the status registers, every counter of link
 0, the missing count of every link and every counter of the full region against the model. It
-runs 1,671 core clocks with 15 whole events, 2,020 output words and 38 reads, against 5,767
+runs 1,671 core clocks with 15 whole events, 2,020 output words and 38 reads, against 5,776
 clocks for ``tb_ties``, as the replay check of ``make gate`` counts them (its ``replay:`` line).
 Every top-level test ends two APB edges after its last read, so that the dump holds that read's
 completion. ``GATE_SIM=verilator`` runs the replay in Verilator instead of
