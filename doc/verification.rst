@@ -934,9 +934,9 @@ never replaced or redrawn. Every unit's own tests pass, so all 30 rows run in CI
 
 One row of the table names a test other than the unit test it was drawn with. M19 only changes
 the link index of the second EM link, which exists in the large build alone, so it runs against
-``regionizer_large``. M08 did the same with ``ingress_small_cut_frame``, which sends a frame one word
-short as the only frame of its buffer slot and expects the scrubber to correct a flip in its last
-row within 128 slots. The test stays, but M08 has left the table because its line went with the
+``regionizer_large``. M08 did the same with ``ingress_small_cut_frame``, which sends a frame one
+word short as the only frame of its buffer slot and expects the scrubber to correct a flip in its
+last row within 128 slots. The test stays, but M08 has left the table because its line went with the
 event buffer's own scrubber when the buffers moved to the protected RAM. Its replacement, M31,
 changes only the generate condition around an assertion of the vertex divider. It survives
 ``vertex_small`` and is proved equal to the design by ``dv/mutants/proofs/M31/divider.eqy``,
@@ -973,8 +973,8 @@ and only roughly comparable, and the CPU times are the better measure. The CPU t
 builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in every run except
 M01, which its proof, since retired with the row, moved from waived to equivalent. Before these
 changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
-table, with M32 and M33 in place of M01 and M14, runs in every CI run, and the README (section
-Measured results) gives the time and the classes of the last one.
+table, with M32 and M33 in place of M01 and M14, runs in every run of ``.ci/run``, and the README
+(section Measured results) gives the time and the classes of the last one.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
@@ -1318,17 +1318,17 @@ build                                        ``make test``    ``make coverage``
 
 The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
 for ``make test`` is the one given under Large build at the top level. In CI, ``make coverage``
-took 1,403 s in an earlier run on an otherwise idle machine, and its tests took 1,654 s in the
-run before the last, with two layouts beside it. The README (section Measured results) gives the
-time of the last CI run.
+took 1,403 s in an earlier run on an otherwise idle machine, and its tests took 1,654 s in a
+later run with two layouts beside it. The README (section Measured results) gives the time of the
+last CI run.
 
 The second table gives the build times of three runs. The filtered runs are ``make coverage``
 with ``TEST_FILTER`` set, at ``JOBS=4`` with a load average of about 18 on the 8 cores, made when
 the regionizer unit tests were first built without coverage. The earlier CI run is the
 clean-clone ``.ci/run`` of 33 min 6 s on an otherwise idle machine, in which ``tb_large`` was
-built plain and ``regionizer_small`` with coverage. The CI run with two layouts is the one
-before the run that the README reports (section Measured results), and it did not record the unit
-builds. The README gives the testbench builds of the last run.
+built plain and ``regionizer_small`` with coverage. The CI run with two layouts is a later
+run of ``.ci/run`` with two layouts running beside it, which did not record the unit builds.
+The README (section Measured results) gives the testbench builds of the last CI run.
 
 =============================== ===================== ===================== =====================
 build                           filtered runs         earlier CI run        CI run, two layouts
