@@ -1090,6 +1090,7 @@ module bpf_tb;
   `include "bpf_tb_soak.svh"
   `include "bpf_tb_large_full.svh"
   `include "bpf_tb_gate.svh"
+  `include "bpf_tb_probe.svh"
 
   always @(posedge pclk) cover_apb_step();
 

@@ -907,6 +907,7 @@ task automatic run_test();
         if (!found) spec_run_test(test_name, found);
         if (!found) cover_run_test(test_name, found);
         if (!found) full_run_test(test_name, found);
+        if (!found) probe_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end
