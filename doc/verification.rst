@@ -333,6 +333,29 @@ tb_apb_reset                 An APB reset in traffic with a read of ``ID`` held 
                              registers return to their reset values while the core keeps its bank,
                              and a second reset is followed by an access in its first cycle. Clean.
 tb_commit_after_reset_seed42 ``tb_commit_after_reset`` (Recovery and load tests) at seed 42.
+tb_counter_clear             A crc error on link 1, an id error on link 2, a lock loss on link 4
+                             and a full region come first, and the counters they touch must read
+                             the counts of the link rules (12 missing and one lock loss on link 4).
+                             ``CTRL.CLEAR`` is then written among empty events, at a slot phase
+                             away from the step of ``EVENTS``. Every counter must then read zero
+                             except ``EVENTS``, which must lie between the counts of events sent
+                             wholly and partly after the write. ``CTRL`` must read zero, and a
+                             later crc error on link 1 must count one.
+tb_offsets_commit            The run starts at frame offset 10. A commit of frame offset 20 and
+                             crossing offset 500 flips the epoch at the start of orbit 1, whose
+                             slots must keep the old offsets, because no resynchronization comes.
+                             A second commit, of offsets 40 and 1,000, is written together with
+                             ``RESYNC``, so the flip and the resynchronization fall on the bc0 of
+                             orbit 2, and its slots must use the new offsets. Word 0, slot,
+                             crossing and epoch of every event are worked out from the offsets of
+                             its orbit without the model, and each orbit must have all its events.
+tb_resync_masked_down        Link 4 is masked and sends nothing, link 5 is down up to slot 24 and
+                             link 3 has a CRC error in each of slots 0 to 7. The resynchronization
+                             of the first bc0 must set the resync bit of slots 0 to 11, while link
+                             3 hunts, and of no slot from 14 on, although link 4 never qualifies
+                             and link 5 is down until slot 24. ``LINK_STATE`` is read at slot 18
+                             and ``CORE_STATUS`` at slots 18 and 34. Link 4 must never be flagged,
+                             and link 5 must be delivered from slot 28 on.
 ============================ ======================================================================
 
 Large build at the top level
