@@ -81,6 +81,14 @@ Known weaknesses
   ``tb_bc0_late_past`` is 19,602 clocks (297 slots) late, so at frame offset 0 it also falls on
   an old-phase slot start. That test counts skips by its own rule, which already left the slot
   out, and passes.
+* Several rules of the interface specification are not checked by any top-level test. These
+  are a ``bc0_i`` or ``ocr_i`` pulse during a core reset, a header before ``N(k)`` (the PHY model
+  cannot start a frame early), ``link_up_i`` low for one clock inside a frame, a frame with both a
+  CRC and an ID error (verdict crc), ``QUAL_COUNT`` and ``ERR_LIMIT`` at 0, ones written to unused
+  register bits, a second commit completed before the flip of the first, an APB reset after a copy
+  has completed, and the clearing of ``ABORT_APB`` by the next commit. Counter saturation and a
+  clear on the clock of an increment cannot be reached from the ports in a test of normal length
+  and are left to the unit tests of the error controller.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * A bc0 that arrives 19,602 clocks or more after an orbit start that missed it is not a late bc0,
