@@ -358,6 +358,12 @@ tb_resync_masked_down        Link 4 is masked and sends nothing, link 5 is down 
                              and link 5 must be delivered from slot 28 on.
 ============================ ======================================================================
 
+The last three tests pass in ``make test`` with their names in ``TEST_FILTER``. Each was also run on
+a copy of the tree with one change to its test, and each then failed on its own checks. Without the
+``CTRL.CLEAR`` write every counter touched before it read nonzero, with orbit 1 expected at frame
+offset 20 none of its 594 events fitted the schedule, and with link 4 unmasked the resync bit stayed
+set and ``CORE_STATUS`` showed the resynchronization in progress at slots 18 and 34.
+
 Large build at the top level
 ============================
 
