@@ -103,6 +103,15 @@ Known weaknesses
   has completed, and the clearing of ``ABORT_APB`` by the next commit. Counter saturation and a
   clear on the clock of an increment cannot be reached from the ports in a test of normal length
   and are left to the unit tests of the error controller.
+* ``link_up_i`` low after a frame has completed and up to its verdict is not tested at the top
+  level. The verdict of slot ``k`` is taken 6 clocks after the start of slot ``k + 1``, so a drop
+  in the first 6 clocks of a slot comes before it. By the link state rules the link is then not
+  ``ACTIVE`` at that verdict, and its good frame is flagged missing and counts as the first of a
+  new qualification. A test that drops ``link_up_i`` early in a slot must expect the link to be
+  missing from the slot before. For a drop on the verdict clock itself the specification does not
+  settle the outcome. The link is ``DOWN`` on that clock, and the table of error bits goes by the
+  situation at the verdict, yet the payload is delivered when the link was ``ACTIVE`` before the
+  verdict. The model flags the link missing and delivers nothing.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * No large-build test at the top level is aimed at bc0 errors, ``CTRL.RESYNC``, a late bc0 or
