@@ -333,7 +333,36 @@ tb_apb_reset                 An APB reset in traffic with a read of ``ID`` held 
                              registers return to their reset values while the core keeps its bank,
                              and a second reset is followed by an access in its first cycle. Clean.
 tb_commit_after_reset_seed42 ``tb_commit_after_reset`` (Recovery and load tests) at seed 42.
+tb_counter_clear             A crc error on link 1, an id error on link 2, a lock loss on link 4
+                             and a full region come first, and the counters they touch must read
+                             the counts of the link rules (12 missing and one lock loss on link 4).
+                             ``CTRL.CLEAR`` is then written among empty events, at a slot phase
+                             away from the step of ``EVENTS``. Every counter must then read zero
+                             except ``EVENTS``, which must lie between the counts of events sent
+                             wholly and partly after the write. ``CTRL`` must read zero, and a
+                             later crc error on link 1 must count one.
+tb_offsets_commit            The run starts at frame offset 10. A commit of frame offset 20 and
+                             crossing offset 500 flips the epoch at the start of orbit 1, whose
+                             slots must keep the old offsets, because no resynchronization comes.
+                             A second commit, of offsets 40 and 1,000, is written together with
+                             ``RESYNC``, so the flip and the resynchronization fall on the bc0 of
+                             orbit 2, and its slots must use the new offsets. Word 0, slot,
+                             crossing and epoch of every event are worked out from the offsets of
+                             its orbit without the model, and each orbit must have all its events.
+tb_resync_masked_down        Link 4 is masked and sends nothing, link 5 is down up to slot 24 and
+                             link 3 has a CRC error in each of slots 0 to 7. The resynchronization
+                             of the first bc0 must set the resync bit of slots 0 to 11, while link
+                             3 hunts, and of no slot from 14 on, although link 4 never qualifies
+                             and link 5 is down until slot 24. ``LINK_STATE`` is read at slot 18
+                             and ``CORE_STATUS`` at slots 18 and 34. Link 4 must never be flagged,
+                             and link 5 must be delivered from slot 28 on.
 ============================ ======================================================================
+
+The last three tests pass in ``make test`` with their names in ``TEST_FILTER``. Each was also run on
+a copy of the tree with one change to its test, and each then failed on its own checks. Without the
+``CTRL.CLEAR`` write every counter touched before it read nonzero, with orbit 1 expected at frame
+offset 20 none of its 594 events fitted the schedule, and with link 4 unmasked the resync bit stayed
+set and ``CORE_STATUS`` showed the resynchronization in progress at slots 18 and 34.
 
 Large build at the top level
 ============================
@@ -397,9 +426,10 @@ and the regionizer. Its build line has Verilator split the C++ into files of abo
 in 24 groups and compile the groups on four jobs, with the usual optimisation (``-Os``) on the
 fast path. Three such builds took 912 s to 984 s of CPU time (user and system) and 1,106 s to
 1,236 s of wall time, on the 8-core machine while other builds kept it loaded two to four times
-over (``make test``), and a fourth took 1,091 s of CPU time and 874 s of wall time. Each
-large-build test then runs in under a minute, the commit test in 38 s to 52 s and the others in
-5 s to 13 s.
+over (``make test``), and a fourth took 1,091 s of CPU time and 874 s of wall time. CI builds it
+with user coverage (Coverage), and the README (section Measured results) gives the time of that
+build in the last CI run against its aim of 15 minutes. Each large-build test then runs in under
+a minute, the commit test in 38 s to 52 s and the others in 5 s to 13 s.
 
 Full output events
 ------------------
@@ -467,8 +497,8 @@ tb_large_output_full      45, 139, 140  3 passed   7 s to 8 s
 The build took 874 s of wall time and 1,091 s of CPU time, with the machine loaded about twice
 over. The 25 runs at seeds 116 to 140 took 294 s of wall time and 207 s of CPU time together, and
 all 45 runs finished 142 s after the build at four jobs. ``tb_large_commit_traffic`` is the
-longest run at every seed. The added runs have not been timed inside ``.ci/run``, where they
-share the cores with the other tests.
+longest run at every seed. The last CI run of ``.ci/run`` contained all 45 runs, sharing the
+cores with the other tests, and the README (section Measured results) gives its times.
 
 Before these lines were added, every large-build test was also run by hand at seeds 101 to 105
 (75 runs), and the twelve tests other than the three directed ones at seeds 106 to 115 (120 runs),
@@ -534,11 +564,13 @@ tb_bc0_shift_on_slot  The bc0 of the second orbit is late by the frame offset pl
                       slot 0 must not be skipped. Slot starts, slot indexes, crossing IDs and
                       the skipped and resync bits within three slots of the resynchronization
                       are checked against the schedule, and so are ``SKIPPED`` and
-                      ``RESYNCS``. Frame offset 23, and 0 and 65 with ``+frame_offset``.
+                      ``RESYNCS``. Frame offset 23, and 0 and 65 with ``+frame_offset`` in
+                      the tests ending in ``_f0`` and ``_f65``.
                       ``tb_bc0_shift_before_slot`` and ``tb_bc0_shift_after_slot`` move the
-                      bc0 one clock earlier and later. One clock later the old-phase slot
-                      starts one clock before the resynchronization, and new-phase slot 0 is
-                      skipped unless the frame offset is 65.
+                      bc0 one clock earlier and later, the earlier one at frame offsets 23
+                      and 0 only. One clock later the old-phase slot starts one clock before
+                      the resynchronization, and new-phase slot 0 is skipped unless the
+                      frame offset is 65.
 tb_load_hadronic      Three events in four carry 24 hadronic clusters in the core of every
                       region, 72 over links 2 and 3, and a track on every word of links 0
                       and 1. Every event must be bit-exact.
@@ -743,10 +775,11 @@ assertion with an implication without a message. The units are read with ``SYNTH
 so their own assertions are not part of the proofs. The first step of every proof is in reset,
 and reset can be asserted again at any later step.
 
-The proofs below were run with ``make formal``. In the last run the whole target took 53 s on
-two cores of a shared machine, and the slowest proofs were ``bpf_merge_node`` with 41 s and
+The proofs below were run with ``make formal``. In a run on two cores of a shared machine the
+whole target took 53 s, and the slowest proofs were ``bpf_merge_node`` with 41 s and
 ``bpf_cfg_ctrl`` with 27 s. Under heavier load ``bpf_merge_node`` has taken up to 198 s and
-``bpf_cfg_ctrl`` up to 51 s.
+``bpf_cfg_ctrl`` up to 51 s. The time of the target in the last CI run is given in the README
+(section Measured results).
 
 ====================== ================================================== ========================
 proof                  unit and size                                      method
@@ -928,11 +961,11 @@ which keeps its id from being used again. ``scripts/mutants.py draw`` then appen
 the table holds 30, drawing as many control rows and data rows as the table lacks. Rows are
 never replaced or redrawn. Every unit's own tests pass, so all 30 rows run in CI.
 
-Two rows name a test other than the unit test they were drawn with. M19 only changes the link
-index of the second EM link, which exists in the large build alone, so it runs against
-``regionizer_large``. M08 ran against ``ingress_small_cut_frame``, which sends a frame one word
-short as the only frame of its buffer slot and expects the scrubber to correct a flip in its last
-row within 128 slots. The test stays, but M08 has left the table because its line went with the
+One row of the table names a test other than the unit test it was drawn with. M19 only changes
+the link index of the second EM link, which exists in the large build alone, so it runs against
+``regionizer_large``. M08 did the same with ``ingress_small_cut_frame``, which sends a frame one
+word short as the only frame of its buffer slot and expects the scrubber to correct a flip in its
+last row within 128 slots. The test stays, but M08 has left the table because its line went with the
 event buffer's own scrubber when the buffers moved to the protected RAM. Its replacement, M31,
 changes only the generate condition around an assertion of the vertex divider. It survives
 ``vertex_small`` and is proved equal to the design by ``dv/mutants/proofs/M31/divider.eqy``,
@@ -969,9 +1002,8 @@ and only roughly comparable, and the CPU times are the better measure. The CPU t
 builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in every run except
 M01, which its proof, since retired with the row, moved from waived to equivalent. Before these
 changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
-table, with M32 and M33 in place of M01 and M14, was last run in the CI run of Measured figures
-(Coverage), where ``make mutants`` took 409 s and gave 28 rows killed, M31 equivalent and M28
-waived, with none surviving.
+table, with M32 and M33 in place of M01 and M14, runs in every run of ``.ci/run``, and the README
+(section Measured results) gives the time and the classes of the last one.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
@@ -1077,8 +1109,11 @@ cp_link_<kind>_<state>      ``LINK_STATE`` shows a link of that kind (track, had
 
 The small-build tests reach every point but ``cp_output_full``, which needs the 128 output ranks
 of the large build and is reached by ``tb_large_output_full`` (Full output events). The other
-large-build tests reach fewer points, because the link, timebase and memory tests run on the
-small build only. Two tests exist only to reach points that the others leave out.
+large-build tests reach fewer points. Their link faults come from ``tb_large_link_faults`` and
+their memory errors from ``tb_large_mem_unplaced``, which flips candidate buffer words only. No
+large-build test is aimed at the timebase (bc0 errors, ``CTRL.RESYNC`` or a late bc0) or at
+errors in the event and output buffers. Two small-build tests exist only to reach points that
+the others leave out.
 
 ==================== ==========================================================================
 test                 case and checks
@@ -1197,16 +1232,16 @@ of every build count for the pass or fail of the target.
 Measured figures
 ----------------
 
-The last whole run of ``make coverage`` was part of a CI run of ``.ci/run`` on a clean clone
-(34 min 1 s, with one layout beside it). It ran all 254 tests of ``make test``, and every one
-passed. With ``tb_large`` recording its cover points alone, the large and small regionizer builds
-plain and four exclusions, it hit every RTL line (2,555) and every branch (754) and all 55 cover
-points. ``cp_output_full`` was hit 156 times, all in the large build. The run before it had 7
-lines and 7 arms missed, in the region engine's slot map and the link stage's unbuilt slots. The
-reduced-size unit builds ``link_stage_reduced`` and ``engine_reduced`` and the slot map written
-with a result variable now reach them (see the runs of those two folders below). With ``region_member_small`` alone the membership
-keeps the miss of earlier runs (41 of 51 lines, 4 of 12 branches), so its eta rows are recorded
-by ``region_member_large``.
+The last whole run of ``make coverage`` was part of a CI run of ``.ci/run`` on a clean clone.
+Its tests, lines, branches and cover points are given in the README (section Measured results).
+In that run ``tb_large`` recorded its cover points alone, the large and small regionizer builds
+ran plain and the four exclusions of ``dv/coverage`` applied. ``cp_output_full`` was hit 156
+times, all in the large build. The run before it had 7 lines and 7 arms missed, in the
+region engine's slot map and the link stage's unbuilt slots. The reduced-size unit builds
+``link_stage_reduced`` and ``engine_reduced`` and the slot map written with a result variable
+now reach them (see the runs of those two folders below). With ``region_member_small`` alone the
+membership keeps the miss of earlier runs (41 of 51 lines, 4 of 12 branches), so its eta rows
+are recorded by ``region_member_large``.
 
 The region membership tests (``region_member_small``, ``region_member_large`` and
 ``region_member_large_seed7``) drive one ``bpf_region_member`` lane. The lane gets every phi value
@@ -1312,18 +1347,20 @@ build                                        ``make test``    ``make coverage``
 
 The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
 for ``make test`` is the one given under Large build at the top level. In CI, ``make coverage``
-took 1,403 s in an earlier run on an otherwise idle machine, and its tests took 1,654 s in the
-last one, with two layouts beside it.
+took 1,403 s in an earlier run on an otherwise idle machine, and its tests took 1,654 s in a
+later run with two layouts beside it. The README (section Measured results) gives the time of the
+last CI run.
 
 The second table gives the build times of three runs. The filtered runs are ``make coverage``
 with ``TEST_FILTER`` set, at ``JOBS=4`` with a load average of about 18 on the 8 cores, made when
 the regionizer unit tests were first built without coverage. The earlier CI run is the
 clean-clone ``.ci/run`` of 33 min 6 s on an otherwise idle machine, in which ``tb_large`` was
-built plain and ``regionizer_small`` with coverage. The last CI run is the one of Measured
-figures, which did not record the unit builds.
+built plain and ``regionizer_small`` with coverage. The CI run with two layouts is a later
+run of ``.ci/run`` with two layouts running beside it, which did not record the unit builds.
+The README (section Measured results) gives the testbench builds of the last CI run.
 
 =============================== ===================== ===================== =====================
-build                           filtered runs         earlier CI run        last CI run
+build                           filtered runs         earlier CI run        CI run, two layouts
 =============================== ===================== ===================== =====================
 ``tb_large``, user coverage     939 s, CPU 1,197 s    788 s, CPU 1,340 s    820 s, CPU 1,154 s
 alone                                                 (plain)
@@ -1377,7 +1414,7 @@ eight events over skewed links with ``QUAL_COUNT`` 1, writes a second commit dur
 stays pending until 640 clocks after the flip at the first bc0, checks that a shadow write is
 refused meanwhile and accepted afterwards, and reads the status registers, every counter of link
 0, the missing count of every link and every counter of the full region against the model. It
-runs 1,671 core clocks with 15 whole events, 2,020 output words and 38 reads, against 5,767
+runs 1,671 core clocks with 15 whole events, 2,020 output words and 38 reads, against 5,776
 clocks for ``tb_ties``, as the replay check of ``make gate`` counts them (its ``replay:`` line).
 Every top-level test ends two APB edges after its last read, so that the dump holds that read's
 completion. ``GATE_SIM=verilator`` runs the replay in Verilator instead of
