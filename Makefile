@@ -4,8 +4,10 @@
 # Its lines:
 #   build <build> <top module> <arguments...>
 #   test <test> <build> [plusargs...]
-# Build arguments are paths from the repository root: *.f file lists, *.sv sources and
-# *.c/*.cc/*.cpp DPI sources. Anything else goes to Verilator as it is (-GWIDTH=8, +define+NAME).
+# Build arguments are paths from the repository root: *.f file lists, *.sv sources,
+# *.c/*.cc/*.cpp DPI sources and *.mk makefiles, which Verilator's makefile reads after its own
+# (settings of single objects). Anything else goes to Verilator as it is (-GWIDTH=8,
+# +define+NAME).
 # A build compiles its C++ on two jobs unless its line gives -j N. The runner keeps the compile
 # jobs of running builds plus the running tests within JOBS, starts the builds with the most
 # jobs first, starts the tests of a build as soon as it is done, and prints the wall and CPU time

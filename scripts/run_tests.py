@@ -158,6 +158,8 @@ def build_one(key, build, out_dir, timeout, cores, kind):
     for arg in build["args"]:
         if arg.endswith(".f"):
             command += ["-f", arg]
+        elif arg.endswith(".mk"):
+            command += ["-MAKEFLAGS", f"-f{ROOT / arg}"]
         elif arg.endswith(C_SUFFIXES):
             command.append(str(ROOT / arg))
         else:
