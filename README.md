@@ -36,11 +36,14 @@ Both builds come from one source, `rtl/bpf_top.sv`, with the file lists `rtl/bpf
 
 ## Building and testing
 
-The CI command, which `.ci/run` calls after installing what it needs, is
+The CI commands, which `.ci/run` runs after installing what it needs, are below. The first
+line runs beside `make coverage`, because each of its targets keeps only one or two cores busy,
+and its output is printed once the tests are done. CI fails if any of the three fails.
 
 ```
-make -j 4 -O lint elab
-make coverage weights formal mutants
+make -j 4 -O lint elab weights formal
+make coverage
+make mutants
 ```
 
 | target | what it does |
