@@ -11,7 +11,8 @@
 # A build compiles its C++ on two jobs unless its line gives -j N. The runner keeps the compile
 # jobs of running builds plus the running tests within JOBS, starts the builds with the most
 # jobs first, starts the tests of a build as soon as it is done, and prints the wall and CPU time
-# of every build.
+# of every build. The objects of Verilator's run-time library and of the DPI sources are compiled
+# once per run for all builds with the same flags.
 # Include paths are rtl/common, rtl and the test folder, and simulations run from the repository
 # root. Test names must be unique over the repository. A test passes when the simulation exits
 # with 0, prints a line starting with "PASS " and prints no "FAIL " line and no %Error or %Fatal.
