@@ -6,6 +6,8 @@ import concurrent.futures
 import fcntl
 import fnmatch
 import hashlib
+import heapq
+import itertools
 import json
 import os
 import re
@@ -87,24 +89,49 @@ def read_known_failures(path):
 
 
 class Cores:
-    """Counts the cores in use, so that a build with several compile jobs takes several."""
+    """Counts the cores in use, so that a build with several compile jobs takes several. Waiters
+    are served in the order of their rank, lowest first, and in arrival order within a rank."""
 
     def __init__(self, count):
         self.free = count
         self.count = count
         self.lock = threading.Condition()
+        self.waiting = []
+        self.arrivals = itertools.count()
 
-    def take(self, want):
+    def take(self, want, rank=()):
         want = min(want, self.count)
         with self.lock:
-            self.lock.wait_for(lambda: self.free >= want)
+            ticket = (rank, next(self.arrivals))
+            heapq.heappush(self.waiting, ticket)
+            self.lock.wait_for(lambda: self.waiting[0] == ticket and self.free >= want)
+            heapq.heappop(self.waiting)
             self.free -= want
+            self.lock.notify_all()
         return want
 
     def give(self, taken):
         with self.lock:
             self.free += taken
             self.lock.notify_all()
+
+
+class Timeline:
+    """Start and length of every build and run, for timeline.txt."""
+
+    def __init__(self):
+        self.start = time.time()
+        self.rows = []
+        self.lock = threading.Lock()
+
+    def add(self, kind, name, cores, start, wall):
+        with self.lock:
+            self.rows.append((start - self.start, wall, kind, name, cores))
+
+    def write(self, path):
+        with open(path, "w") as out:
+            for start, wall, kind, name, cores in sorted(self.rows):
+                out.write(f"{start:7.1f} {start + wall:7.1f} {cores} {kind} {name}\n")
 
 
 def build_jobs(build):
@@ -217,7 +244,7 @@ def build_label(key):
     return f"{folder.relative_to(ROOT)}/{name}"
 
 
-def build_one(key, build, out_dir, timeout, cores, kind):
+def build_one(key, build, out_dir, timeout, cores, kind, rank, timeline):
     folder, name = key
     build_dir = out_dir / folder.relative_to(ROOT) / name
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -241,7 +268,7 @@ def build_one(key, build, out_dir, timeout, cores, kind):
     if not env.get("OBJCACHE"):
         env["OBJCACHE"] = " ".join(shlex.quote(word) for word in (
             sys.executable, str(Path(__file__).resolve()), "compile", str(out_dir / "objects")))
-    taken = cores.take(jobs)
+    taken = cores.take(jobs, rank)
     start = time.time()
     usage = []
     try:
@@ -250,6 +277,7 @@ def build_one(key, build, out_dir, timeout, cores, kind):
         cores.give(taken)
     wall = time.time() - start
     cpu = usage[0] if usage else 0.0
+    timeline.add("build", build_label(key), taken, start, wall)
     print(f"build {name}: {wall:.0f} s, CPU {cpu:.0f} s (user+sys), {jobs} compile jobs"
           + ("" if kind == "plain" else f", {kind} coverage"), flush=True)
     binary = build_dir / "obj" / "sim"
@@ -276,7 +304,7 @@ def coverage_points(path):
         return sum(1 for line in data if line.startswith("C '"))
 
 
-def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
+def run_one(test, binary, out_dir, seed, timeout, cores, coverage, rank, timeline):
     run_dir = out_dir / "run" / test["name"]
     run_dir.mkdir(parents=True, exist_ok=True)
     plusargs = list(test["plusargs"])
@@ -293,7 +321,7 @@ def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
 
     env = dict(os.environ, BPF_RUN_DIR=str(run_dir))
     log = run_dir / "sim.log"
-    taken = cores.take(1)
+    taken = cores.take(1, rank)
     start = time.time()
     usage = []
     try:
@@ -302,6 +330,7 @@ def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
         cores.give(taken)
     wall = time.time() - start
     cpu = usage[0] if usage else 0.0
+    timeline.add("test", test["name"], taken, start, wall)
     if ok:
         ok, reason = check_output(log)
     if ok and coverage and not coverage_points(data):
@@ -381,34 +410,40 @@ def main():
     manifest = out_dir / "coverage_runs.txt"
     manifest.unlink(missing_ok=True)
 
-    # Builds and runs share the cores. The builds with the most compile jobs start first, and
-    # the tests of a build start as soon as it is done.
+    # Builds and runs share the cores. The builds with the most compile jobs start first, then
+    # those with the most tests. The tests of a build start as soon as it is done and go ahead of
+    # the builds still waiting, those of the builds with the most compile jobs first, so that a
+    # waiting build never holds a core idle that a test could use.
     start = time.time()
+    timeline = Timeline()
     results = {}
     cores = Cores(max(options.jobs, 1))
-    needed = sorted({test["build"] for test in tests},
-                    key=lambda key: (-build_jobs(builds[key]), str(key)))
+    counts = {}
+    for test in tests:
+        counts[test["build"]] = counts.get(test["build"], 0) + 1
+    needed = sorted(counts, key=lambda key: (-build_jobs(builds[key]), -counts[key], str(key)))
     workers = max(1, len(needed) + len(tests))
     kinds = {key: coverage_kind(build_label(key), options, problems) for key in needed}
     timing = {}
     shutil.rmtree(out_dir / "objects", ignore_errors=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout,
-                                  cores, kinds[key])
-                 for key in needed}
+                                  cores, kinds[key], (1, index), timeline)
+                 for index, key in enumerate(needed)}
         runs = {}
         keys = {future: key for key, future in built.items()}
         for future in concurrent.futures.as_completed(keys):
             key = keys[future]
             ok, reason, binary, log, wall, cpu = future.result()
             timing[key] = [wall, cpu, 0, 0.0, 0.0]
-            for test in tests:
+            for index, test in enumerate(tests):
                 if test["build"] != key:
                     continue
                 if ok:
+                    rank = (0, -build_jobs(builds[key]), index)
                     runs[test["name"]] = pool.submit(run_one, test, binary, out_dir,
                                                      options.seed, options.timeout, cores,
-                                                     kinds[key] != "plain")
+                                                     kinds[key] != "plain", rank, timeline)
                 else:
                     results[test["name"]] = (False, f"build failed, {reason}", log)
         for name, future in runs.items():
@@ -448,6 +483,8 @@ def main():
     shared = log.read_text().split() if log.exists() else []
     print(f"shared objects: {shared.count('copied')} copied from an identical earlier compile, "
           f"{shared.count('compiled')} compiled")
+    out_dir.mkdir(parents=True, exist_ok=True)
+    timeline.write(out_dir / "timeline.txt")
 
     if options.coverage:
         out_dir.mkdir(parents=True, exist_ok=True)
