@@ -22,9 +22,12 @@ Missed targets
   target needs a lane without a general multiplier.
 * The build of the large top-level testbench took 1,052 s in the last CI run, over its aim of
   15 minutes, with a layout running beside it (``.ci/run``). The run before took 820 s with two
-  layouts beside it, so the figure depends on the load of the machine.
+  layouts beside it, so the figure depends on the load of the machine. With the testbench's
+  initial process at ``-O0`` it took 194 s in ``make coverage TEST_FILTER='tb_large_*' JOBS=4``,
+  but it has not been timed in CI since.
 * CI misses its aim of half an hour. The last run of ``.ci/run`` on a clean clone took
-  34 min 1 s, with one layout running beside it on the machine.
+  34 min 1 s, with one layout running beside it on the machine. It has not been run since the
+  top-level builds, the test runner and ``.ci/run`` were changed to shorten it.
 
 Features and sign-off steps not built yet
 =========================================

@@ -401,6 +401,23 @@ over (``make test``), and a fourth took 1,091 s of CPU time and 874 s of wall ti
 large-build test then runs in under a minute, the commit test in 38 s to 52 s and the others in
 5 s to 13 s.
 
+Most of that build went into one file. The testbench's initial process, with every test inlined,
+is a single coroutine of about 140,000 lines of C++ in the first file of the testbench class. At
+``-Os`` this file alone took over 15 minutes of CPU time, while the rest of the build ran on four
+jobs and then waited for it. Both top-level builds now compile this one object at ``-O0``
+(``dv/tb/bpf_tb_objects.mk``), where it takes about a minute, and keep ``-Os`` for the design.
+
+We built ``tb_large`` both ways with user coverage, one after the other on the same machine with
+a load average of 15 to 20, through ``scripts/run_tests.py --coverage`` with the arguments that
+``make coverage`` gives it. The ``-Os`` build took 1,493 s of wall time and 1,497 s of CPU time,
+the new one 309 s and 601 s. ``tb_large_smoke``, ``tb_large_commit_traffic``,
+``tb_large_reset_reads`` and ``tb_large_output_full`` passed on both binaries with the same
+seeds, took about the same CPU time (``tb_large_commit_traffic`` 30.4 s and 27.7 s, run side by
+side) and wrote byte-identical coverage files. Later, ``make coverage TEST_FILTER='tb_large_*'
+JOBS=4`` built ``tb_large`` in 194 s of wall time and 439 s of CPU time, and all 45 large-build
+tests passed in 253 s from the start of the build. They hit ``cp_output_full`` 156 times, as in
+the last CI run. The target itself fails on such a filtered run, as described under Coverage.
+
 Full output events
 ------------------
 

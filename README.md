@@ -86,7 +86,10 @@ Every figure below names the target that measured it.
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
 usual optimisation and user coverage alone. In the CI run above its build took 1,052 s of wall
 time and 1,385 s of CPU time, against an aim of 15 minutes, missed, and the small testbench with
-full coverage took 686 s.
+full coverage took 686 s. Both builds now compile the testbench's initial process, one coroutine
+of about 140,000 lines, at `-O0`. `make coverage TEST_FILTER='tb_large_*' JOBS=4` then built the
+large testbench in 194 s of wall time and 439 s of CPU time on a loaded machine, and its 45 tests
+passed. CI has not been run since.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
