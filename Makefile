@@ -9,11 +9,11 @@
 # (settings of single objects). Anything else goes to Verilator as it is (-GWIDTH=8,
 # +define+NAME). A build compiles its C++ on two jobs unless its line gives -j N. The runner keeps
 # the compile jobs of running builds plus the running tests within JOBS. It starts the builds with
-# the most jobs first, then those with the most tests, and runs the tests of a finished build
-# ahead of the builds still waiting. The objects of Verilator's run-time library and of the DPI
-# sources are compiled once per run for all builds with the same flags. The runner prints the
-# wall and CPU time of every build, and writes the start and end of every build and run to
-# timeline.txt in its output folder.
+# the most jobs first, then those with the most tests, and the tests of a build once it is done,
+# every waiting build ahead of every waiting test. The objects of Verilator's run-time library
+# and of the DPI sources are compiled once per run for all builds with the same flags. The runner
+# prints the wall and CPU time of every build, and writes the start and end of every build and
+# run to timeline.txt in its output folder.
 # Include paths are rtl/common, rtl and the test folder, and simulations run from the repository
 # root. Test names must be unique over the repository. A test passes when the simulation exits
 # with 0, prints a line starting with "PASS " and prints no "FAIL " line and no %Error or %Fatal.

@@ -410,10 +410,11 @@ def main():
     manifest = out_dir / "coverage_runs.txt"
     manifest.unlink(missing_ok=True)
 
-    # Builds and runs share the cores. The builds with the most compile jobs start first, then
-    # those with the most tests. The tests of a build start as soon as it is done and go ahead of
-    # the builds still waiting, those of the builds with the most compile jobs first, so that a
-    # waiting build never holds a core idle that a test could use.
+    # Builds and runs share the cores, and each takes them in a fixed order. The builds go first,
+    # those with the most compile jobs and then those with the most tests ahead. The tests of a
+    # build queue as soon as it is done, those of the builds with the most compile jobs ahead. A
+    # build waiting for a second core can hold one idle for the length of a test, and in exchange
+    # no stream of short tests can hold a build back.
     start = time.time()
     timeline = Timeline()
     results = {}
@@ -428,7 +429,7 @@ def main():
     shutil.rmtree(out_dir / "objects", ignore_errors=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout,
-                                  cores, kinds[key], (1, index), timeline)
+                                  cores, kinds[key], (0, index), timeline)
                  for index, key in enumerate(needed)}
         runs = {}
         keys = {future: key for key, future in built.items()}
@@ -440,7 +441,7 @@ def main():
                 if test["build"] != key:
                     continue
                 if ok:
-                    rank = (0, -build_jobs(builds[key]), index)
+                    rank = (1, -build_jobs(builds[key]), index)
                     runs[test["name"]] = pool.submit(run_one, test, binary, out_dir,
                                                      options.seed, options.timeout, cores,
                                                      kinds[key] != "plain", rank, timeline)
