@@ -1356,6 +1356,24 @@ coverage
 The user points leave the compile of ``tb_large`` about as long as the plain one, and the plain
 ``regionizer_small`` saves about 400 s of its coverage build.
 
+Since these runs both top-level builds compile the testbench's initial process at ``-O0`` (Large
+build at the top level), and ``tb_small`` is split like ``tb_large`` and compiled on four jobs.
+We ran ``scripts/run_tests.py --coverage`` with the arguments of ``make coverage``,
+``TEST_FILTER='tb_*,!tb_large*'`` and four jobs, at a load average of about 15. ``tb_small``
+built with line and user coverage in 126 s of wall time and 245 s of CPU time, and all 98 of its
+tests passed 284 s after the build started. Verilator declares the same coverage points in the
+same order with the split build line as with the earlier one, compared in the generated C++. We
+also compiled the initial process of that build at ``-Os`` (285 s of CPU time for the one file)
+and linked it in place of the ``-O0`` object. ``tb_commit_window_sweep_slow_apb``,
+``tb_mem_unread``, ``tb_cover_apb`` and ``tb_bc0_late_past_skip`` wrote byte-identical coverage
+files with both binaries, and the first took 40.0 s and 41.1 s of CPU time, run side by side.
+
+The runner also compiles Verilator's run-time library and the DPI sources once per run and copies
+the objects into every other build with the same flags. A coverage run of the 13 builds of
+``dv/unit/common`` at ``JOBS=3`` copied 65 of the 72 such objects. The five run-time objects of a
+coverage build took 16 s of CPU time to compile when we timed them once, so each build that
+copies them saves about that much.
+
 Gate-level check
 ================
 
