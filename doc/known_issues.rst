@@ -27,7 +27,12 @@ Missed targets
   but it has not been timed in CI since.
 * CI misses its aim of half an hour. The last run of ``.ci/run`` on a clean clone took
   34 min 1 s, with one layout running beside it on the machine. It has not been run since the
-  top-level builds, the test runner and ``.ci/run`` were changed to shorten it.
+  top-level builds, the test runner and ``.ci/run`` were changed to shorten it. With the
+  top-level builds shortened, the two unit builds of the error controller are the longest of
+  ``make coverage``. The large one took 800 s of wall time and 691 s of CPU time on two jobs on
+  a heavily loaded machine, most of it in the testbench's initial process, which the build
+  compiles at ``-Os``. Its tests run in under a second each, so ``-O0`` looks safe for them, but
+  both attempts to time that build were killed for memory, and the build lines are unchanged.
 
 Features and sign-off steps not built yet
 =========================================
