@@ -431,6 +431,23 @@ with user coverage (Coverage), and the README (section Measured results) gives t
 build in the last CI run against its aim of 15 minutes. Each large-build test then runs in under
 a minute, the commit test in 38 s to 52 s and the others in 5 s to 13 s.
 
+Most of that build went into one file. The testbench's initial process, with every test inlined,
+is a single coroutine of about 140,000 lines of C++ in the first file of the testbench class. At
+``-Os`` this file alone took over 15 minutes of CPU time, while the rest of the build ran on four
+jobs and then waited for it. Both top-level builds now compile this one object at ``-O0``
+(``dv/tb/bpf_tb_objects.mk``), where it takes about a minute, and keep ``-Os`` for the design.
+
+We built ``tb_large`` both ways with user coverage, one after the other on the same machine with
+a load average of 15 to 20, through ``scripts/run_tests.py --coverage`` with the arguments that
+``make coverage`` gives it. The ``-Os`` build took 1,493 s of wall time and 1,497 s of CPU time,
+the new one 309 s and 601 s. ``tb_large_smoke``, ``tb_large_commit_traffic``,
+``tb_large_reset_reads`` and ``tb_large_output_full`` passed on both binaries with the same
+seeds, took about the same CPU time (``tb_large_commit_traffic`` 30.4 s and 27.7 s, run side by
+side) and wrote byte-identical coverage files. Later, ``make coverage TEST_FILTER='tb_large_*'
+JOBS=4`` built ``tb_large`` in 194 s of wall time and 439 s of CPU time, and all 45 large-build
+tests passed in 253 s from the start of the build. They hit ``cp_output_full`` 156 times, as in
+the last CI run. The target itself fails on such a filtered run, as described under Coverage.
+
 Full output events
 ------------------
 
@@ -1375,6 +1392,24 @@ coverage
 
 The user points leave the compile of ``tb_large`` about as long as the plain one, and the plain
 ``regionizer_small`` saves about 400 s of its coverage build.
+
+Since these runs both top-level builds compile the testbench's initial process at ``-O0`` (Large
+build at the top level), and ``tb_small`` is split like ``tb_large`` and compiled on four jobs.
+We ran ``scripts/run_tests.py --coverage`` with the arguments of ``make coverage``,
+``TEST_FILTER='tb_*,!tb_large*'`` and four jobs, at a load average of about 15. ``tb_small``
+built with line and user coverage in 126 s of wall time and 245 s of CPU time, and all 98 of its
+tests passed 284 s after the build started. Verilator declares the same coverage points in the
+same order with the split build line as with the earlier one, compared in the generated C++. We
+also compiled the initial process of that build at ``-Os`` (285 s of CPU time for the one file)
+and linked it in place of the ``-O0`` object. ``tb_commit_window_sweep_slow_apb``,
+``tb_mem_unread``, ``tb_cover_apb`` and ``tb_bc0_late_past_skip`` wrote byte-identical coverage
+files with both binaries, and the first took 40.0 s and 41.1 s of CPU time, run side by side.
+
+The runner also compiles Verilator's run-time library and the DPI sources once per run and copies
+the objects into every other build with the same flags. A coverage run of the 13 builds of
+``dv/unit/common`` at ``JOBS=3`` copied 65 of the 72 such objects. The five run-time objects of a
+coverage build took 16 s of CPU time to compile when we timed them once, so each build that
+copies them saves about that much.
 
 Gate-level check
 ================

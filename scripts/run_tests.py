@@ -3,9 +3,16 @@
 
 import argparse
 import concurrent.futures
+import fcntl
 import fnmatch
+import hashlib
+import heapq
+import itertools
+import json
 import os
 import re
+import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -30,6 +37,8 @@ COVERAGE_FLAGS = {
 }
 INCDIRS = ["rtl/common", "rtl"]
 C_SUFFIXES = (".c", ".cc", ".cpp")
+# Compiler options that take the next word as their value
+VALUE_OPTIONS = {"-o", "-x", "-include", "-MF", "-MT", "-MQ", "-I", "-D", "-U", "-isystem"}
 
 
 class ConfigError(Exception):
@@ -80,24 +89,49 @@ def read_known_failures(path):
 
 
 class Cores:
-    """Counts the cores in use, so that a build with several compile jobs takes several."""
+    """Counts the cores in use, so that a build with several compile jobs takes several. Waiters
+    are served in the order of their rank, lowest first, and in arrival order within a rank."""
 
     def __init__(self, count):
         self.free = count
         self.count = count
         self.lock = threading.Condition()
+        self.waiting = []
+        self.arrivals = itertools.count()
 
-    def take(self, want):
+    def take(self, want, rank=()):
         want = min(want, self.count)
         with self.lock:
-            self.lock.wait_for(lambda: self.free >= want)
+            ticket = (rank, next(self.arrivals))
+            heapq.heappush(self.waiting, ticket)
+            self.lock.wait_for(lambda: self.waiting[0] == ticket and self.free >= want)
+            heapq.heappop(self.waiting)
             self.free -= want
+            self.lock.notify_all()
         return want
 
     def give(self, taken):
         with self.lock:
             self.free += taken
             self.lock.notify_all()
+
+
+class Timeline:
+    """Start and length of every build and run, for timeline.txt."""
+
+    def __init__(self):
+        self.start = time.time()
+        self.rows = []
+        self.lock = threading.Lock()
+
+    def add(self, kind, name, cores, start, wall):
+        with self.lock:
+            self.rows.append((start - self.start, wall, kind, name, cores))
+
+    def write(self, path):
+        with open(path, "w") as out:
+            for start, wall, kind, name, cores in sorted(self.rows):
+                out.write(f"{start:7.1f} {start + wall:7.1f} {cores} {kind} {name}\n")
 
 
 def build_jobs(build):
@@ -140,12 +174,77 @@ def run(command, log, cwd, timeout, env=None, usage=None):
     return code == 0, f"exit code {code}"
 
 
+def compile_shared(store, command):
+    """Compile one object for a Verilator makefile, or copy it from an identical earlier compile
+    of the same run.
+
+    Every build compiles Verilator's run-time library and its own DPI sources again, with the
+    same flags as the other builds of its coverage kind. Only sources from outside the build
+    folder are shared, and the object is keyed on the compiler words and the preprocessed text.
+    The generated model files are compiled as they are, because no two builds share them and
+    the large ones would pay for the preprocessing.
+    """
+    args = command[1:]
+    sources = [word for index, word in enumerate(args)
+               if not word.startswith("-") and (index == 0 or args[index - 1] not in VALUE_OPTIONS)]
+    if ("-c" not in args or "-include" in args or "-E" in args or len(sources) != 1
+            or not os.path.isabs(sources[0]) or Path(sources[0]).is_relative_to(Path.cwd())):
+        os.execvp(command[0], command)
+    source = sources[0]
+    output = args[args.index("-o") + 1] if "-o" in args else Path(source).with_suffix(".o").name
+    store = Path(store)
+    store.mkdir(parents=True, exist_ok=True)
+
+    # Preprocess, writing the dependency file that the compile would write
+    words = []
+    skip = False
+    for word in args:
+        if skip:
+            skip = False
+        elif word == "-o":
+            skip = True
+        elif word != "-c":
+            words.append(word)
+    depend = Path(output).with_suffix(".d") if "-MMD" in args or "-MD" in args else None
+    scratch = store / f"{os.getpid()}.d"
+    if depend:
+        words += ["-MF", str(scratch), "-MQ", output]
+    preprocessed = subprocess.run([command[0], *words, "-E", "-P"], capture_output=True,
+                                  check=False)
+    if preprocessed.returncode != 0:
+        scratch.unlink(missing_ok=True)
+        os.execvp(command[0], command)
+    key = hashlib.sha256()
+    key.update(json.dumps([shutil.which(command[0]) or command[0]] + [
+        Path(word).name if word == output else word for word in args]).encode())
+    key.update(preprocessed.stdout)
+    entry = store / key.hexdigest()
+
+    # The first build to reach a source compiles it, and the others wait for its object
+    with open(f"{entry}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if entry.exists():
+            shutil.copyfile(entry, output)
+            outcome = "copied"
+            code = 0
+        else:
+            code = subprocess.run(command, check=False).returncode
+            if code == 0 and Path(output).exists():
+                shutil.copyfile(output, entry)
+            outcome = "compiled"
+    if depend:
+        os.replace(scratch, depend)
+    with open(store / "log", "a") as log:
+        log.write(f"{outcome} {Path.cwd() / output}\n")
+    return code
+
+
 def build_label(key):
     folder, name = key
     return f"{folder.relative_to(ROOT)}/{name}"
 
 
-def build_one(key, build, out_dir, timeout, cores, kind):
+def build_one(key, build, out_dir, timeout, cores, kind, rank, timeline):
     folder, name = key
     build_dir = out_dir / folder.relative_to(ROOT) / name
     build_dir.mkdir(parents=True, exist_ok=True)
@@ -158,19 +257,27 @@ def build_one(key, build, out_dir, timeout, cores, kind):
     for arg in build["args"]:
         if arg.endswith(".f"):
             command += ["-f", arg]
+        elif arg.endswith(".mk"):
+            command += ["-MAKEFLAGS", f"-f{ROOT / arg}"]
         elif arg.endswith(C_SUFFIXES):
             command.append(str(ROOT / arg))
         else:
             command.append(arg)
-    taken = cores.take(jobs)
+    # A caller's own OBJCACHE (scripts/mutants.py) already shares every object
+    env = dict(os.environ)
+    if not env.get("OBJCACHE"):
+        env["OBJCACHE"] = " ".join(shlex.quote(word) for word in (
+            sys.executable, str(Path(__file__).resolve()), "compile", str(out_dir / "objects")))
+    taken = cores.take(jobs, rank)
     start = time.time()
     usage = []
     try:
-        ok, reason = run(command, build_dir / "build.log", ROOT, timeout, usage=usage)
+        ok, reason = run(command, build_dir / "build.log", ROOT, timeout, env, usage=usage)
     finally:
         cores.give(taken)
     wall = time.time() - start
     cpu = usage[0] if usage else 0.0
+    timeline.add("build", build_label(key), taken, start, wall)
     print(f"build {name}: {wall:.0f} s, CPU {cpu:.0f} s (user+sys), {jobs} compile jobs"
           + ("" if kind == "plain" else f", {kind} coverage"), flush=True)
     binary = build_dir / "obj" / "sim"
@@ -197,7 +304,7 @@ def coverage_points(path):
         return sum(1 for line in data if line.startswith("C '"))
 
 
-def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
+def run_one(test, binary, out_dir, seed, timeout, cores, coverage, rank, timeline):
     run_dir = out_dir / "run" / test["name"]
     run_dir.mkdir(parents=True, exist_ok=True)
     plusargs = list(test["plusargs"])
@@ -214,7 +321,7 @@ def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
 
     env = dict(os.environ, BPF_RUN_DIR=str(run_dir))
     log = run_dir / "sim.log"
-    taken = cores.take(1)
+    taken = cores.take(1, rank)
     start = time.time()
     usage = []
     try:
@@ -223,6 +330,7 @@ def run_one(test, binary, out_dir, seed, timeout, cores, coverage):
         cores.give(taken)
     wall = time.time() - start
     cpu = usage[0] if usage else 0.0
+    timeline.add("test", test["name"], taken, start, wall)
     if ok:
         ok, reason = check_output(log)
     if ok and coverage and not coverage_points(data):
@@ -255,6 +363,8 @@ def coverage_kind(label, options, problems):
 
 
 def main():
+    if sys.argv[1:2] == ["compile"]:
+        return compile_shared(sys.argv[2], sys.argv[3:])
     parser = argparse.ArgumentParser()
     parser.add_argument("folders", nargs="*", type=Path)
     parser.add_argument("--out", type=Path, required=True)
@@ -300,33 +410,41 @@ def main():
     manifest = out_dir / "coverage_runs.txt"
     manifest.unlink(missing_ok=True)
 
-    # Builds and runs share the cores. The builds with the most compile jobs start first, and
-    # the tests of a build start as soon as it is done.
+    # Builds and runs share the cores, and each takes them in a fixed order. The builds go first,
+    # those with the most compile jobs and then those with the most tests ahead. The tests of a
+    # build queue as soon as it is done, those of the builds with the most compile jobs ahead. A
+    # build waiting for a second core can hold one idle for the length of a test, and in exchange
+    # no stream of short tests can hold a build back.
     start = time.time()
+    timeline = Timeline()
     results = {}
     cores = Cores(max(options.jobs, 1))
-    needed = sorted({test["build"] for test in tests},
-                    key=lambda key: (-build_jobs(builds[key]), str(key)))
+    counts = {}
+    for test in tests:
+        counts[test["build"]] = counts.get(test["build"], 0) + 1
+    needed = sorted(counts, key=lambda key: (-build_jobs(builds[key]), -counts[key], str(key)))
     workers = max(1, len(needed) + len(tests))
     kinds = {key: coverage_kind(build_label(key), options, problems) for key in needed}
     timing = {}
+    shutil.rmtree(out_dir / "objects", ignore_errors=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         built = {key: pool.submit(build_one, key, builds[key], out_dir, options.build_timeout,
-                                  cores, kinds[key])
-                 for key in needed}
+                                  cores, kinds[key], (0, index), timeline)
+                 for index, key in enumerate(needed)}
         runs = {}
         keys = {future: key for key, future in built.items()}
         for future in concurrent.futures.as_completed(keys):
             key = keys[future]
             ok, reason, binary, log, wall, cpu = future.result()
             timing[key] = [wall, cpu, 0, 0.0, 0.0]
-            for test in tests:
+            for index, test in enumerate(tests):
                 if test["build"] != key:
                     continue
                 if ok:
+                    rank = (1, -build_jobs(builds[key]), index)
                     runs[test["name"]] = pool.submit(run_one, test, binary, out_dir,
                                                      options.seed, options.timeout, cores,
-                                                     kinds[key] != "plain")
+                                                     kinds[key] != "plain", rank, timeline)
                 else:
                     results[test["name"]] = (False, f"build failed, {reason}", log)
         for name, future in runs.items():
@@ -362,6 +480,12 @@ def main():
         print(f"time {build_label(key)}: build {wall:.0f} s, CPU {cpu:.0f} s, "
               f"{count} tests {test_wall:.0f} s, CPU {test_cpu:.0f} s")
     print(f"elapsed {time.time() - start:.0f} s, logs in {os.path.relpath(out_dir, ROOT)}")
+    log = out_dir / "objects" / "log"
+    shared = log.read_text().split() if log.exists() else []
+    print(f"shared objects: {shared.count('copied')} copied from an identical earlier compile, "
+          f"{shared.count('compiled')} compiled")
+    out_dir.mkdir(parents=True, exist_ok=True)
+    timeline.write(out_dir / "timeline.txt")
 
     if options.coverage:
         out_dir.mkdir(parents=True, exist_ok=True)

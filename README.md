@@ -36,11 +36,14 @@ Both builds come from one source, `rtl/bpf_top.sv`, with the file lists `rtl/bpf
 
 ## Building and testing
 
-The CI command, which `.ci/run` calls after installing what it needs, is
+The CI commands, which `.ci/run` runs after installing what it needs, are below. The first
+line runs beside `make coverage`, because each of its targets keeps only one or two cores busy,
+and its output is printed once the tests are done. CI fails if any of the three fails.
 
 ```
-make -j 4 -O lint elab
-make coverage weights formal mutants
+make -j 4 -O lint elab weights formal
+make coverage
+make mutants
 ```
 
 | target | what it does |
@@ -149,7 +152,10 @@ Every figure below names the target that measured it.
 The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
 usual optimisation and user coverage alone. In the CI run above its build took 1,052 s of wall
 time and 1,385 s of CPU time, against an aim of 15 minutes, missed, and the small testbench with
-full coverage took 686 s.
+full coverage took 686 s. Both builds now compile the testbench's initial process, one coroutine
+of about 140,000 lines, at `-O0`. `make coverage TEST_FILTER='tb_large_*' JOBS=4` then built the
+large testbench in 194 s of wall time and 439 s of CPU time on a loaded machine, and its 45 tests
+passed. CI has not been run since.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
