@@ -289,7 +289,6 @@ unit                       build  reduced run (``PNR_PARAMS``)                  
                                   at 5 %
 ``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  time
 ``bpf_error_ctrl``         large  whole                                                   37,830  time
-``bpf_register_block``     large  whole                                                           time
 ``bpf_region_slots``       large  whole, track kind, and hadronic kind                            time, hadronic stopped twice
                                                                                                   in detailed routing
 ========================== ====== ======================================================= ======= =============================
@@ -345,17 +344,15 @@ the three-bin add into ``window_sum_q``. The run took 31 min on the shared machi
 in ABC. The small build's finder (``make synth SYNTH_TOP=bpf_vertex_finder``) has +618.8 ps, with
 its worst path from the histogram's first-row flag into a bin's running sum, and took 13 min.
 
-The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its earlier layout in
-the small build (``make pnr PNR_TOP=bpf_register_block``, 26,375 cells after synthesis, before
-the clock uncertainty and the 30 ps hold margin) was stopped for time half way through the first
-pass of detailed routing, with 1,488 violations still open, so it has no sign-off figures. After
-the clock tree, with both clocks propagated and the wires estimated from placement, it needed no
-hold buffer, and the worst slacks were +665.6 ps for setup at WC and +30.5 ps for hold at BC. The
-crossing buses met their bounds there with a wide margin. The shadow set
-(``u_apb_regs.shadow_o``) reaches the commit staging register (``u_cfg_ctrl.stage_q``) with
-+2,011.2 ps of its 2,268 ps bound, and the core read data reaches ``prdata_o`` with +6,563.8 ps of
-the 7,000 ps left by its 10 ns bound after the 3,000 ps output delay. These are flow estimates,
-and the bounds have not been checked on extracted wires.
+The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its large build now
+passes laid out whole (README, layout table). The crossing bounds of the constraints are timed in
+that layout on extracted wires. The shadow set (``u_apb_regs.shadow_o``) reaches the commit
+staging register (``u_cfg_ctrl.stage_q``) with +2,010.7 ps of its 2,268 ps bound, and the core
+read data reaches ``prdata_o`` with +6,637.4 ps (``make pnr PNR_TOP=bpf_register_block
+PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LARGE 1"``, report ``7_pnr_crossings.txt``). Its worst
+setup path in the core clock runs from port to port, from ``orbit_start_i`` to ``epoch_o``
+(+619.8 ps), and its hold slack at BC, +28.1 ps, is below the 30 ps that hold repair aims for
+but meets the check. Detailed routing of its 34,764 cells took 10.8 GB.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
