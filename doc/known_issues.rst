@@ -105,9 +105,7 @@ Known weaknesses
   out, and passes.
 * Several rules of the interface specification are not checked by any top-level test. These
   are a ``bc0_i`` or ``ocr_i`` pulse during a core reset, a header before ``N(k)`` (the PHY model
-  cannot start a frame early), ``link_up_i`` low for one clock inside a frame, a frame with both a
-  CRC and an ID error (verdict crc), ``QUAL_COUNT`` and ``ERR_LIMIT`` at 0, ones written to unused
-  register bits, a second commit completed before the flip of the first, an APB reset after a copy
+  cannot start a frame early), ones written to unused register bits, an APB reset after a copy
   has completed, and the clearing of ``ABORT_APB`` by the next commit. Counter saturation and a
   clear on the clock of an increment cannot be reached from the ports in a test of normal length
   and are left to the unit tests of the error controller.

@@ -356,6 +356,38 @@ tb_resync_masked_down        Link 4 is masked and sends nothing, link 5 is down 
                              and link 5 is down until slot 24. ``LINK_STATE`` is read at slot 18
                              and ``CORE_STATUS`` at slots 18 and 34. Link 4 must never be flagged,
                              and link 5 must be delivered from slot 28 on.
+tb_qual_limit_zero           ``QUAL_COUNT`` and ``ERR_LIMIT`` are both 0, which must act as 1. Every
+                             link must be flagged missing in slot 0 only and be delivered from slot
+                             1. A dropped frame on link 2 in slot 20 and a CRC error on link 0 in
+                             slot 26 must each lose the lock at once, so link 2 is missing in slots
+                             20 and 21, and link 0 has its crc bit in slot 26 and is missing in
+                             slot 27. The link bits of slots 0 to 40 and every link counter are
+                             worked out from these rules without the model.
+tb_link_up_one_clock         Every frame starts 8 clocks after its slot, after the verdict of the
+                             slot before. ``link_up_i`` is low for one clock on the header of link
+                             0 in slot 16, in the middle of the frame of link 1 in slot 20 and on
+                             the trailer of link 3 in slot 24. Each of those frames must be
+                             missing, and the link must be missing for the next four slots while
+                             it qualifies again. On link 5 the clock falls one before the header
+                             of slot 28, so that frame counts as the first good one and the link
+                             is missing for four slots. No lock loss may be counted. The testbench
+                             checks that each frame was sent on the planned clocks, and the link
+                             bits of slots 6 to 42 and the link counters are worked out without
+                             the model.
+tb_crc_before_id             Three frames carry an ID error together with a CRC error: a crossing
+                             ID on link 0 in slot 20 with a flipped payload word, an orbit ID on
+                             link 3 in slot 22 with a flipped trailer CRC, and a link ID on link 4
+                             in slot 24 with a flipped payload word. Each of those events must
+                             carry the crc bit of its link and no id bit, every other event from
+                             slot 6 to 34 must be clean, and the crc counters must read one each
+                             with every id counter at zero.
+tb_commit_before_flip        Two commits complete between the flip of the first bc0 and the start
+                             of orbit 1. The first masks the muon link and raises the neutral
+                             minimum to 40, and the second unmasks it and sets 24. ``EPOCH`` must
+                             not change before orbit 1 and must change there, exactly once over
+                             the run. Events after the flip must have no neutral below 24, at
+                             least one of 24 to 39 and at least one muon, and the muon link must
+                             never be flagged missing.
 ============================ ======================================================================
 
 The last three tests pass in ``make test`` with their names in ``TEST_FILTER``. Each was also run on
@@ -363,6 +395,11 @@ a copy of the tree with one change to its test, and each then failed on its own 
 ``CTRL.CLEAR`` write every counter touched before it read nonzero, with orbit 1 expected at frame
 offset 20 none of its 594 events fitted the schedule, and with link 4 unmasked the resync bit stayed
 set and ``CORE_STATUS`` showed the resynchronization in progress at slots 18 and 34.
+
+The four tests from ``tb_qual_limit_zero`` to ``tb_commit_before_flip`` pass in ``make test`` with
+their names in ``TEST_FILTER``. Each was also run on a copy of the tree with its expected values
+changed (one link bit set in every expected error word, and two epoch changes expected instead of
+one), and each then failed on its own check.
 
 Large build at the top level
 ============================

@@ -1091,6 +1091,7 @@ module bpf_tb;
   `include "bpf_tb_large_full.svh"
   `include "bpf_tb_gate.svh"
   `include "bpf_tb_probe.svh"
+  `include "bpf_tb_probe2.svh"
 
   always @(posedge pclk) cover_apb_step();
 

@@ -895,6 +895,10 @@ task automatic run_test();
     "tb_alpha": test_alpha();
     "tb_noise": test_noise();
     "tb_large_smoke": test_large_smoke();
+    "tb_qual_limit_zero": test_qual_limit_zero();
+    "tb_link_up_one_clock": test_link_up_one_clock();
+    "tb_crc_before_id": test_crc_before_id();
+    "tb_commit_before_flip": test_commit_before_flip();
     // Ends the run itself, without the register sweep of finish_test
     "tb_gate_smoke": test_gate_smoke();
     default: begin
