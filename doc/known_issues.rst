@@ -286,7 +286,6 @@ unit                       build  reduced run (``PNR_PARAMS``)                  
 ``bpf_link_stage``         either ``TRACKS 8 HAD_CLUSTERS 4 EM_CLUSTERS 4 MUONS 2``,      34,807  time
                                   at 5 %
 ``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  time
-``bpf_error_ctrl``         large  whole                                                   37,830  time
 ``bpf_region_slots``       large  whole, track kind, and hadronic kind                            time, hadronic stopped twice
                                                                                                   in detailed routing
 ========================== ====== ======================================================= ======= =============================
@@ -351,6 +350,13 @@ PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LARGE 1"``, report ``7_pnr_crossings.txt``)
 setup path in the core clock runs from port to port, from ``orbit_start_i`` to ``epoch_o``
 (+619.8 ps), and its hold slack at BC, +28.1 ps, is below the 30 ps that hold repair aims for
 but meets the check. Detailed routing of its 34,764 cells took 10.8 GB.
+
+The large error controller was laid out whole as well (``make pnr PNR_TOP=bpf_error_ctrl
+PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LARGE 1"``). Its 37,830 cells after synthesis became 44,219
+after layout, 505 of them hold buffers, and detailed routing took 1 h 44 min and 13.7 GB. It
+passes with +508.0 ps of setup slack at WC, from the port ``clear_i`` into the link counters, and
++28.0 ps of hold slack at BC, which is below the 30 ps that hold repair aims for but meets the
+check.
 
 A unit laid out alone sees its neighbours only through the port delays of the constraints, 30 %
 of the period each way. Paths that run through two units, such as the ``cfg_i`` path of
