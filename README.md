@@ -167,8 +167,7 @@ same target failed by -2,267.6 ps, because the APB outputs hung on the APB reset
 every flop of that domain and is unbuffered before placement, and `bc0_i` reached the error word
 ring in one clock (-34.9 ps). The APB response now comes from a flop of its own, which holds
 `PREADY` low for three `pclk_i` cycles after the APB reset instead of two, and the ring takes the
-slot start one clock later, which changes no error word and no schedule constant. The unit
-figures in the table further down predate the clock uncertainty.
+slot start one clock later, which changes no error word and no schedule constant.
 
 | path group | worst setup slack at WC | path |
 |---|---|---|
@@ -202,27 +201,30 @@ With `SYNTH_PARTS_MODELS=bpf_region_engine` the nine engines are timed as one li
 of the engine, and the same report came out at 4.7 GB in 4 min. The engine alone has +489.2 ps,
 inside a pile-up lane.
 
-Each unit with parameters of its own was also synthesized alone with the large-build
-parameters, and the units that are the same in both builds are marked "either" below.
+Each unit was also synthesized alone with `make synth SYNTH_TOP=<module>`, and a unit with
+parameters of its own with the large-build file list and parameters where the table says large.
+The units that are the same in both builds are marked "either". The figures are with the clock
+uncertainty of the constraints. The rows of the regionizer, the region engine, the small vertex
+finder, the region sorter and the output framer are still those of an earlier run without it.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
 | bpf_regionizer | large | 512,277 | +1,124 ps |
 | bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 349,788 | +447 ps, the ten worst paths inside pile-up lanes |
-| bpf_vertex_finder | large | 209,004 | +392 ps, from the window scan's step into a window sum |
+| bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
 | bpf_vertex_finder | small | 148,918 | +619 ps |
-| bpf_global_sorter | large | 174,198 | +732 ps |
-| bpf_ingress | large | 63,492 (32 register-file macros) | +82 ps, from `cfg_i` into a link state machine's look-ahead count; `cfg_i` to `link_state_now_o` +104 ps |
+| bpf_global_sorter | large | 174,198 | +692 ps |
+| bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
 | bpf_region_sorter | small | 50,185 | +947 ps |
-| bpf_error_ctrl | large | 37,830 | +862 ps |
-| bpf_register_block | small | 26,375 | +839 ps, clock crossings bounded and met |
-| bpf_tkcalo_linker | either | 14,018 | +982 ps |
-| bpf_timebase | small | 10,280 | +351 ps, from `bc0_i` to `sched_o` |
-| bpf_pu_alpha | either | 9,639 | +803 ps |
-| bpf_merge_node (global sorter node) | either | 9,237 | +971 ps |
+| bpf_error_ctrl | large | 38,104 | +821 ps |
+| bpf_register_block | small | 26,098 | +749 ps, clock crossings bounded and met |
+| bpf_tkcalo_linker | either | 14,330 | +947 ps |
+| bpf_timebase | small | 10,280 | +311 ps, from `bc0_i` to `sched_o` |
+| bpf_pu_alpha | either | 9,639 | +763 ps |
+| bpf_merge_node (global sorter node) | either | 9,237 | +931 ps |
 | bpf_output_framer | either | 6,462 (4 register-file macros) | +971 ps |
-| bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +342 ps |
-| bpf_vertex_divider | either | 3,080 | +857 ps |
+| bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +302 ps |
+| bpf_vertex_divider | either | 3,080 | +817 ps |
 
 In the large regionizer the region store flops take 72,792 cells (14 %) and the write
 multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout buffers, counted
