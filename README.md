@@ -204,8 +204,8 @@ inside a pile-up lane.
 Each unit was also synthesized alone with `make synth SYNTH_TOP=<module>`, and a unit with
 parameters of its own with the large-build file list and parameters where the table says large.
 The units that are the same in both builds are marked "either". The figures are with the clock
-uncertainty of the constraints. The rows of the regionizer, the region engine, the small vertex
-finder, the region sorter and the output framer are still those of an earlier run without it.
+uncertainty of the constraints. The rows of the regionizer, the region engine and the small
+vertex finder are still those of an earlier run without it.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
@@ -215,21 +215,21 @@ finder, the region sorter and the output framer are still those of an earlier ru
 | bpf_vertex_finder | small | 148,918 | +619 ps |
 | bpf_global_sorter | large | 174,198 | +692 ps |
 | bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
-| bpf_region_sorter | small | 50,185 | +947 ps |
+| bpf_region_sorter | small | 50,185 | +907 ps |
 | bpf_error_ctrl | large | 38,104 | +821 ps |
 | bpf_register_block | small | 26,098 | +749 ps, clock crossings bounded and met |
 | bpf_tkcalo_linker | either | 14,330 | +947 ps |
 | bpf_timebase | small | 10,280 | +311 ps, from `bc0_i` to `sched_o` |
 | bpf_pu_alpha | either | 9,639 | +763 ps |
 | bpf_merge_node (global sorter node) | either | 9,237 | +931 ps |
-| bpf_output_framer | either | 6,462 (4 register-file macros) | +971 ps |
+| bpf_output_framer | either | 9,069 (4 register-file macros) | +885 ps |
 | bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +302 ps |
 | bpf_vertex_divider | either | 3,080 | +817 ps |
 
 In the large regionizer the region store flops take 72,792 cells (14 %) and the write
 multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout buffers, counted
-on the synthesized netlist. The output framer gives 7,905 cells in the synthesis step of its
-layout (`make pnr PNR_TOP=bpf_output_framer`), against 6,462 in the earlier run of the table.
+on the synthesized netlist. The 7,905 cells of the output framer in the synthesis step of an
+earlier layout (`make pnr PNR_TOP=bpf_output_framer`) are of an older RTL than the 9,069 above.
 
 The block has not been laid out as a whole. Its units were laid out one at a time with the stock
 OpenROAD flow and checked at both corners (`make pnr PNR_TOP=<module> JOBS=3`, decided by
