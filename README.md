@@ -204,17 +204,16 @@ inside a pile-up lane.
 Each unit was also synthesized alone with `make synth SYNTH_TOP=<module>`, and a unit with
 parameters of its own with the large-build file list and parameters where the table says large.
 The units that are the same in both builds are marked "either". The figures are with the clock
-uncertainty of the constraints. The rows of the regionizer, the region engine and the small
-vertex finder are still those of an earlier run without it. Each run took between 37 s (the
-output framer) and 12.3 min (the large vertex finder) on the shared machine, at a peak of at most
-1.3 GB.
+uncertainty of the constraints. The rows of the regionizer and the region engine are still
+those of an earlier run without it. Each run took between 37 s (the output framer) and 12.3 min
+(the large vertex finder) on the shared machine, at a peak of at most 1.3 GB.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
 | bpf_regionizer | large | 512,277 | +1,124 ps |
 | bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 349,788 | +447 ps, the ten worst paths inside pile-up lanes |
 | bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
-| bpf_vertex_finder | small | 148,918 | +619 ps |
+| bpf_vertex_finder | small | 148,918 | +579 ps |
 | bpf_global_sorter | large | 174,198 | +692 ps |
 | bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
 | bpf_region_sorter | small | 50,185 | +907 ps |
