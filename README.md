@@ -204,14 +204,14 @@ inside a pile-up lane.
 Each unit was also synthesized alone with `make synth SYNTH_TOP=<module>`, and a unit with
 parameters of its own with the large-build file list and parameters where the table says large.
 The units that are the same in both builds are marked "either". The figures are with the clock
-uncertainty of the constraints. The rows of the regionizer and the region engine are still
-those of an earlier run without it. Each run took between 37 s (the output framer) and 12.3 min
-(the large vertex finder) on the shared machine, at a peak of at most 1.3 GB.
+uncertainty of the constraints, except the regionizer row, which is still that of an earlier run
+without it. Each run took between 37 s (the output framer) and 15.3 min (the region engine) on
+the shared machine, at a peak of at most 2.1 GB.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
 | bpf_regionizer | large | 512,277 | +1,124 ps |
-| bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 349,788 | +447 ps, the ten worst paths inside pile-up lanes |
+| bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 351,193 | +354 ps, the ten worst paths inside pile-up lanes, distance to inverse |
 | bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
 | bpf_vertex_finder | small | 148,918 | +579 ps |
 | bpf_global_sorter | large | 174,198 | +692 ps |
