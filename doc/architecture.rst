@@ -470,7 +470,7 @@ The block is laid out unit by unit, never as a whole. Each unit is laid out flat
 with the large-build file list and parameters where it has them (``PNR_LIST=rtl/bpf_large.f``). On
 the shared machine the flow took a few minutes for 500 cells, 40 minutes for 7,000 and 50 minutes
 for 11,000, most of it in detailed routing, and the whole block is far beyond that (the region
-engine alone has 349,788 cells after synthesis). A unit of up to about 50,000 cells is laid out
+engine alone has 351,193 cells after synthesis). A unit of up to about 50,000 cells is laid out
 whole. A larger one is laid out through its children and a reduced-size run of its own logic, which
 keeps every kind of path but builds fewer copies of the repeated parts. The parameters below exist
 for that purpose only, and their defaults give the product.

@@ -17,7 +17,7 @@ Missed targets
 ==============
 
 * The pile-up pair lane misses its target of 1,500 cells. ``make synth SYNTH_TOP=bpf_pu_lane``
-  gives 3,198 cells with 341.8 ps of setup slack at the slow corner. In trial syntheses with parts
+  gives 3,198 cells with 301.8 ps of setup slack at the slow corner. In trial syntheses with parts
   of the lane removed, the 13 x 14 product ``R x V`` took about a third of the cells, and the
   window and distance stage, the T table with its interpolation and the final shift most of the
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
@@ -141,9 +141,9 @@ Known weaknesses
 * The timebase reads each link's state on the pins' clock from ``link_state_now_o`` of
   ``bpf_ingress``, one step of the link state machine from registers. In the large-build
   synthesis of the ingress alone (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f
-  SYNTH_PARAMS="LARGE 1"``) this step meets timing with +104.1 ps from ``cfg_i`` to
+  SYNTH_PARAMS="LARGE 1"``) this step meets timing with +82.9 ps from ``cfg_i`` to
   ``link_state_now_o``, and the worst path of the unit, from ``cfg_i`` into the link state
-  machine's look-ahead count, has +81.6 ps, both with 680 ps of external delay at the ports. The
+  machine's look-ahead count, has the same slack, both with 680 ps of external delay at the ports. The
   whole path on through the timebase's resynchronization flag into the error controller is timed
   in the whole-top runs of both builds (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`` and,
   for the large build, ``make synth-parts``), whose worst paths have +404.9 ps and +174.8 ps.
@@ -335,11 +335,11 @@ sorter and the reduced region sorter were each killed once for lack of memory af
 routing and then resumed from there, which is why the README gives their results as resumed.
 
 The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
-SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +392.0 ps of setup slack at WC. Its
+SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +352.0 ps of setup slack at WC. Its
 worst path runs from the window scan's step counter (``scan_step_q``) through the bin select and
-the three-bin add into ``window_sum_q``. The run took 31 min on the shared machine, 22 min of it
-in ABC. The small build's finder (``make synth SYNTH_TOP=bpf_vertex_finder``) has +618.8 ps, with
-its worst path from the histogram's first-row flag into a bin's running sum, and took 13 min.
+the three-bin add into ``window_sum_q``. An earlier run took 31 min on the shared machine, 22 min of it
+in ABC, and the run with the clock uncertainty 12 min. The small build's finder (``make synth SYNTH_TOP=bpf_vertex_finder``) has +578.8 ps, with
+its worst path from the histogram's first-row flag into a bin's running sum, and took 6 min.
 
 The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its large build now
 passes laid out whole (README, layout table). The crossing bounds of the constraints are timed in

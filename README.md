@@ -210,13 +210,14 @@ inside a pile-up lane.
 Each unit was also synthesized alone with `make synth SYNTH_TOP=<module>`, and a unit with
 parameters of its own with the large-build file list and parameters where the table says large.
 The units that are the same in both builds are marked "either". The figures are with the clock
-uncertainty of the constraints, except the regionizer row, which is still that of an earlier run
-without it. Each run took between 37 s (the output framer) and 15.3 min (the region engine) on
-the shared machine, at a peak of at most 2.1 GB.
+uncertainty of the constraints. Each run took between 37 s (the output framer) and 15.3 min (the
+region engine) on the shared machine, at a peak of at most 2.1 GB, and the regionizer 15 min at
+2.6 GB. Writing a region slot's body only on a write took the large regionizer from 511,545 to
+500,872 cells (71,733.5 to 71,214.6 um2) in the same synthesis.
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
-| bpf_regionizer | large | 512,277 | +1,124 ps |
+| bpf_regionizer | large | 500,872 | +1,088 ps, from `store_tag_o` to `store_o` |
 | bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 351,193 | +354 ps, the ten worst paths inside pile-up lanes, distance to inverse |
 | bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
 | bpf_vertex_finder | small | 148,918 | +579 ps |
@@ -233,9 +234,9 @@ the shared machine, at a peak of at most 2.1 GB.
 | bpf_pu_lane (pile-up pair lane) | either | 3,198 (target 1,500, missed) | +302 ps |
 | bpf_vertex_divider | either | 3,080 | +817 ps |
 
-In the large regionizer the region store flops take 72,792 cells (14 %) and the write
-multiplexers in front of them 321,628 cells (63 %), of which 66,495 are fanout buffers, counted
-on the synthesized netlist. The 7,905 cells of the output framer in the synthesis step of an
+In an earlier synthesis of the large regionizer, before that change, the region store flops took
+72,792 cells (14 %) and the write multiplexers in front of them 321,628 cells (63 %), of which
+66,495 were fanout buffers, counted on the synthesized netlist. The 7,905 cells of the output framer in the synthesis step of an
 earlier layout (`make pnr PNR_TOP=bpf_output_framer`) are of an older RTL than the 9,069 above.
 
 The block has not been laid out as a whole. Its units were laid out one at a time with the stock
