@@ -27,30 +27,26 @@ Missed targets
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
   FORMAL_FILTER=bpf_merge_node_queue4``). The default run proves the merge node with queues of 2.
-* The build of the large top-level testbench took 1,052 s in the last CI run, over its aim of
-  15 minutes, with a layout running beside it (``.ci/run``). The run before took 820 s with two
-  layouts beside it, so the figure depends on the load of the machine. With the testbench's
-  initial process at ``-O0`` it took 194 s in ``make coverage TEST_FILTER='tb_large_*' JOBS=4``,
-  but it has not been timed in CI since.
-* CI misses its aim of half an hour. The last run of ``.ci/run`` on a clean clone took
-  34 min 1 s, with one layout running beside it on the machine. It has not been run since the
-  top-level builds, the test runner and ``.ci/run`` were changed to shorten it. With the
-  top-level builds shortened, the two unit builds of the error controller are the longest of
-  ``make coverage``. The large one took 800 s of wall time and 691 s of CPU time on two jobs on
-  a heavily loaded machine, most of it in the testbench's initial process, which the build
-  compiles at ``-Os``. Its tests run in under a second each, so ``-O0`` looks safe for them, but
-  both attempts to time that build were killed for memory, and the build lines are unchanged.
 
 Features and sign-off steps not built yet
 =========================================
 
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
-large top was synthesized in parts rather than in one run (both under Known weaknesses).
+large top was synthesized in parts rather than in one run (both under Known weaknesses). Neither
+whole top has been synthesized again since the region slots stopped clearing their bodies, so the
+synthesis figures of both tops and the gate-level results in the README are of the tree before that
+change, which removes logic only.
 
 Known weaknesses
 ================
 
+* The top-level builds compile the testbench's initial process at ``-O0`` through a rule for
+  the object that Verilator names ``Vbpf_tb_bpf_tb__0.o`` (``dv/tb/bpf_tb_objects.mk``). A
+  Verilator that names that file otherwise would build it at ``-Os`` again, which changes no
+  result but takes the large build back to about 25 minutes. In ``.ci/run`` lint, elaboration
+  (about 4 GB), the weight check and the proofs now run beside the test builds, which raises the
+  peak memory of CI.
 * The interface specification gives no frequency for ``pclk_i``. ``tb_commit_after_reset``,
   ``tb_commit_window_sweep`` and ``tb_apb_reset_window`` run at 9.77 ns (the commit tests at five
   phases) and, as the tests ending in ``_fast_apb`` and ``_slow_apb``, at 1.37 ns and 100 ns, one
@@ -251,7 +247,7 @@ Known weaknesses
   large build's joined netlist of ``make synth-parts`` has not been simulated at gate level. The
   small-build netlist of the gate-level results predates the change that loads a region slot's
   body only on a write. A synthesis of the top with that change was killed for memory after
-  5 min and its rerun did not get the memory lock of the machine, so neither the synthesis
+  5 min, beside two layouts in detailed routing, and was not run again, so neither the synthesis
   figures nor the gate-level results have been measured on it.
 * In the gate-level replay ``pslverr_o`` of a write is only checked to be 0 or 1. The model gives
   the expected error of a write only when the testbench applies it, so the dump has no value for
@@ -271,24 +267,32 @@ Units not laid out
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
 section of the microarchitecture). The units below have no passing layout. Every unit that is too
-large for a whole run now has reduced-size parameters, and the table gives the reduced run we
-plan for it, with its cell count after ``make synth``. Those marked "time" were not reached in the
-time given to the layouts. Layouts of 20,000 to 30,000 cells needed 6 to 10.6 GB in detailed
-routing, and the reduced regionizer of 34,672 cells up to 12.7 GB, so only two run side by side on
-the machine. The region engine's count is an estimate from its parts, not a ``make synth``
-result.
+large for a whole run has reduced-size parameters, and the table gives the run we tried or plan,
+with its cell count after ``make synth`` and what became of it. Detailed routing needs the most
+memory of the flow: 6 to 10.8 GB for layouts of 20,000 to 35,000 cells, and 13.7 GB for the error
+controller's 44,219. Two such layouts fill the machine, and the runs that stopped below were
+started beside others that needed that memory.
 
-========================== ====== ======================================================= ======= =============================
-unit                       build  reduced run (``PNR_PARAMS``)                            cells   reason
-========================== ====== ======================================================= ======= =============================
-``bpf_region_engine``      either ``LINK_TRACKS 4 LINK_HAD_CLUSTERS 2 LINK_EM_CLUSTERS 2  51,000  time, alone on the machine,
-                                  LINK_MUONS 1 PU_LANES 2 RANKS 4``, at 17 %                      about 50,000 cells
-``bpf_link_stage``         either ``TRACKS 8 HAD_CLUSTERS 4 EM_CLUSTERS 4 MUONS 2``,      34,807  time
-                                  at 5 %
-``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  time
-``bpf_region_slots``       large  whole, track kind, and hadronic kind                            time, hadronic stopped twice
-                                                                                                  in detailed routing
-========================== ====== ======================================================= ======= =============================
+========================== ====== ======================================================= ======= ==================================
+unit                       build  run (``PNR_PARAMS``)                                    cells   what became of it
+========================== ====== ======================================================= ======= ==================================
+``bpf_region_engine``      either ``LINK_TRACKS 4 LINK_HAD_CLUSTERS 2 LINK_EM_CLUSTERS 2  51,000  killed for memory in detailed
+                                  LINK_MUONS 1 PU_LANES 2 RANKS 4``, at 17 %                      placement, beside two detailed
+                                                                                                  routes of 9 to 13 GB
+``bpf_link_stage``         either ``TRACKS 4 HAD_CLUSTERS 2 EM_CLUSTERS 2 MUONS 1``, at   20,554  stopped at 10 % of the first pass
+                                  2.8 %                                                           of detailed routing, at 17 GB
+``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  stopped in clock tree synthesis
+                                                                                                  for time
+``bpf_region_slots``       large  ``CAP 32 LANES 9 WIDTH 64`` (track kind)                34,210  time, not started
+``bpf_region_slots``       large  ``CAP 24 LANES 4 WIDTH 50`` (hadronic kind)             14,814  HADRONIC_RESULT
+========================== ====== ======================================================= ======= ==================================
+
+The link stage's die is set by its 11,317 ports, which need about 1,130 µm of die edge at the pin
+pitch of the edge. At 2.8 % the die is 304 µm a side, and detailed routing grew from 2.3 GB to
+9.1 GB in its first 80 s and to 17 GB at 10 % of the first pass, more than the reduced regionizer
+of 34,672 cells needed in all. It was stopped there to keep memory for the other runs. A run of
+the link stage needs the machine to itself, or pins on more than one metal layer so that the die
+can shrink.
 
 The percentages are the ``CORE_UTILIZATION`` that a unit's ports need, estimated from the pin
 pitch on the die edge. The link stage and the pile-up weighting cut out alone have over 11,000

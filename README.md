@@ -77,8 +77,8 @@ no test of that build is aimed at the feature.
 
 | feature | small build (`tb_small`) | large build (`tb_large`) |
 |---|---|---|
-| link ingress, with frame checks, deskew, link states and event buffers | `tb_crc_error`, `tb_frame_errors`, `tb_crc_midframe`, `tb_event_timeout`, `tb_noise`, `tb_skew_sweep`, `tb_skew_high`, `tb_link_down`, `tb_recover_link_down`, `tb_recover_qual_max`, `tb_recover_bx_slip`, `tb_recover_orbit_slip`, `tb_cover_link_states`, `tb_mem_single`, `tb_mem_double`, `tb_mem_scrub`, `tb_mem_unread`, `tb_mem_masked`, `tb_mem_abandoned`, `tb_mem_rejected`, `tb_mem_late_row` | `tb_large_link_faults`, `tb_large_skew_sweep` |
-| timebase, bc0 and resynchronization (alignment to the orbit) | `tb_offsets`, `tb_bc0_early`, `tb_bc0_late`, `tb_bc0_late_ocr`, `tb_bc0_late_far`, `tb_bc0_late_past`, `tb_bc0_late_past_skip`, `tb_bc0_shift_on_slot`, `tb_bc0_shift_before_slot`, `tb_bc0_shift_after_slot`, `tb_resync_ctrl`, `tb_resync_bc0_error` | none |
+| link ingress, with frame checks, deskew, link states and event buffers | `tb_crc_error`, `tb_frame_errors`, `tb_crc_midframe`, `tb_event_timeout`, `tb_noise`, `tb_skew_sweep`, `tb_skew_high`, `tb_link_down`, `tb_recover_link_down`, `tb_recover_qual_max`, `tb_recover_bx_slip`, `tb_recover_orbit_slip`, `tb_cover_link_states`, `tb_mem_single`, `tb_mem_double`, `tb_mem_scrub`, `tb_mem_unread`, `tb_mem_masked`, `tb_mem_abandoned`, `tb_mem_rejected`, `tb_mem_late_row`, `tb_qual_limit_zero`, `tb_link_up_one_clock`, `tb_crc_before_id` | `tb_large_link_faults`, `tb_large_skew_sweep` |
+| timebase, bc0 and resynchronization (alignment to the orbit) | `tb_offsets`, `tb_bc0_early`, `tb_bc0_late`, `tb_bc0_late_ocr`, `tb_bc0_late_far`, `tb_bc0_late_past`, `tb_bc0_late_past_skip`, `tb_bc0_shift_on_slot`, `tb_bc0_shift_before_slot`, `tb_bc0_shift_after_slot`, `tb_resync_ctrl`, `tb_resync_bc0_error`, `tb_resync_masked_down`, `tb_offsets_commit` | none |
 | regionizer | `tb_edges`, `tb_full_region`, `tb_occupancy`, `tb_largest_last`, `tb_load_hadronic` | `tb_large_edges`, `tb_large_corners`, `tb_large_full_region`, `tb_large_full_halo`, `tb_large_occupancy` |
 | vertex finder | `tb_no_tracks`, `tb_ties`, `tb_occupancy` | `tb_large_occupancy`, `tb_large_output_full` |
 | track-calorimeter and muon/EM linking | `tb_ties`, `tb_edges`, `tb_load_hadronic` | `tb_large_clamp_chain`, `tb_large_corners`, `tb_large_edges` |
@@ -86,11 +86,14 @@ no test of that build is aimed at the feature.
 | region sort and candidate buffers | `tb_largest_last`, `tb_ties`, `tb_mem_banks`, `tb_mem_middle`, `tb_mem_below_null` | `tb_large_output_full`, `tb_large_mem_unplaced` |
 | global sort | `tb_ties`, `tb_largest_last`, `tb_mem_middle`, `tb_mem_below_null` | `tb_large_output_full`, `tb_large_mem_unplaced` |
 | output framer and output buffers | `tb_offsets`, `tb_mem_single`, `tb_mem_double` | `tb_large_output_full` |
-| error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced` |
-| register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
+| error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced` |
+| register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
 
-The targets are those of the requirements. The figures are the latest given further down and in
-the documents, and each row will take the figure of the final tree.
+The targets are those of the requirements. The tests, coverage, proofs, mutants, weight checks and
+CI figures were measured on this tree. The two core clock rows and the gate-level row come from
+the whole-top syntheses and gate-level runs described below, which were made before the region
+slots stopped clearing their bodies (known issues, section Features and sign-off steps not built
+yet).
 
 | target | required | measured | measured by |
 |---|---|---|---|
@@ -102,33 +105,35 @@ the documents, and each row will take the figure of the final tree.
 | core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
 | core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps | `make synth-parts` with the large-build list and parameters |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
-| tests | all pass | 254 passed, 0 failed | `make coverage` |
-| line and branch coverage | 90 % each, every test plan cover point hit | 100 % of 2,555 lines and 754 branches, 55 of 55 points | `make coverage` |
+| tests | all pass | 261 passed, 0 failed | `make coverage` |
+| line and branch coverage | 90 % each, every test plan cover point hit | 100 % of 2,553 lines and 754 branches, 55 of 55 points | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal, 1 waived | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| build of the large testbench | 15 minutes | 1,052 s, missed | `.ci/run` |
-| CI time | half an hour | 34 min 1 s, missed | `.ci/run` |
+| build of the large testbench | 15 minutes | 185 s | `.ci/run` |
+| CI time | half an hour | 11 min 30 s | `.ci/run` |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
-meet setup. The small build was synthesized hierarchically and timed flat
+meet setup. Both runs, and the gate-level runs on the small top, were made before the region slots
+stopped clearing their bodies, a change that removes logic only. The small build was synthesized hierarchically and timed flat
 (`make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, 1,592,058 cells). The large build was
 synthesized in four parts, the region engine, the regionizer, the vertex finder and the top around
 them, and the joined netlist was timed flat in OpenSTA (`make synth-parts`, 4,536,677 cells). The
 block was laid out unit by unit (`make pnr PNR_TOP=<module>`). A unit above about 50,000 cells was
 laid out through its children and a reduced-size run of its own, such as the ingress with 2 of 16
-links, the regionizer with 1 of 9 regions and the vertex finder with 8 of 128 bins. Every layout
-that finished passes routing, DRC, and setup and hold at both corners. On the synthesized
+links, the regionizer with 1 of 9 regions and the vertex finder with 8 of 128 bins. The error
+controller and the register block of the large build were laid out whole. Every layout that
+finished passes routing, DRC, and setup and hold at both corners. On the synthesized
 small-build top the reset check from X passes, and so do the replays of `tb_gate_smoke` (seeds 1
 and 2) and `tb_ties` with flops and macro words started at random values (`make gate`).
 
 The following is not done in this release:
 
-- layouts of the region engine, the link stage, the pile-up weighting, the error controller, the
-  register block and the track and hadronic region slots, and of the block as a whole (known
-  issues, section Units not laid out),
-- the area of the pile-up pair lane, the build time of the large testbench and the CI time
-  (known issues, section Missed targets),
+- layouts of the region engine, the link stage, the pile-up weighting and the track and hadronic
+  region slots, and of the block as a whole (known issues, section Units not laid out),
+- the area of the pile-up pair lane (known issues, section Missed targets),
+- the whole-top syntheses and the gate-level check repeated on this tree (known issues, section
+  Features and sign-off steps not built yet),
 - the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
   gate-level run of the large build and a single hierarchical synthesis of the large top (known
   issues, section Known weaknesses).
@@ -142,20 +147,20 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 254 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,555), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
-| formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 53 s. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| tests | all pass | 261 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
+| formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 35 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top (1,592,058 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 119 s at 5.2 GB, run 269 s at 1.4 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 551 s at 1.4 GB, seeds 1 and 2), and so does `tb_ties` (5,776 clocks, 1,717 s). Started from X the replay fails on the X pessimism of the cell models, a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 34 min 1 s on a clean clone with an empty HOME, missed, with one layout running beside it. `make coverage` took 1,583 s of tests and its report, `make formal` 47 s and `make mutants` 265 s, and the rest went to the checks, lint, elaboration and `make weights` | `.ci/run` |
+| CI time | aim of half an hour | 11 min 30 s on a clean clone with an empty HOME, with one layout running beside it. The tests of `make coverage` took 519 s, and lint, elaboration, `make weights` and `make formal` (35 s) ran beside them. `make mutants` then took 158 s | `.ci/run` |
 
-The large testbench is split into about 1 MB pieces of C++ that compile on four jobs with the
-usual optimisation and user coverage alone. In the CI run above its build took 1,052 s of wall
-time and 1,385 s of CPU time, against an aim of 15 minutes, missed, and the small testbench with
-full coverage took 686 s. Both builds now compile the testbench's initial process, one coroutine
-of about 140,000 lines, at `-O0`. `make coverage TEST_FILTER='tb_large_*' JOBS=4` then built the
-large testbench in 194 s of wall time and 439 s of CPU time on a loaded machine, and its 45 tests
-passed. CI has not been run since.
+Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
+design with the usual optimisation and the testbench's initial process, one coroutine of about
+140,000 lines, at `-O0`. In the CI run above the large testbench, with user coverage alone, built
+in 185 s of wall time and 427 s of CPU time, against an aim of 15 minutes, and the small testbench
+with full coverage in 91 s. The test runner starts the builds with the most compile jobs first,
+runs the tests of a finished build ahead of the builds still waiting, and compiles the objects
+that every build shares once.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
