@@ -143,12 +143,6 @@ Known weaknesses
   whole path on through the timebase's resynchronization flag into the error controller is timed
   in the whole-top runs of both builds (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`` and,
   for the large build, ``make synth-parts``), whose worst paths have +404.9 ps and +174.8 ps.
-* The units of the large build and the single units of the small build in the README's synthesis
-  table were synthesized before the constraints gained their clock uncertainty, and the ingress
-  and the buffers also before the protected RAM's written bit per word and its same-word
-  compares. The whole small-build top was synthesized again on the current RTL with the
-  uncertainty (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) and meets setup with
-  +404.9 ps.
 * The reset nets are not buffered before placement, so the syntheses time data pins only and
   leave reset recovery and removal to placement. Neither whole top has been placed, so the reset
   timing of the block as a whole is not checked.

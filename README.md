@@ -151,7 +151,7 @@ Every figure below names the target that measured it.
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 35 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 28 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived | `make mutants` |
-| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top (1,592,058 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 119 s at 5.2 GB, run 269 s at 1.4 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 551 s at 1.4 GB, seeds 1 and 2), and so does `tb_ties` (5,776 clocks, 1,717 s). Started from X the replay fails on the X pessimism of the cell models, a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
+| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top (1,592,058 cells, of the tree before the region slots stopped clearing their bodies) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 119 s at 5.2 GB, run 269 s at 1.4 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 551 s at 1.4 GB, seeds 1 and 2), and so does `tb_ties` (5,776 clocks, 1,717 s). Started from X the replay fails on the X pessimism of the cell models, a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | CI time | aim of half an hour | 11 min 30 s on a clean clone with an empty HOME, with one layout running beside it. The tests of `make coverage` took 519 s, and lint, elaboration, `make weights` and `make formal` (35 s) ran beside them. `make mutants` then took 158 s | `.ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
@@ -171,8 +171,9 @@ The whole small-build top, synthesized hierarchically and timed flat (`make synt
 SYNTH_HIERARCHICAL=1`, 1 h 25 min and 7.6 GB, run alone on the machine), has 1,592,058 cells
 (209,481 um2, 30 % of it in flops, and 16 register-file macros) and meets setup at WC with
 +404.9 ps and no failing endpoint, with the clock uncertainty of the constraints. This run is of
-the current RTL, including the vertex finder's running-sum histogram, the event buffer's delivered
-halves and the protected RAM's same-word compares. The ten worst paths all start at `bc0_i`: six
+the RTL before the region slots stopped clearing their bodies, a change that removes logic only,
+and includes the vertex finder's running-sum histogram, the event buffer's delivered halves and the
+protected RAM's same-word compares. The ten worst paths all start at `bc0_i`: six
 end in the registered slot start of `u_error_ctrl`, four in `u_timebase`. An earlier run of the
 same target failed by -2,267.6 ps, because the APB outputs hung on the APB reset net, which loads
 every flop of that domain and is unbuffered before placement, and `bc0_i` reached the error word
