@@ -33,10 +33,10 @@ Features and sign-off steps not built yet
 
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
-large top was synthesized in parts rather than in one run (both under Known weaknesses). Neither
-whole top has been synthesized again since the region slots stopped clearing their bodies, so the
-synthesis figures of both tops and the gate-level results in the README are of the tree before that
-change, which removes logic only.
+large top was synthesized in parts rather than in one run (both under Known weaknesses). The small
+top has not been synthesized again since the region slots stopped clearing their bodies, so its
+synthesis figures and the gate-level results in the README are of the tree before that change,
+which removes logic only. The large top was synthesized in parts again on the current tree.
 
 Known weaknesses
 ================
@@ -153,7 +153,10 @@ Known weaknesses
   units synthesized both ways the parts differed from one run by 0.15 % and 0.5 % of the cells
   and up to 31 ps of slack. Its worst path, +174.8 ps from a configuration bit into the sixteen
   link state machines, runs over two nets of fanout 123 and 96 that are unbuffered before
-  placement.
+  placement. On the current tree the region engine joined the top as a liberty model of its
+  ports, timed alone with +489.2 ps. The flat timing with the engine's netlist needs 16.6 GB and
+  was run on the tree before the region slots stopped clearing their bodies, where it gave the
+  same worst paths as the run with the model.
 * OpenSTA's ``get_cells -hierarchical`` matches a pattern within each level of the hierarchy, so
   on a hierarchical netlist the crossing bounds of the constraints find no register inside a kept
   module and the crossings go unbounded. The timing script of ``make synth-parts`` matches whole
@@ -273,8 +276,8 @@ unit                       build  run (``PNR_PARAMS``)                          
 ``bpf_region_engine``      either ``LINK_TRACKS 4 LINK_HAD_CLUSTERS 2 LINK_EM_CLUSTERS 2  51,000  killed for memory in detailed
                                   LINK_MUONS 1 PU_LANES 2 RANKS 4``, at 17 %                      placement, beside two detailed
                                                                                                   routes of 9 to 13 GB
-``bpf_link_stage``         either ``TRACKS 4 HAD_CLUSTERS 2 EM_CLUSTERS 2 MUONS 1``, at   20,554  stopped at 10 % of the first pass
-                                  2.8 %                                                           of detailed routing, at 17 GB
+``bpf_link_stage``         either ``TRACKS 4 HAD_CLUSTERS 2 EM_CLUSTERS 2 MUONS 1``, at   20,554  stopped in the first pass of
+                                  2.8 %                                                           detailed routing, at 17 GB
 ``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  stopped in clock tree synthesis
                                                                                                   for time
 ``bpf_region_slots``       large  ``CAP 32 LANES 9 WIDTH 64`` (track kind)                34,210  time, not started
@@ -283,10 +286,12 @@ unit                       build  run (``PNR_PARAMS``)                          
 
 The link stage's die is set by its 11,317 ports, which need about 1,130 µm of die edge at the pin
 pitch of the edge. At 2.8 % the die is 304 µm a side, and detailed routing grew from 2.3 GB to
-9.1 GB in its first 80 s and to 17 GB at 10 % of the first pass, more than the reduced regionizer
-of 34,672 cells needed in all. It was stopped there to keep memory for the other runs. A run of
-the link stage needs the machine to itself, or pins on more than one metal layer so that the die
-can shrink.
+9.1 GB in its first 80 s and to 17 GB a few minutes later, still in the first pass, more than the
+reduced regionizer of 34,672 cells needed in all. It was stopped there to keep memory for the
+other runs. A run of the link stage needs the machine to itself, or pins on more than one metal
+layer so that the die can shrink. This run used half the slot counts of the microarchitecture's
+layout table (``TRACKS 8 HAD_CLUSTERS 4 EM_CLUSTERS 4 MUONS 2``) to shorten it, and the unit
+build ``link_stage_reduced`` simulates the table's size, not this one.
 
 The percentages are the ``CORE_UTILIZATION`` that a unit's ports need, estimated from the pin
 pitch on the die edge. The link stage and the pile-up weighting cut out alone have over 11,000

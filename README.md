@@ -89,11 +89,11 @@ no test of that build is aimed at the feature.
 | error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced` |
 | register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
 
-The targets are those of the requirements. The tests, coverage, proofs, mutants, weight checks and
-CI figures were measured on this tree. The two core clock rows and the gate-level row come from
-the whole-top syntheses and gate-level runs described below, which were made before the region
-slots stopped clearing their bodies (known issues, section Features and sign-off steps not built
-yet).
+The targets are those of the requirements. The tests, coverage, proofs, mutants, weight checks,
+CI and large-top figures were measured on this tree. The small-top core clock row and the
+gate-level row come from the synthesis and gate-level runs described below, which were made before
+the region slots stopped clearing their bodies (known issues, section Features and sign-off steps
+not built yet).
 
 | target | required | measured | measured by |
 |---|---|---|---|
@@ -114,11 +114,11 @@ yet).
 | CI time | half an hour | 11 min 30 s | `.ci/run` |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
-meet setup. Both runs, and the gate-level runs on the small top, were made before the region slots
-stopped clearing their bodies, a change that removes logic only. The small build was synthesized hierarchically and timed flat
+meet setup. The run of the small top, and the gate-level runs on it, were made before the region
+slots stopped clearing their bodies, a change that removes logic only. The small build was synthesized hierarchically and timed flat
 (`make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, 1,592,058 cells). The large build was
 synthesized in four parts, the region engine, the regionizer, the vertex finder and the top around
-them, and the joined netlist was timed flat in OpenSTA (`make synth-parts`, 4,536,677 cells). The
+them, and the joined netlist was timed flat in OpenSTA (`make synth-parts`, 4,525,505 cells). The
 block was laid out unit by unit (`make pnr PNR_TOP=<module>`). A unit above about 50,000 cells was
 laid out through its children and a reduced-size run of its own, such as the ingress with 2 of 16
 links, the regionizer with 1 of 9 regions and the vertex finder with 8 of 128 bins. The error
@@ -132,7 +132,7 @@ The following is not done in this release:
 - layouts of the region engine, the link stage, the pile-up weighting and the track and hadronic
   region slots, and of the block as a whole (known issues, section Units not laid out),
 - the area of the pile-up pair lane (known issues, section Missed targets),
-- the whole-top syntheses and the gate-level check repeated on this tree (known issues, section
+- the small-top synthesis and the gate-level check repeated on this tree (known issues, section
   Features and sign-off steps not built yet),
 - the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
   gate-level run of the large build and a single hierarchical synthesis of the large top (known
@@ -191,12 +191,13 @@ slot start one clock later, which changes no error word and no schedule constant
 
 The whole large-build top was synthesized in parts and timed flat (`make synth-parts
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer
-bpf_vertex_finder"`). The region engine, the regionizer and the vertex finder were each
-synthesized alone, and the top around them with the three as black boxes, all four side by side
-in 31 min and 5.3 GB together. One region engine netlist serves all nine instances, because the
-engine has no build parameter. The joined netlist was then timed flat in OpenSTA in 7.5 min at a
-peak of 16.6 GB. It has 4,536,677 cells (592,948.7 um2, 36 register-file macros) and meets setup
-at WC with +174.8 ps and no failing endpoint. A single hierarchical run was estimated at four to
+bpf_vertex_finder" SYNTH_PARTS_MODELS=bpf_region_engine`). The region engine, the regionizer and
+the vertex finder were each synthesized alone, and the top around them with the three as black
+boxes, all four side by side. One region engine netlist serves all nine instances, because the
+engine has no build parameter, and the engine was timed alone and joins the top as a liberty
+model of its ports. On this tree the whole run took 14 min 43 s at a peak of 4.6 GB. The top has
+4,525,505 cells (592,397.3 um2, 36 register-file macros) and meets setup at WC with +174.8 ps and
+no failing endpoint, and the engine alone has +489.2 ps, inside a pile-up lane. A single hierarchical run was estimated at four to
 five hours, so it was not attempted. The parts do not give exactly the mapping of one
 hierarchical run: on two small units compared both ways the cell counts differed by 0.15 % and
 0.5 % and the worst slack by up to 31 ps.
@@ -209,9 +210,9 @@ hierarchical run: on two small units compared both ways the cell counts differed
 | input to output | +3,429.4 ps | `paddr_i` to `prdata_o` |
 | clock crossings | +2,070.0 ps | APB read address into the core read bridge, bounded by the constraints |
 
-With `SYNTH_PARTS_MODELS=bpf_region_engine` the nine engines are timed as one liberty model
-of the engine, and the same report came out at 4.7 GB in 4 min. The engine alone has +489.2 ps,
-inside a pile-up lane.
+Before the region slots stopped clearing their bodies, the same parts were also joined with the
+engine's netlist and timed flat in OpenSTA (7.5 min at a peak of 16.6 GB, 4,536,677 cells), and
+the report gave the same worst paths and slacks as the table above.
 
 Each unit was also synthesized alone with `make synth SYNTH_TOP=<module>`, and a unit with
 parameters of its own with the large-build file list and parameters where the table says large.
