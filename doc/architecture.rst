@@ -648,6 +648,7 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_vertex_histogram``    23,723 418          3,248.1    +561.8 ps   +1,355.1 ps +30.0 ps +27.3 ps 72 min
 ``bpf_register_block``      34,764 273          4,667.3    +619.8 ps   +754.6 ps   +62.7 ps +28.1 ps 142 min
 ``bpf_error_ctrl``          44,219 505          6,001.9    +508.0 ps   +1,006.6 ps +43.4 ps +28.0 ps 154 min
+``bpf_region_slots`` (had.) 14,286 9            2,158.3    +238.5 ps   +481.5 ps   +52.5 ps +28.6 ps 49 min
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 
 The tightest setup paths start or end at a port, which leaves 680 ps of the period to the

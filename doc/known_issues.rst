@@ -281,7 +281,6 @@ unit                       build  run (``PNR_PARAMS``)                          
 ``bpf_pu_weight``          either ``LANES 2``, at 6 %                                     38,739  stopped in clock tree synthesis
                                                                                                   for time
 ``bpf_region_slots``       large  ``CAP 32 LANES 9 WIDTH 64`` (track kind)                34,210  time, not started
-``bpf_region_slots``       large  ``CAP 24 LANES 4 WIDTH 50`` (hadronic kind)             14,814  HADRONIC_RESULT
 ========================== ====== ======================================================= ======= ==================================
 
 The link stage's die is set by its 11,317 ports, which need about 1,130 µm of die edge at the pin
@@ -323,10 +322,11 @@ synthesis step, its two banks of 32 words built from flops) was stopped at 70 % 
 pass of detailed routing to keep memory for other runs. Its reduced run with 16 ranks passes.
 
 The hadronic region slots (``make pnr PNR_TOP=bpf_region_slots PNR_PARAMS="CAP 24 LANES 4
-WIDTH 50"``, 15,200 cells after synthesis) were stopped for time twice in detailed routing. The
-second run resumed at detailed routing and left 7,940, 2,249 and 2,091 violations after its
-first three passes, so the router converged slowly at the default 40 % utilization. A next
-attempt should start from placement at a lower ``CORE_UTILIZATION``.
+WIDTH 50"``) were stopped for time twice in detailed routing at the default 40 % utilization,
+the second time with 7,940, 2,249 and 2,091 violations left after its first three passes. The
+third run, on the slots that no longer clear their bodies (14,814 cells after synthesis) and with
+``CORE_UTILIZATION=25``, left 7,153 and 1,622 violations after its first two passes, then
+converged to none and passes (README, layout table).
 
 The reduced ingress (``LINKS`` 2) was laid out before the protected RAM gained the compare that
 holds a scrub read off a write of its word and a write-back off a live read of its word. The

@@ -129,8 +129,8 @@ and 2) and `tb_ties` with flops and macro words started at random values (`make 
 
 The following is not done in this release:
 
-- layouts of the region engine, the link stage, the pile-up weighting and the track and hadronic
-  region slots, and of the block as a whole (known issues, section Units not laid out),
+- layouts of the region engine, the link stage, the pile-up weighting and the track region slots,
+  and of the block as a whole (known issues, section Units not laid out),
 - the area of the pile-up pair lane (known issues, section Missed targets),
 - the small-top synthesis and the gate-level check repeated on this tree (known issues, section
   Features and sign-off steps not built yet),
@@ -288,12 +288,16 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,723 | +561.8 ps | +30.0 ps / +27.3 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
 | `bpf_register_block` | LARGE 1 | whole | 34,764 | +619.8 ps | +62.7 ps / +28.1 ps | 0 | 0 | pass |
 | `bpf_error_ctrl` | LARGE 1 | whole | 44,219 | +508.0 ps | +43.4 ps / +28.0 ps | 0 | 0 | pass |
+| `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50, with CORE_UTILIZATION 25 | whole | 14,286 | +238.5 ps | +52.5 ps / +28.6 ps | 0 | 0 | pass |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50 | whole | 15,200 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time in the second pass of detailed routing with 9,310 violations left by the first, then resumed at detailed routing and stopped again for time in the third pass with 2,091 violations, converging slowly (7,940, 2,249, 2,091) |
 
-Every run that finished passes. The output framer, which missed hold at BC by 4.7 ps with the
+Every run that finished passes. The rows of the muon and EM region slots and of the reduced
+regionizer predate the change that stopped the region slots clearing their bodies, which removes
+one input of the body's write logic and nothing else. The hadronic region slots were laid out
+after it. The output framer, which missed hold at BC by 4.7 ps with the
 earlier 5 ps hold margin, passes with +25.8 ps. The event buffer, the output buffer and the framer
 were laid out on the protected RAM that holds a scrub read off a write of its word, and the
 framer's worst setup path now runs from `sched_i` through that compare into the write-back data
