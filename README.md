@@ -101,7 +101,7 @@ not built yet).
 | realignment after a link recovers | within one orbit (594 slots) | 5 slots with `QUAL_COUNT` 4, 256 with 255 | `make test TEST_FILTER='tb_re*'` |
 | pile-up weight, model | within 1/256 (0.0039) of double precision | worst 0.00241 | `make weights` |
 | pile-up term, model | within 3 x 10^-4 of P2 / d | worst 2.74 x 10^-4 | `make weights` |
-| pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00222 | `make test TEST_FILTER='pu_*'` |
+| pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00227 | `make test TEST_FILTER='pu_*'` |
 | core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
 | core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps | `make synth-parts` with the large-build list and parameters |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
@@ -146,7 +146,7 @@ Every figure below names the target that measured it.
 | realignment after a link recovers | within one orbit (594 slots) | 5 slots with `QUAL_COUNT` 4 (link down, crossing-ID slip, orbit-ID slip, `CTRL.RESYNC`, misplaced bc0), 256 slots with `QUAL_COUNT` 255 | `make test TEST_FILTER='tb_re*'` |
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
-| pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00221 (seed 1) and 0.00222 (seed 7) | `make test TEST_FILTER='pu_*'` |
+| pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
 | tests | all pass | 261 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 35 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
