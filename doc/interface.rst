@@ -45,11 +45,13 @@ Core reset alone
 ----------------
 
 While the core is in reset, link inputs, ``bc0_i`` and ``ocr_i`` are ignored and the output
-links are idle (valid low). After the reset the timebase waits for the next ``bc0_i`` before it
-schedules any slot, every link starts in the ``DOWN`` or ``HUNTING`` state, all counters read
-zero, both core configuration banks hold the reset values of the configuration registers and the
-epoch is 0. The shadow registers in the APB domain keep their values. Because the core no longer
-holds what software programmed, ``STATUS.CONFIG_LOST`` is set, and software must commit again.
+links are idle (valid low). Every event whose trailer has not been sent when the reset is
+asserted is lost, including one that is partly sent. After the reset the timebase waits for the
+next ``bc0_i`` before it schedules any slot, every link starts in the ``DOWN`` or ``HUNTING``
+state, all counters read zero, both core configuration banks hold the reset values of the
+configuration registers and the epoch is 0. The shadow registers in the APB domain keep their
+values. Because the core no longer holds what software programmed, ``STATUS.CONFIG_LOST`` is set,
+and software must commit again.
 
 A commit in progress when the core enters reset is aborted. The shadow set is unlocked,
 ``STATUS.COMMIT_PENDING`` clears and ``STATUS.ABORT_CORE`` is set. An APB read of a core-side
@@ -75,12 +77,13 @@ APB reset alone
 While the APB domain is in reset, including the three ``pclk_i`` cycles after ``presetn_i``
 deasserts, ``PREADY`` is low. A transfer that starts in that window is held with wait states and
 completes normally once the domain is out of reset, so an access in the first cycle after reset
-works. The shadow registers return to their reset values. The core keeps running on its active
-configuration bank and traffic is not disturbed.
+works. The shadow registers and ``STATUS`` return to their reset values. The core keeps running
+on its active configuration bank and traffic is not disturbed.
 
-A commit whose copy into the core is in progress is aborted. The core discards the partly
-written bank, does not flip the epoch, and sets ``CORE_STATUS.ABORT_APB``. A copy that had
-already completed stands, and its flip happens at the next orbit start as usual.
+A commit that has not completed is aborted, whether its copy into the core is in progress or has
+not started yet (for example while it waits out the 640 clocks after an epoch flip). The core
+discards any partly written bank, does not flip the epoch, and sets ``CORE_STATUS.ABORT_APB``. A
+copy that had already completed stands, and its flip happens at the next orbit start as usual.
 
 Ports
 =====
@@ -128,17 +131,22 @@ orbit clock counter ``c`` (0 to 39,203) and a 24-bit orbit number ``O``.
 
 * After reset the timebase is stopped. The first ``bc0_i`` starts it: that clock gets ``c = 0``
   and ``O = 0``, and the frame offset and crossing offset are loaded from the active
-  configuration bank. This start counts as a resynchronization.
+  configuration bank. This start counts as a resynchronization, and a resynchronization
+  requested while the timebase is stopped is merged into it.
 * While running, ``c`` advances by one every clock and wraps from 39,203 to 0. Each clock with
   ``c = 0`` is an orbit start, where ``O`` increments by one, or is set to 0 when an ``ocr_i``
-  pulse was seen since the previous orbit start.
-* A ``bc0_i`` pulse on a clock where ``c`` is not 0 is misplaced. An orbit start without a
-  ``bc0_i`` pulse is a missing bc0. Either one counts as a bc0 error and requests a
-  resynchronization. Software can also request one (``CTRL.RESYNC``).
+  pulse was seen since the previous orbit start. A pulse on the orbit start clock itself already
+  counts for that orbit start.
+* A ``bc0_i`` pulse on a clock where ``c`` is not 0 is misplaced, unless it performs a requested
+  resynchronization. An orbit start without a ``bc0_i`` pulse is a missing bc0. Either one counts
+  as a bc0 error and requests a resynchronization, and a missing bc0 counts even while a
+  resynchronization is already requested. Software can also request one (``CTRL.RESYNC``).
 * A requested resynchronization is performed at the next clock with ``bc0_i`` high, whatever its
   phase. That clock becomes ``c = 0`` and an orbit start, the frame and crossing offsets are
   reloaded from the active bank, and every link in the ``QUALIFYING`` or ``ACTIVE`` state goes
-  back to ``HUNTING``. Several requests before that clock are merged into one.
+  back to ``HUNTING``. Several requests before that clock are merged into one. The pulse that
+  performs a resynchronization is never a bc0 error. A misplaced pulse only requests a
+  resynchronization, which is then performed at the next ``bc0_i`` pulse.
 * A ``bc0_i`` pulse that performs a resynchronization less than 19,602 clocks (half an orbit)
   after the most recent orbit start, when that orbit start had no ``bc0_i`` pulse, is the late
   bc0 of that orbit. Its orbit start
@@ -211,8 +219,10 @@ Frame acceptance
 ----------------
 
 A lane looks for a header. A header received on clock ``t`` with ``N(k) <= t <= N(k) + 8`` for
-the most recent slot start ``N(k)`` opens the frame of slot ``k``. A header at any other time is
-ignored together with the words that follow it, up to the next header. The frame of slot ``k`` is
+the most recent slot start ``N(k)`` opens the frame of slot ``k``. A skipped slot has no start,
+so a header on the clock where it would have started opens a frame only when that clock is within
+8 clocks of the start of the slot scheduled before it. A header at any other time is ignored
+together with the words that follow it, up to the next header. The frame of slot ``k`` is
 complete when 62 payload words and then a trailer have been received by clock ``W(k) - 1``.
 Because the frame starts no earlier than ``N(k)``, start skew plus bubbles may total at most 8
 words. A frame is abandoned when any of the following occurs, and the lane then waits for the next
@@ -221,7 +231,12 @@ header:
 * the deadline ``W(k)`` passes before the trailer,
 * a header or a bad control word arrives before the trailer,
 * a trailer arrives before the 62nd payload word,
+* a payload word arrives after the 62nd, where the trailer is due,
 * ``link_up_i`` is low on any clock of the frame.
+
+A header that abandons a frame also opens a new frame when it falls within 8 clocks of the most
+recent slot start. For example, a header repeated 3 clocks
+after ``N(k)`` abandons the frame it interrupts and opens a new frame of slot ``k``.
 
 The verdict of slot ``k`` is taken at ``W(k)`` and is exactly one of the following, in this order
 of precedence:
@@ -252,6 +267,15 @@ Every link has a state: ``DOWN``, ``HUNTING``, ``QUALIFYING`` or ``ACTIVE``.
   counter increments. A good verdict clears the count. A resynchronization also sends the link
   back to ``HUNTING`` but is not a lock loss.
 
+The verdict of slot ``k`` changes the state on the verdict clock ``W(k)`` itself, and
+``LINK_STATE`` and the end of a resynchronization see the new state from that clock. The
+verdict takes ``QUAL_COUNT`` and ``ERR_LIMIT`` from the bank of slot ``k``'s epoch. A link that was
+``DOWN`` on the clock before ``W(k)`` ignores the verdict and only moves to ``HUNTING`` when
+``link_up_i`` is high. Its frame of slot ``k`` does not start a qualification. When a
+resynchronization is performed on a verdict clock, the verdict is applied first and the
+resynchronization then sends a ``QUALIFYING`` or ``ACTIVE`` link back to ``HUNTING``. For
+example, an ``ACTIVE`` link that reaches the error limit on that clock still counts a lock loss.
+
 The state machine runs for masked links too, so unmasking a link does not need a new
 qualification.
 
@@ -259,9 +283,12 @@ Data delivery and link error bits
 ---------------------------------
 
 The payload of slot ``k`` from link ``l`` is delivered to the event only when the link is not
-masked (``LINK_MASK`` bit ``l`` clear), was ``ACTIVE`` before the verdict of slot ``k`` and the
-verdict is good. Otherwise every word of the link is a null word for that event. The link's
-error bits for the event are set as follows.
+masked (``LINK_MASK`` bit ``l`` clear), is ``ACTIVE`` at the verdict of slot ``k`` and the
+verdict is good. Otherwise every word of the link is a null word for that event. A link is
+``ACTIVE`` at the verdict when it was ``ACTIVE`` on the clock before ``W(k)`` and ``link_up_i``
+is high on ``W(k)``. A link with ``link_up_i`` low on ``W(k)`` is ``DOWN`` for that verdict.
+Nothing of it is delivered, and an unmasked link gets its missing bit. The link's error bits for
+the event are set as follows.
 
 ======================================== ==========================================================
 link situation at the verdict of slot k  error word bits for the event
@@ -418,7 +445,9 @@ In each region, and over every stored object, core or halo:
    signed), and the residual is ``R = ET - S``. With the resolution index
    ``j = min(S >> 6, 63)``, the cluster makes a neutral hadron of pT ``R`` when
    ``R > RES_THR[j]``, and no neutral otherwise, negative residuals included. Its charged share is
-   ``ET`` minus the neutral pT, so charged share plus neutral pT equals ``ET`` exactly.
+   ``ET`` minus the neutral pT, so charged share plus neutral pT equals ``ET`` exactly. The
+   charged hadrons in ``S`` include halo copies and tracks that the z cut of the pile-up
+   weighting removes later.
 
 Candidates of a region
 ----------------------
@@ -426,9 +455,11 @@ Candidates of a region
 A region's candidates come from its core copies only, and each has a candidate index used for
 ties: a charged candidate (charged hadron, electron or muon) from the track in store slot ``s``
 has index ``s``, a neutral hadron from hadronic slot ``h`` has index ``32 + h`` and a photon from
-EM slot ``g`` has index ``56 + g``. A charged candidate carries the track's pT, eta, phi, z0 and
-charge. An electron's pT is its track pT. A neutral hadron carries the residual as pT and the
-cluster's position, and a photon the EM cluster's ET and position.
+EM slot ``g`` has index ``56 + g``. Neutral hadrons and photons are the neutral candidates. A
+charged candidate carries the track's pT, eta, phi, z0 and charge. An electron's pT is its track
+pT. A neutral hadron carries the residual as pT and the cluster's position, and a photon the EM
+cluster's ET and position. The position of every candidate is the input eta and the wrapped phi
+of its object. For example, a track sent with phi 900 gives a candidate with phi -540.
 
 Pile-up weighting
 -----------------
@@ -441,8 +472,8 @@ removed. Kept charged candidates have weight 256 (1.0) and their pT unchanged.
 When the vertex is invalid, every neutral candidate gets weight 256. Otherwise each neutral
 candidate ``n`` gets its weight from the following steps, which are exact integer arithmetic.
 
-1. Neighbours are the kept tracks ``j`` of the region (core and halo) with
-   ``|deta| <= 91``, ``|dphi| <= 91`` and ``dr2 <= 8403``, which is ``dR < 0.4``.
+1. Neighbours are the kept tracks ``j`` of the region (core and halo, electron and muon tracks
+   included) with ``|deta| <= 91``, ``|dphi| <= 91`` and ``dr2 <= 8403``, which is ``dR < 0.4``.
 2. For each neighbour, ``p = min(pT_j, 4095)`` and ``P2 = p^2``. A neighbour with ``p = 0`` adds
    nothing. Otherwise let ``c`` be the bit length of ``P2`` (1 to 24). The mantissa
    ``R = ((P2 << 14) + 2^c) >> (c + 1)`` is ``P2 x 2^(13 - c)`` rounded half up, 4096 to 8191 (no
@@ -482,7 +513,8 @@ integer, so any double-precision evaluation of the formulas gives the same table
 within 3 x 10^-4 of ``P2 / d x 2^31``, relative.
 
 A neutral's weighted pT is ``(pT x weight) >> 8``. A neutral whose weighted pT is zero or below
-``NEUTRAL_PT_MIN`` is removed. The candidate keeps its weight in the weight field.
+``NEUTRAL_PT_MIN`` is removed, also when the vertex is invalid. The candidate keeps its weight in
+the weight field.
 
 The weight is the chi-square probability ``erf(t / sqrt(2))`` of the signed deviation
 ``t = (alpha - median) / RMS``, taken as zero for ``t <= 0``. The table is indexed by ``t``
@@ -561,14 +593,21 @@ bits   field        set when
 31:16  id           per link: verdict id on an active link
 47:32  missing      per link: verdict missing on an active link, or link not active
 56:48  overflow     per region: any core truncation or halo drop in the event
-57     ecc          an uncorrectable memory error dropped data of this event
+57     ecc          an uncorrectable error in an event buffer or a candidate buffer dropped
+                    data of this event
 58     resync       the slot started during a resynchronization, which lasts from the clock
-                    it is performed until no unmasked link with ``link_up_i`` high is
-                    ``HUNTING`` or ``QUALIFYING``
+                    it is performed until no unmasked link of the build with ``link_up_i``
+                    high is ``HUNTING`` or ``QUALIFYING``
 59     skipped      a slot was skipped just before this event
-60     bc0          a bc0 error was detected since the previous event's slot start
+60     bc0          a bc0 error was detected after the previous scheduled slot start, up to
+                    and including the clock of this event's slot start
 63:61  reserved     0
 ====== ============ ==========================================================================
+
+The resync bit of a slot is taken after every change of the link states on its start clock,
+whether from ``link_up_i``, a verdict or the resynchronization itself. A resynchronization can
+therefore end on the clock on which it is performed, when every link is masked or has
+``link_up_i`` low, and a slot starting on that clock then has the bit clear.
 
 An event whose error word is zero is bit-exact with the rules above.
 
@@ -592,9 +631,16 @@ Memory protection
 
 The link event buffers, the region candidate buffers and the output buffer hold (72,64) SECDED
 words. A single-bit error is corrected on every read and counted. A double-bit error found when an
-event's data is read drops the word: an input object becomes a null word, a region candidate is
-lost and the ``ecc`` bit is set, and an output buffer word is sent as a null word with the
-trailer's late error bit set.
+event's data is read drops the word. An input object becomes a null word and a region candidate
+is lost, and either one sets the ``ecc`` bit. An output buffer word is sent as a null word with
+the trailer's late error bit set.
+
+The event buffers are read for an event only on delivered links. A double-bit error there drops
+the word, sets the ``ecc`` bit and counts the event once in ``EB_UNCORRECTABLE`` also when the
+word was a null word, because the block cannot tell what it held. A double-bit error in the
+buffer of a link that is not delivered has no effect on the event or on any counter. An output
+buffer error leaves the ``ecc`` bit clear and shows only in the trailer of its link, because the
+error word is fixed before the output buffer is read.
 
 Every rank of every region is read for every event, so a double-bit error in any of them sets
 the ``ecc`` bit, even in a word that would not reach the output. A region word lost this way
@@ -684,8 +730,8 @@ offset    name             access reset         fields
 ``CTRL`` reads as zero. Writing 1 to ``COMMIT`` locks the shadow registers (``LINK_MASK`` to
 ``RES_THR``) and sets ``COMMIT_PENDING`` until the core has copied them into its inactive
 configuration bank. ``RESYNC`` requests a resynchronization. ``CLEAR`` clears every counter.
-Writing 1 to ``COMMIT`` while ``COMMIT_PENDING`` is set completes with ``PSLVERR`` and has no
-effect. The bits of one write act together.
+Writing 1 to ``COMMIT`` while ``COMMIT_PENDING`` is set completes with ``PSLVERR``, and no bit of
+that write has an effect, ``RESYNC`` and ``CLEAR`` included. The bits of one write act together.
 
 ``ABORT_CORE`` is set when a core reset aborts a commit and is cleared by writing 1 to it or by the
 next completed commit. ``CONFIG_LOST`` is set by every core reset and cleared by the next
@@ -720,7 +766,8 @@ offset           name               access fields
 Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by ``CTRL.CLEAR``. A link counter
 increments once for every event on which the link had that error bit (crc, id, missing) and once
 per transition from ``ACTIVE`` to ``HUNTING`` at the error limit (lock lost). Region counters add the event's
-counts.
+counts. On the small build the counters of links 6 to 15 and of regions 3 to 8 read as zero
+without ``PSLVERR``.
 
 Configuration commit and epochs
 -------------------------------
