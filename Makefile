@@ -51,11 +51,11 @@ slang_top = $(if $(call has_top,$(1)),--top bpf_top -G LARGE=$(LARGE_$(1)))
 yosys_read = read_verilog -lib syn/regfile_macros.v; read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_top,$(1)) \
   -f $(call filelist,$(1))
 
-.PHONY: all lint elab test weights mutants formal format format-check clean \
+.PHONY: all lint elab test weights model-check mutants formal format format-check clean \
 	$(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) \
 	$(addprefix elab-,$(CONFIGS))
 
-all: lint elab test weights formal mutants
+all: lint elab test weights model-check formal mutants
 
 lint: $(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS)) format-check
 
@@ -97,6 +97,11 @@ clean:
 # Pile-up weights of the reference model against a double-precision evaluation, bound 1/256
 weights:
 	$(PYTHON) dv/py/check_pu_weight.py --build $(BUILD_DIR)/weights
+
+# Event processing of the reference model against a second implementation of the rules in
+# Python, on generated events of both builds
+model-check:
+	$(PYTHON) dv/py/check_events.py --build $(BUILD_DIR)/model-check
 
 # SymbiYosys proofs in dv/formal, two at a time. Proofs listed in dv/formal/known_failures.txt
 # report XFAIL without failing the target.

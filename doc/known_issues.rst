@@ -340,6 +340,12 @@ Known weaknesses
   row that misses the store on its header compiles every file that includes it again.
 * The shared netlist reader of ``syn/parts_check.py``, ``dv/gate/run_gate.py`` and
   ``dv/gate/x_cone.py`` reads the whole small top in 16 s, where the readers it replaced took 8 s.
+* ``make model-check`` compares the event processing of the model only through
+  ``bpf_model_event_direct``. The clock-level path that hands the delivered rows to it is not
+  compared with a second implementation. The links of tracks to clusters, muons and EM clusters
+  are seen only through their effects, because the model does not return them, and the ``ecc``
+  bit and trailer CRC of an event with lost ranks are not compared, because
+  ``bpf_model_event_lost`` changes only the output ranks.
 
 Units not laid out
 ==================

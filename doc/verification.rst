@@ -43,6 +43,45 @@ precision. The bound is 1/256. At its default seed ``make weights`` measured a w
 of 2.74 x 10^-4 (at ``p = 725``, ``d = 253``) and a worst weight error of 0.00241, with ``R`` from
 4096 to 8190, ``M`` from 8192 to 16382 and ``V`` from 8193 to 16383.
 
+``make model-check`` compares the model's event processing with a second implementation of the
+rules in Python (``dv/py/check_events.py``). We wrote it from the sections Object formats, Event
+processing and Output frames of the interface specification and the model's header, without
+reading the model's functions. Both sides get the same events through
+``bpf_model_event_direct``, 500 per build at the default seed. They come from every mode of the
+generator in turn, from empty events and from our own random objects, which sit on the core and
+halo edges of the regions, at the phi seam and outside -720 to 719, share pT values and distances,
+and crowd one region past its capacity. In the small build some events also carry words on links
+that the build does not have, which must be ignored. The shadow registers keep their reset values
+for the first third of the events and then take random values every 8 events, link limits above
+30 included.
+
+For every event the check compares the region and store slot of each object, the truncations,
+halo drops and stored objects of each region and kind, the number of ranked candidates per
+region, the charged share and neutral of every stored cluster, the vertex with ``SW`` and ``SZ``,
+and all 132 output words with the trailers and their CRC. In about 40 % of the events it also marks
+random ranks as lost and compares the output ranks of ``bpf_model_event_lost``. The pile-up weight
+is worked out bit for bit from steps 2 to 6 with the tables built from their formulas, so the
+exact integer weight is checked here and its distance from double precision by ``make weights``.
+The script counts 27 cases of the rules, such as a halo eviction, a tie of distances, a saturated
+weight and a lost word placed in the first 128, and fails when a run never reaches one of them.
+Every difference fails the check unless it matches the script's list of known model differences,
+which is empty.
+
+Some rules are checked only in part. The links of tracks to clusters, muons and EM clusters are
+seen through their effects (charged shares, candidate identities and photons), because the model
+does not return them. The check drives only the event-level entry, so the front end, the memory
+errors other than lost ranks and the registers are not covered by it. ``bpf_model_event_lost``
+leaves the error word and the trailers as they were without the loss, so the ``ecc`` bit and the
+trailer CRC of such an event are not compared.
+
+At the default seed ``make model-check`` compared 1,000 events with 217,705 objects and found no
+difference. Runs of the script at seeds 8 to 12 with 2,000 events per build (20,000 events,
+4.3 million objects) found none either. To show that the check can fail, we ran it against four
+copies of the model outside the tree, each with one rule changed: the upper edge of the extended
+eta range of row 1 taken as inclusive, the link limits clamped at 31, the neighbour bound lowered
+to ``dr2 <= 8401`` and the sort pT of a lost rank 0 set to 65534. It failed on every copy, in 251,
+110, 2 and 52 of the 1,000 events.
+
 Top-level testbench
 ===================
 

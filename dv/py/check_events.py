@@ -1,0 +1,966 @@
+#!/usr/bin/env python3
+"""Reference model's event processing against a second implementation of the specification."""
+
+import argparse
+import ctypes
+import math
+import subprocess
+import sys
+import zlib
+from collections import Counter
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+MODEL_SOURCES = ["bpf_model_tables.c", "bpf_model_event.c", "bpf_model_front.c",
+                 "bpf_model_selftest.c"]
+
+ROWS = 62
+MAX_LINKS = 16
+FRAME_WORDS = 66
+HALO = 92
+CAPACITY = {"track": 32, "hadronic": 24, "em": 12, "muon": 4}
+KINDS = ["track", "hadronic", "em", "muon"]
+KIND_LINKS = {
+    0: {"track": [0, 1], "hadronic": [2, 3], "em": [4], "muon": [5]},
+    1: {"track": list(range(9)), "hadronic": list(range(9, 13)), "em": [13, 14], "muon": [15]},
+}
+REGIONS = {0: 3, 1: 9}
+SECTOR_CENTRES = [-480, 0, 480]
+CHARGED_HADRON, ELECTRON, MUON, NEUTRAL_HADRON, PHOTON = 1, 2, 3, 4, 5
+
+# Register offsets of the shadow configuration
+REG_VTX_CUT = 0x01C
+REG_VTX_SAT = 0x020
+REG_LINK_LIMIT = 0x024
+REG_PU_ZCUT = 0x028
+REG_NEUTRAL_PT_MIN = 0x02C
+REG_PU_MEDIAN = 0x040
+REG_PU_INVRMS = 0x060
+REG_RES_THR = 0x100
+
+# Known model differences, as dicts of field (a prefix of the difference's field), reason and
+# applies (a test of the case). None is known.
+KNOWN_DIFFERENCES = []
+
+# Cases of the rules that a run must reach, counted by the spec side
+COVER_POINTS = [
+    "phi wrapped on input", "four copies", "halo eviction", "core truncation", "halo drop",
+    "vertex fraction", "vertex window tie", "vertex invalid with tracks", "distance tie",
+    "track linked", "muon assigned", "EM assigned", "electron with two EM clusters",
+    "negative residual", "residual at or below threshold", "neutral hadron", "photon",
+    "track removed by z cut", "weight between 0 and 1", "weight 0 with neighbours",
+    "weight saturated", "neighbour at dr2 8402", "neutral below NEUTRAL_PT_MIN",
+    "region sort pT tie", "global sort pT tie", "lost word placed", "lost word after a null",
+]
+COVER = Counter()
+
+
+def wrap(value):
+    return (value + 720) % 1440 - 720
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# Constant tables from their formulas
+
+def spec_tables():
+    n = 8192.0 + 128.0 * np.arange(64)
+    chord = 2.0**27 * (n**-0.5 - (n + 128) ** -0.5) ** 2
+    table_t = [int(x) for x in np.floor(2.0**27 / n - chord / 2)]
+    table_k = [int(x) for x in np.floor(2.0**27 / n - 2.0**27 / (n + 128) + 0.5)]
+    table_g = [int(math.floor(math.log(1 + i / 256) * 2**16 + 0.5)) for i in range(257)]
+    table_e = [int(math.floor(math.erf(i / 64 / math.sqrt(2)) * 2**16 + 0.5)) for i in range(257)]
+    return table_t, table_k, table_g, table_e
+
+
+TABLE_T, TABLE_K, TABLE_G, TABLE_E = spec_tables()
+
+
+# Configuration
+
+class Config:
+    def __init__(self):
+        self.qual_min = 1
+        self.pt_min = 8
+        self.vtx_sat = 400
+        self.limit_had = 0x1E
+        self.limit_em = 0x14
+        self.limit_mu = 0x14
+        self.zcut = 20
+        self.neutral_pt_min = 4
+        self.median = [0x40000] * 8
+        self.invrms = [0x2000] * 8
+        self.res_thr = [16] * 64
+
+    def registers(self):
+        writes = [
+            (REG_VTX_CUT, self.qual_min | self.pt_min << 16),
+            (REG_VTX_SAT, self.vtx_sat),
+            (REG_LINK_LIMIT, self.limit_had | self.limit_em << 8 | self.limit_mu << 16),
+            (REG_PU_ZCUT, self.zcut),
+            (REG_NEUTRAL_PT_MIN, self.neutral_pt_min),
+        ]
+        writes += [(REG_PU_MEDIAN + 4 * i, m & 0xFFFFFF) for i, m in enumerate(self.median)]
+        writes += [(REG_PU_INVRMS + 4 * i, v) for i, v in enumerate(self.invrms)]
+        writes += [(REG_RES_THR + 4 * i, v) for i, v in enumerate(self.res_thr)]
+        return writes
+
+    def describe(self):
+        return (f"QUAL_MIN {self.qual_min} PT_MIN {self.pt_min} VTX_SAT {self.vtx_sat} "
+                f"LINK_LIMIT {self.limit_had}/{self.limit_em}/{self.limit_mu} "
+                f"PU_ZCUT {self.zcut} NEUTRAL_PT_MIN {self.neutral_pt_min}")
+
+
+def random_config(rng):
+    config = Config()
+    config.qual_min = int(rng.integers(0, 8))
+    config.pt_min = int(rng.choice([0, 1, 8, 20, int(rng.integers(0, 200))]))
+    config.vtx_sat = int(rng.choice([0, 1, 100, 400, 65535, int(rng.integers(0, 65536))]))
+    config.limit_had, config.limit_em, config.limit_mu = (
+        int(rng.choice([0, 1, 10, 29, 30, 31, 200, 255, int(rng.integers(0, 256))]))
+        for _ in range(3))
+    config.zcut = int(rng.choice([0, 1, 20, 100, 1023, int(rng.integers(0, 1024))]))
+    config.neutral_pt_min = int(rng.choice([0, 1, 4, 40, int(rng.integers(0, 300))]))
+    spread = int(rng.choice([2**16, 2**19, 2**22]))
+    config.median = [int(rng.integers(-spread, spread)) for _ in range(8)]
+    config.invrms = [int(rng.choice([0, 0x2000, 0xFFFF, int(rng.integers(0, 65536))]))
+                     for _ in range(8)]
+    if rng.random() < 0.5:
+        config.res_thr = [int(rng.integers(0, 200)) for _ in range(64)]
+    else:
+        config.res_thr = sorted(int(rng.integers(0, 65536) >> int(rng.integers(0, 16)))
+                                for _ in range(64))
+    return config
+
+
+# Objects
+
+class Object:
+    def __init__(self, row, link, kind, word):
+        self.row = row
+        self.link = link
+        self.position = (row, link)
+        self.kind = kind
+        self.word = word
+        self.pt = (word >> 47) & 0xFFFF
+        self.eta = signed(word >> 36, 11)
+        phi = signed(word >> 25, 11)
+        if phi > 719:
+            phi -= 1440
+        elif phi < -720:
+            phi += 1440
+        if phi != signed(word >> 25, 11):
+            COVER["phi wrapped on input"] += 1
+        self.phi = phi
+        if kind == "track":
+            self.z0 = signed(word >> 15, 10)
+            self.charge = (word >> 14) & 1
+            self.quality = (word >> 11) & 7
+        elif kind == "muon":
+            self.charge = (word >> 24) & 1
+            self.quality = (word >> 20) & 15
+        self.core_region = -1
+        self.core_slot = -1
+
+
+def objects_of(payload, large):
+    link_kind = {}
+    for kind, links in KIND_LINKS[large].items():
+        for link in links:
+            link_kind[link] = kind
+    objects = []
+    for row in range(ROWS):
+        for link in sorted(link_kind):
+            word = int(payload[row * MAX_LINKS + link])
+            if word >> 63:
+                objects.append(Object(row, link, link_kind[link], word))
+    return objects
+
+
+# Regions
+
+def eta_rows(large, eta, extended):
+    """Region rows whose core (or extended) eta range contains eta."""
+    if not large:
+        return [0]
+    if extended:
+        bounds = [(None, -23), (-207, 207), (23, None)]
+    else:
+        bounds = [(None, -115), (-115, 115), (115, None)]
+    return [row for row, (low, high) in enumerate(bounds)
+            if (low is None or eta >= low) and (high is None or eta < high)]
+
+
+def phi_sectors(phi, extended):
+    reach = 240 + HALO if extended else 240
+    return [p for p, centre in enumerate(SECTOR_CENTRES) if -reach <= wrap(phi - centre) < reach]
+
+
+def regions_of(large, obj):
+    """Core region and the regions that take a halo copy."""
+    core_rows = eta_rows(large, obj.eta, False)
+    core_sectors = phi_sectors(obj.phi, False)
+    assert len(core_rows) == 1 and len(core_sectors) == 1
+    core = 3 * core_rows[0] + core_sectors[0]
+    extended = [3 * row + p for row in eta_rows(large, obj.eta, True)
+                for p in phi_sectors(obj.phi, True)]
+    if len(extended) == 4:
+        COVER["four copies"] += 1
+    return core, [region for region in extended if region != core]
+
+
+class Region:
+    def __init__(self, index):
+        self.index = index
+        self.slots = {kind: [None] * CAPACITY[kind] for kind in KINDS}
+        self.core = {kind: [False] * CAPACITY[kind] for kind in KINDS}
+        self.truncations = {kind: 0 for kind in KINDS}
+        self.halo_drops = {kind: 0 for kind in KINDS}
+        self.counts = {kind: [0, 0] for kind in KINDS}
+
+    def store(self, obj, is_core):
+        kind = obj.kind
+        capacity = CAPACITY[kind]
+        nc, nh = self.counts[kind]
+        slots = self.slots[kind]
+        if is_core:
+            if nc + nh < capacity:
+                slot = nc
+            elif nh > 0:
+                slot = capacity - nh
+                self.halo_drops[kind] += 1
+                COVER["halo eviction"] += 1
+                nh -= 1
+            else:
+                self.truncations[kind] += 1
+                COVER["core truncation"] += 1
+                return
+            slots[slot] = obj
+            self.core[kind][slot] = True
+            obj.core_region = self.index
+            obj.core_slot = slot
+            nc += 1
+        elif nc + nh < capacity:
+            slot = capacity - 1 - nh
+            slots[slot] = obj
+            self.core[kind][slot] = False
+            nh += 1
+        else:
+            self.halo_drops[kind] += 1
+            COVER["halo drop"] += 1
+        self.counts[kind] = [nc, nh]
+
+    def stored(self, kind):
+        return [(slot, obj, self.core[kind][slot])
+                for slot, obj in enumerate(self.slots[kind]) if obj is not None]
+
+
+def regionize(large, objects):
+    regions = [Region(r) for r in range(REGIONS[large])]
+    copies = {r: [] for r in range(REGIONS[large])}
+    for obj in objects:
+        core, halo = regions_of(large, obj)
+        copies[core].append((obj, True))
+        for region in halo:
+            copies[region].append((obj, False))
+    for r, region_copies in copies.items():
+        for obj, is_core in region_copies:
+            regions[r].store(obj, is_core)
+    return regions
+
+
+# Vertex
+
+def find_vertex(config, objects):
+    hist = [0] * 128
+    zsum = [0] * 128
+    for obj in objects:
+        if obj.kind != "track" or obj.quality < config.qual_min or obj.pt < config.pt_min:
+            continue
+        weight = min(obj.pt, config.vtx_sat)
+        b = (obj.z0 + 512) >> 3
+        hist[b] += weight
+        zsum[b] += weight * obj.z0
+    best = 0
+    centre = None
+    for b in range(1, 127):
+        window = hist[b - 1] + hist[b] + hist[b + 1]
+        if window > best:
+            best = window
+            centre = b
+        elif window == best and best > 0:
+            COVER["vertex window tie"] += 1
+    if centre is None:
+        if any(obj.kind == "track" for obj in objects):
+            COVER["vertex invalid with tracks"] += 1
+        return {"valid": 0, "z": 0, "frac": 0, "sum_w": 0, "sum_z": 0}
+    sum_w = sum(hist[centre - 1:centre + 2])
+    sum_z = sum(zsum[centre - 1:centre + 2])
+    COVER["vertex fraction"] += int(sum_z % sum_w != 0)
+    return {"valid": 1, "z": sum_z // sum_w, "frac": int(sum_z % sum_w != 0), "sum_w": sum_w,
+            "sum_z": sum_z}
+
+
+# Linking and candidates
+
+def dr2_of(a, b):
+    deta = a.eta - b.eta
+    dphi = wrap(a.phi - b.phi)
+    return deta * deta + dphi * dphi
+
+
+def closest(obj, others, limit):
+    """Index into others of the smallest dr2 within limit^2, input position on a tie."""
+    best = None
+    for index, other in enumerate(others):
+        distance = dr2_of(obj, other)
+        if distance > limit * limit:
+            continue
+        key = (distance, other.position)
+        if best is not None and distance == best[0][0]:
+            COVER["distance tie"] += 1
+        if best is None or key < best[0]:
+            best = (key, index)
+    return None if best is None else best[1]
+
+
+# We compute the weight here too rather than take it from the model, so that its exact integer
+# steps are checked. make weights checks the model's terms and its error against erf.
+def pu_weight(neighbours, median, invrms):
+    """Steps 2 to 6 of the pile-up weighting, from (pT, dr2) pairs."""
+    total = 0
+    for pt, distance in neighbours:
+        p = min(pt, 4095)
+        if p == 0:
+            continue
+        p2 = p * p
+        c = p2.bit_length()
+        rounded = ((p2 << 14) + (1 << c)) >> (c + 1)
+        d = max(distance, 16)
+        b = d.bit_length()
+        mantissa = d << (14 - b)
+        i = (mantissa >> 7) & 63
+        g = mantissa & 127
+        inverse = TABLE_T[i] - ((TABLE_K[i] * g) >> 7)
+        total += ((rounded * inverse) >> 10) << (c - b + 15)
+    if total == 0:
+        if neighbours:
+            COVER["weight 0 with neighbours"] += 1
+        return 0
+    e = total.bit_length() - 1
+    x = (total >> (e - 16)) & 0xFFFF if e >= 16 else (total << (16 - e)) & 0xFFFF
+    i, g = x >> 8, x & 255
+    alpha = (e - 31) * 45426 + TABLE_G[i] + (((TABLE_G[i + 1] - TABLE_G[i]) * g) >> 8)
+    deviation = alpha - median
+    if deviation <= 0:
+        if neighbours:
+            COVER["weight 0 with neighbours"] += 1
+        return 0
+    t = deviation * invrms
+    ti, tf = t >> 24, (t >> 16) & 255
+    if ti >= 256:
+        COVER["weight saturated"] += 1
+        return 256
+    q = TABLE_E[ti] + (((TABLE_E[ti + 1] - TABLE_E[ti]) * tf) >> 8)
+    COVER["weight between 0 and 1"] += int(0 < (q + 128) >> 8 < 256)
+    return (q + 128) >> 8
+
+
+class Candidate:
+    def __init__(self, pt, eta, phi, identity, z0, weight, charge, index):
+        self.pt = pt
+        self.eta = eta
+        self.phi = phi
+        self.identity = identity
+        self.z0 = z0
+        self.weight = weight
+        self.charge = charge
+        self.index = index
+
+    def word(self):
+        return (1 << 63 | self.pt << 47 | (self.eta & 0x7FF) << 36 | (self.phi & 0x7FF) << 25
+                | self.identity << 22 | (self.z0 & 0x3FF) << 12 | self.weight << 3
+                | self.charge << 2)
+
+
+def process_region(config, vertex, region):
+    limit_had = min(config.limit_had, 30)
+    limit_em = min(config.limit_em, 30)
+    limit_mu = min(config.limit_mu, 30)
+    tracks = region.stored("track")
+    hadronic = region.stored("hadronic")
+    ems = region.stored("em")
+    muons = region.stored("muon")
+    track_objects = [obj for _, obj, _ in tracks]
+    hadronic_objects = [obj for _, obj, _ in hadronic]
+
+    # Track to cluster links, then muon and EM assignment
+    cluster_link = [closest(obj, hadronic_objects, limit_had) for obj in track_objects]
+    muon_track = [closest(obj, track_objects, limit_mu) for _, obj, _ in muons]
+    em_track = [closest(obj, track_objects, limit_em) for _, obj, _ in ems]
+    COVER["track linked"] += sum(link is not None for link in cluster_link)
+    COVER["muon assigned"] += sum(link is not None for link in muon_track)
+    COVER["EM assigned"] += sum(link is not None for link in em_track)
+
+    # Track identities and absorbed EM clusters
+    identity = []
+    absorbed = set()
+    for t, track in enumerate(track_objects):
+        if t in muon_track:
+            identity.append(MUON)
+            continue
+        assigned = [e for e, target in enumerate(em_track) if target == t]
+        if not assigned:
+            identity.append(CHARGED_HADRON)
+            continue
+        identity.append(ELECTRON)
+        COVER["electron with two EM clusters"] += int(len(assigned) > 1)
+        absorbed.add(min(assigned, key=lambda e: (dr2_of(ems[e][1], track), ems[e][1].position)))
+
+    # Residuals of the hadronic clusters
+    clusters = {}
+    for h, (slot, cluster, is_core) in enumerate(hadronic):
+        charged_sum = sum(track_objects[t].pt for t in range(len(track_objects))
+                          if cluster_link[t] == h and identity[t] == CHARGED_HADRON)
+        residual = cluster.pt - charged_sum
+        j = min(charged_sum >> 6, 63)
+        neutral = residual if residual > config.res_thr[j] else 0
+        COVER["negative residual"] += int(residual < 0)
+        COVER["residual at or below threshold"] += int(0 <= residual <= config.res_thr[j])
+        clusters[slot] = {"kind": 1 if is_core else 2, "et": cluster.pt,
+                          "charged": cluster.pt - neutral, "neutral": neutral}
+
+    # Pile-up selection of tracks
+    if vertex["valid"]:
+        low = vertex["z"] + vertex["frac"] - config.zcut
+        high = vertex["z"] + config.zcut
+        kept = [low <= obj.z0 <= high for obj in track_objects]
+    else:
+        kept = [False] * len(track_objects)
+    kept_tracks = [obj for obj, keep in zip(track_objects, kept) if keep]
+    if vertex["valid"]:
+        COVER["track removed by z cut"] += kept.count(False)
+
+    def neutral_weight(obj):
+        if not vertex["valid"]:
+            return 256
+        neighbours = []
+        for track in kept_tracks:
+            deta = track.eta - obj.eta
+            dphi = wrap(track.phi - obj.phi)
+            distance = deta * deta + dphi * dphi
+            if abs(deta) <= 91 and abs(dphi) <= 91 and distance <= 8403:
+                neighbours.append((track.pt, distance))
+                COVER["neighbour at dr2 8402"] += int(distance == 8402)
+        eta_bin = min(abs(obj.eta) >> 7, 7)
+        return pu_weight(neighbours, config.median[eta_bin], config.invrms[eta_bin])
+
+    candidates = []
+    for t, (slot, track, is_core) in enumerate(tracks):
+        if is_core and kept[t]:
+            candidates.append(Candidate(track.pt, track.eta, track.phi, identity[t], track.z0,
+                                        256, track.charge, slot))
+    neutrals = []
+    for slot, cluster, is_core in hadronic:
+        if is_core and clusters[slot]["neutral"]:
+            neutrals.append((clusters[slot]["neutral"], cluster, NEUTRAL_HADRON, 32 + slot))
+    for e, (slot, em, is_core) in enumerate(ems):
+        if is_core and e not in absorbed:
+            neutrals.append((em.pt, em, PHOTON, 56 + slot))
+    for pt, obj, kind, index in neutrals:
+        COVER["neutral hadron" if kind == NEUTRAL_HADRON else "photon"] += 1
+        weight = neutral_weight(obj)
+        weighted = (pt * weight) >> 8
+        if weighted == 0 or weighted < config.neutral_pt_min:
+            COVER["neutral below NEUTRAL_PT_MIN"] += int(weighted > 0)
+            continue
+        candidates.append(Candidate(weighted, obj.eta, obj.phi, kind, 0, weight, 0, index))
+
+    candidates.sort(key=lambda c: (-c.pt, c.index))
+    COVER["region sort pT tie"] += sum(a.pt == b.pt for a, b in zip(candidates, candidates[1:]))
+    return candidates[:32], clusters
+
+
+# Global sort and output frame
+
+def global_sort(ranked, lost=None):
+    """Output rank words from each region's ranks, with lost ranks sorted as the spec says."""
+    entries = []
+    for region, ranks in enumerate(ranked):
+        mask = lost[region] if lost else 0
+        above = 65535
+        above_null = False
+        for rank in range(32):
+            candidate = ranks[rank] if rank < len(ranks) else None
+            if mask >> rank & 1:
+                if above_null:
+                    COVER["lost word after a null"] += 1
+                    continue
+                entries.append((above, region, rank, 0))
+            elif candidate is None:
+                above_null = True
+            else:
+                entries.append((candidate.pt, region, rank, candidate.word()))
+                above = candidate.pt
+                above_null = False
+    entries.sort(key=lambda e: (-e[0], e[1], e[2]))
+    words = [e[3] for e in entries[:128]]
+    COVER["global sort pT tie"] += sum(a[0] == b[0] and a[1] != b[1]
+                                       for a, b in zip(entries[:128], entries[1:128]))
+    if lost:
+        COVER["lost word placed"] += sum(1 for e in entries[:128] if e[3] == 0)
+    return words + [0] * (128 - len(words))
+
+
+def crc32(words):
+    return zlib.crc32(b"".join(int(w).to_bytes(8, "little") for w in words))
+
+
+def frame_words(vertex, error, output_ranks, tag):
+    vertex_word = 0
+    if vertex["valid"]:
+        vertex_word = (1 << 63 | (vertex["z"] & 0x3FF) << 53 | vertex["frac"] << 52
+                       | vertex["sum_w"] & 0xFFFFFFF)
+    words = []
+    for link, first in enumerate([vertex_word, error]):
+        body = [first] + output_ranks[link::2]
+        trailer = (crc32(body) << 32 | (tag[3] & 1) << 31 | (tag[0] & 0x3FF) << 20
+                   | (tag[1] & 0xFFF) << 8 | (tag[2] & 0xFF))
+        words += body + [trailer]
+    return words
+
+
+def spec_event(large, config, payload, error, tag):
+    objects = objects_of(payload, large)
+    regions = regionize(large, objects)
+    vertex = find_vertex(config, objects)
+    ranked = []
+    clusters = []
+    overflow = 0
+    for region in regions:
+        ranks, region_clusters = process_region(config, vertex, region)
+        ranked.append(ranks)
+        clusters.append(region_clusters)
+        if any(region.truncations[k] or region.halo_drops[k] for k in KINDS):
+            overflow |= 1 << (48 + region.index)
+    output_ranks = global_sort(ranked)
+    return {
+        "objects": objects,
+        "regions": regions,
+        "vertex": vertex,
+        "ranked": ranked,
+        "clusters": clusters,
+        "words": frame_words(vertex, error | overflow, output_ranks, tag),
+    }
+
+
+# Model access
+
+U64P = np.ctypeslib.ndpointer(np.uint64, flags="C_CONTIGUOUS")
+U32P = np.ctypeslib.ndpointer(np.uint32, flags="C_CONTIGUOUS")
+INTP = ctypes.POINTER(ctypes.c_int)
+UINTP = ctypes.POINTER(ctypes.c_uint)
+ULLP = ctypes.POINTER(ctypes.c_ulonglong)
+LLP = ctypes.POINTER(ctypes.c_longlong)
+
+
+def build_library(build_dir, model_dir):
+    build_dir.mkdir(parents=True, exist_ok=True)
+    library = build_dir / "libbpf_check_events.so"
+    command = ["gcc", "-std=c11", "-D_DEFAULT_SOURCE", "-O2", "-shared", "-fPIC", "-o",
+               str(library)]
+    command += [str(model_dir / name) for name in MODEL_SOURCES]
+    command += [str(ROOT / "dv" / "gen" / "bpf_gen.c"), "-lm"]
+    subprocess.run(command, check=True)
+    lib = ctypes.CDLL(str(library))
+    signatures = {
+        "bpf_model_init": (None, [ctypes.c_int]),
+        "bpf_model_apb_write": (ctypes.c_int, [ctypes.c_uint, ctypes.c_uint]),
+        "bpf_model_event_direct": (None, [U64P, ctypes.c_ulonglong, U32P, U64P]),
+        "bpf_model_event_lost": (None, [U32P, U64P]),
+        "bpf_model_event_region": (None, [ctypes.c_int, U32P, U32P]),
+        "bpf_model_event_ranked": (ctypes.c_int, [ctypes.c_int]),
+        "bpf_model_event_cluster": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, UINTP, UINTP,
+                                                   UINTP]),
+        "bpf_model_event_vertex": (None, [INTP, INTP, INTP, LLP, LLP]),
+        "bpf_model_event_object_count": (ctypes.c_int, []),
+        "bpf_model_event_object": (None, [ctypes.c_int, INTP, INTP, ULLP, INTP, INTP]),
+        "bpf_model_table": (ctypes.c_uint, [ctypes.c_int, ctypes.c_int]),
+        "bpf_model_ambiguity_count": (ctypes.c_int, []),
+        "bpf_gen_init": (None, [ctypes.c_int, ctypes.c_int]),
+        "bpf_gen_set": (None, [ctypes.c_char_p, ctypes.c_int]),
+        "bpf_gen_event": (ctypes.c_int, [ctypes.c_int, U64P]),
+    }
+    for name, (result, arguments) in signatures.items():
+        function = getattr(lib, name)
+        function.restype = result
+        function.argtypes = arguments
+    return lib
+
+
+def model_event(lib, large, payload, error, tag):
+    words = np.zeros(2 * FRAME_WORDS, dtype=np.uint64)
+    lib.bpf_model_event_direct(payload, error, np.array(tag, dtype=np.uint32), words)
+    result = {"words": [int(w) for w in words], "objects": [], "regions": [], "ranked": [],
+              "clusters": []}
+    row, link, region, slot = (ctypes.c_int() for _ in range(4))
+    word = ctypes.c_ulonglong()
+    for i in range(lib.bpf_model_event_object_count()):
+        lib.bpf_model_event_object(i, ctypes.byref(row), ctypes.byref(link), ctypes.byref(word),
+                                   ctypes.byref(region), ctypes.byref(slot))
+        result["objects"].append((row.value, link.value, word.value, region.value, slot.value))
+    et, charged, neutral = (ctypes.c_uint() for _ in range(3))
+    for r in range(REGIONS[large]):
+        counts = np.zeros(8, dtype=np.uint32)
+        stored = np.zeros(4, dtype=np.uint32)
+        lib.bpf_model_event_region(r, counts, stored)
+        result["regions"].append((list(map(int, counts)), list(map(int, stored))))
+        result["ranked"].append(lib.bpf_model_event_ranked(r))
+        region_clusters = {}
+        for h in range(CAPACITY["hadronic"]):
+            kind = lib.bpf_model_event_cluster(r, h, ctypes.byref(et), ctypes.byref(charged),
+                                               ctypes.byref(neutral))
+            if kind:
+                region_clusters[h] = {"kind": kind, "et": et.value, "charged": charged.value,
+                                      "neutral": neutral.value}
+        result["clusters"].append(region_clusters)
+    valid, z, frac = (ctypes.c_int() for _ in range(3))
+    sum_w, sum_z = ctypes.c_longlong(), ctypes.c_longlong()
+    lib.bpf_model_event_vertex(ctypes.byref(valid), ctypes.byref(z), ctypes.byref(frac),
+                               ctypes.byref(sum_w), ctypes.byref(sum_z))
+    result["vertex"] = {"valid": valid.value, "z": z.value, "frac": frac.value,
+                        "sum_w": sum_w.value, "sum_z": sum_z.value}
+    return result
+
+
+def model_lost(lib, large, lost):
+    words = np.zeros(2 * FRAME_WORDS, dtype=np.uint64)
+    lib.bpf_model_event_lost(np.array(lost[:REGIONS[large]], dtype=np.uint32), words)
+    return [int(w) for w in words]
+
+
+def apply_config(lib, config):
+    for address, value in config.registers():
+        if lib.bpf_model_apb_write(address, value):
+            raise RuntimeError(f"shadow write 0x{address:03x} completed with PSLVERR")
+
+
+# Comparison
+
+def word_field(index):
+    link, word = divmod(index, FRAME_WORDS)
+    if word == 0:
+        return f"link {link} word 0 ({'vertex' if link == 0 else 'error'})"
+    if word == FRAME_WORDS - 1:
+        return f"link {link} trailer"
+    return f"output rank {2 * (word - 1) + link}"
+
+
+def compare(large, spec, model):
+    """(field, expected by the spec, model) for every difference."""
+    differences = []
+    spec_objects = [(o.row, o.link, o.word, o.core_region, o.core_slot) for o in spec["objects"]]
+    if len(spec_objects) != len(model["objects"]):
+        differences.append(("object count", len(spec_objects), len(model["objects"])))
+    for expected, got in zip(spec_objects, model["objects"]):
+        if expected != got:
+            differences.append((f"object row {expected[0]} link {expected[1]} (region, slot)",
+                                expected[3:], got[3:]))
+            break
+    for r, region in enumerate(spec["regions"]):
+        counts = []
+        for kind in KINDS:
+            counts += [region.truncations[kind], region.halo_drops[kind]]
+        stored = [sum(region.counts[kind]) for kind in KINDS]
+        got_counts, got_stored = model["regions"][r]
+        if counts != got_counts:
+            differences.append((f"region {r} truncations and halo drops", counts, got_counts))
+        if stored != got_stored:
+            differences.append((f"region {r} stored objects", stored, got_stored))
+        if len(spec["ranked"][r]) != model["ranked"][r]:
+            differences.append((f"region {r} ranked count", len(spec["ranked"][r]),
+                                model["ranked"][r]))
+        for slot in sorted(set(spec["clusters"][r]) | set(model["clusters"][r])):
+            expected = spec["clusters"][r].get(slot)
+            got = model["clusters"][r].get(slot)
+            if expected != got:
+                differences.append((f"region {r} hadronic slot {slot}", expected, got))
+    if spec["vertex"] != model["vertex"]:
+        differences.append(("vertex", spec["vertex"], model["vertex"]))
+    for index, (expected, got) in enumerate(zip(spec["words"], model["words"])):
+        if expected != got:
+            differences.append((word_field(index), f"0x{expected:016x}", f"0x{got:016x}"))
+    return differences
+
+
+def compare_lost(spec_ranks, model_words):
+    differences = []
+    for rank in range(128):
+        index = (rank % 2) * FRAME_WORDS + 1 + rank // 2
+        if spec_ranks[rank] != model_words[index]:
+            differences.append((f"lost ranks, output rank {rank}", f"0x{spec_ranks[rank]:016x}",
+                                f"0x{model_words[index]:016x}"))
+    return differences
+
+
+# Events
+
+GEN_MODES = 13
+ETA_EDGES = [-1024, -208, -207, -206, -116, -115, -114, -24, -23, -22, 0, 22, 23, 24, 114, 115,
+             116, 206, 207, 208, 1023]
+PHI_EDGES = sorted({centre + offset for centre in SECTOR_CENTRES
+                    for offset in (-333, -332, -331, -241, -240, -239, 239, 240, 241, 331, 332,
+                                   333)} | {-1024, -721, -720, -719, 0, 718, 719, 720, 1023})
+PT_TIES = [0, 1, 8, 16, 100, 100, 100, 4095, 4096, 65535]
+
+
+def pick(rng, values):
+    return int(values[int(rng.integers(0, len(values)))])
+
+
+def edge_word(rng, kind, anchor, vertex_z):
+    """One object with fields biased to edges, ties and to a nearby anchor."""
+    if anchor is not None and rng.random() < 0.6:
+        # Offsets near the link limits and on equal distances
+        eta = anchor[0] + pick(rng, [0, 3, -3, 4, 5, 10, 20, 21, 29, 30, 31, -30, 65, 91, -92])
+        phi = anchor[1] + pick(rng, [0, 4, -4, 3, 5, -10, 11, 20, -21, 29, 30, -31, 64, 91, -92])
+    else:
+        eta = pick(rng, ETA_EDGES) if rng.random() < 0.5 else int(rng.integers(-1024, 1024))
+        phi = pick(rng, PHI_EDGES) if rng.random() < 0.5 else int(rng.integers(-1024, 1024))
+    eta = max(-1024, min(1023, eta))
+    phi = wrap(phi) if not -1024 <= phi <= 1023 else phi
+    if rng.random() < 0.5:
+        pt = pick(rng, PT_TIES)
+    else:
+        pt = min(int(rng.exponential(40)), 65535)
+    word = 1 << 63 | pt << 47 | (eta & 0x7FF) << 36 | (phi & 0x7FF) << 25
+    noise = rng.random() < 0.2
+    if kind == "track":
+        if rng.random() < 0.6:
+            z0 = vertex_z + int(rng.integers(-25, 26))
+        else:
+            z0 = pick(rng, [-512, 511, -505, 504]) if rng.random() < 0.3 else int(
+                rng.integers(-512, 512))
+        z0 = max(-512, min(511, z0))
+        word |= (z0 & 0x3FF) << 15 | int(rng.integers(0, 2)) << 14 | int(rng.integers(0, 8)) << 11
+        if noise:
+            word |= int(rng.integers(0, 1 << 11))
+    elif kind == "muon":
+        word |= int(rng.integers(0, 2)) << 24 | int(rng.integers(0, 16)) << 20
+        if noise:
+            word |= int(rng.integers(0, 1 << 20))
+    elif noise:
+        word |= int(rng.integers(0, 1 << 25))
+    return word, (eta, wrap(phi))
+
+
+def edge_event(rng, large, full_region=None):
+    """Own random event in the object formats. With full_region, objects crowd one region."""
+    payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+    vertex_z = int(rng.integers(-500, 500))
+    anchors = []
+    density = float(rng.choice([0.05, 0.2, 0.5, 1.0]))
+    for kind, links in KIND_LINKS[large].items():
+        for link in links:
+            for row in range(ROWS):
+                if rng.random() >= density:
+                    if rng.random() < 0.05:
+                        payload[row * MAX_LINKS + link] = int(rng.integers(0, 1 << 63))
+                    continue
+                anchor = anchors[int(rng.integers(0, len(anchors)))] if anchors else None
+                if full_region is not None and rng.random() < 0.8:
+                    sector = full_region % 3
+                    eta_row = full_region // 3
+                    eta_centre = [-300, 0, 300][eta_row] if large else int(rng.integers(-900, 900))
+                    anchor = (eta_centre + int(rng.integers(-110, 110)),
+                              SECTOR_CENTRES[sector] + int(rng.integers(-330, 330)))
+                word, position = edge_word(rng, kind, anchor, vertex_z)
+                payload[row * MAX_LINKS + link] = word
+                if len(anchors) < 40 and rng.random() < 0.3:
+                    anchors.append(position)
+
+    # Words on links that the build does not have must be ignored
+    if not large and rng.random() < 0.3:
+        for link in range(6, MAX_LINKS):
+            for row in range(ROWS):
+                payload[row * MAX_LINKS + link] = int(rng.integers(0, 1 << 63)) | 1 << 63
+    return payload
+
+
+def random_lost(rng, ranked_counts):
+    lost = []
+    for count in ranked_counts:
+        roll = rng.random()
+        if roll < 0.5:
+            lost.append(0)
+        elif roll < 0.7:
+            lost.append(1 << min(count, 31))
+        elif roll < 0.85:
+            lost.append(1 << int(rng.integers(0, 32)) | 1 << int(rng.integers(0, 4)))
+        else:
+            lost.append(int(rng.integers(0, 1 << 32)))
+    return lost
+
+
+def random_error(rng, large):
+    links = 16 if large else 6
+    mask = (1 << links) - 1
+    error = 0
+    if rng.random() < 0.3:
+        error = int(rng.integers(0, 1 << 48)) & (mask | mask << 16 | mask << 32)
+        error |= int(rng.integers(0, 16)) << 57
+    return error
+
+
+def known_reason(difference, case):
+    for entry in KNOWN_DIFFERENCES:
+        if difference[0].startswith(entry["field"]) and entry["applies"](case):
+            return entry["reason"]
+    return None
+
+
+def run_build(lib, large, seed, events, report):
+    rng = np.random.default_rng([seed, large])
+    lib.bpf_model_init(large)
+    lib.bpf_gen_init(large, seed)
+    config = Config()
+    apply_config(lib, config)
+    stats = {"events": 0, "lost": 0, "objects": 0, "candidates": 0, "overflow": 0,
+             "vertex": 0, "empty": 0, "full": 0, "known": 0, "failed": 0}
+    for event in range(events):
+        # Default registers for the first third, then a new random set every 8 events
+        if event >= events // 3 and event % 8 == 0:
+            config = random_config(rng)
+            apply_config(lib, config)
+
+        # Source: the project's generator in turn with own edge events, empties and full regions
+        choice = event % 4
+        if event % 50 == 0:
+            source = "empty"
+            payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+        elif choice in (0, 1):
+            mode = (event // 2) % GEN_MODES
+            source = f"generator mode {mode}"
+            lib.bpf_gen_set(b"reserved_noise", int(event % 3 == 0))
+            lib.bpf_gen_set(b"null_noise", int(event % 5 == 0))
+            payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+            lib.bpf_gen_event(mode, payload)
+        elif choice == 2:
+            source = "edge event"
+            payload = edge_event(rng, large)
+        else:
+            region = int(rng.integers(0, REGIONS[large]))
+            source = f"crowded region {region}"
+            payload = edge_event(rng, large, full_region=region)
+
+        tag = [int(rng.integers(0, 594)), int(rng.integers(0, 3564)), int(rng.integers(0, 1 << 24)),
+               int(rng.integers(0, 2))]
+        error = random_error(rng, large)
+        spec = spec_event(large, config, payload, error, tag)
+        model = model_event(lib, large, payload, error, tag)
+        case = {"large": large, "seed": seed, "event": event, "source": source, "config": config,
+                "spec": spec}
+        differences = compare(large, spec, model)
+
+        if rng.random() < 0.4:
+            lost = random_lost(rng, [len(r) for r in spec["ranked"]])
+            differences += compare_lost(global_sort(spec["ranked"], lost),
+                                        model_lost(lib, large, lost))
+            stats["lost"] += 1
+
+        stats["events"] += 1
+        stats["objects"] += len(spec["objects"])
+        stats["candidates"] += sum(len(r) for r in spec["ranked"])
+        stats["overflow"] += int(spec["words"][FRAME_WORDS] >> 48 & 0x1FF != 0)
+        stats["vertex"] += spec["vertex"]["valid"]
+        stats["empty"] += int(not spec["objects"])
+        stats["full"] += int(any(sum(r.counts["track"]) == 32 for r in spec["regions"]))
+        if not differences:
+            continue
+        known = [known_reason(d, case) for d in differences]
+        if all(known):
+            stats["known"] += 1
+            report.append(("known", case, differences, known))
+        else:
+            stats["failed"] += 1
+            report.append(("fail", case, differences, known))
+    return stats
+
+
+def check_tables(lib):
+    ours = {0: TABLE_T, 1: TABLE_G, 2: TABLE_E, 3: TABLE_K}
+    failures = []
+    for table, values in ours.items():
+        model_values = [lib.bpf_model_table(table, i) for i in range(len(values))]
+        if model_values != values:
+            failures.append(f"constant table {'TGEK'[table]} differs from its formula")
+    return failures
+
+
+def print_case(kind, case, differences, known, limit):
+    build = "large" if case["large"] else "small"
+    print(f"{kind}: seed {case['seed']} {build} event {case['event']} ({case['source']}, "
+          f"{case['config'].describe()})")
+    for difference, reason in list(zip(differences, known))[:limit]:
+        field, expected, got = difference
+        note = f" (known: {reason})" if reason else ""
+        print(f"  {field}: spec {expected}, model {got}{note}")
+    if len(differences) > limit:
+        print(f"  and {len(differences) - limit} more differences")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "model-check")
+    parser.add_argument("--model", type=Path, default=ROOT / "dv" / "model",
+                        help="folder of the model sources, for a modified copy")
+    parser.add_argument("--events", type=int, default=500, help="events per build")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--show", type=int, default=5, help="failing events printed")
+    options = parser.parse_args()
+
+    lib = build_library(options.build.resolve(), options.model.resolve())
+    failures = check_tables(lib)
+    report = []
+    for large in (0, 1):
+        stats = run_build(lib, large, options.seed, options.events, report)
+        build = "large" if large else "small"
+        print(f"{build}: {stats['events']} events ({stats['empty']} empty, {stats['full']} with a "
+              f"full track store, {stats['overflow']} with an overflow bit, {stats['vertex']} with "
+              f"a vertex), {stats['objects']} objects, {stats['candidates']} ranked candidates, "
+              f"{stats['lost']} lost-rank sorts, {stats['failed']} events differ, "
+              f"{stats['known']} with known differences only")
+        if stats["events"] == 0 or stats["objects"] == 0 or stats["candidates"] == 0:
+            failures.append(f"{build}: nothing was compared")
+
+    shown = 0
+    for kind, case, differences, known in report:
+        if kind == "known" or shown < options.show:
+            print_case("known difference" if kind == "known" else "difference", case,
+                       differences, known, 4)
+            shown += kind == "fail"
+    failed = sum(1 for kind, *_ in report if kind == "fail")
+    if failed:
+        failures.append(f"{failed} events differ from the spec")
+    print("cases reached: " + ", ".join(f"{name} {COVER[name]}" for name in COVER_POINTS))
+    missed = [name for name in COVER_POINTS if COVER[name] == 0]
+    if missed:
+        failures.append("cases never reached: " + ", ".join(missed))
+    ambiguities = lib.bpf_model_ambiguity_count()
+    if ambiguities:
+        failures.append(f"the model flagged {ambiguities} situations outside the spec")
+    for failure in failures:
+        print(f"FAIL model_check: {failure}")
+    if failures:
+        return 1
+    print("PASS model_check")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -41,7 +41,7 @@ line runs beside `make coverage`, because each of its targets keeps only one or 
 and its output is printed once the tests are done. CI fails if any of the three fails.
 
 ```
-make -j 4 -O lint elab weights formal
+make -j 4 -O lint elab weights model-check formal
 make coverage
 make mutants
 ```
@@ -53,6 +53,7 @@ make mutants
 | `make test` | every unit, formal-harness and top-level test (Verilator, assertions on, fixed seeds), builds and tests sharing the cores |
 | `make coverage` | the tests of `make test` built with line, branch and user coverage (the large top-level build with user coverage alone, the regionizer unit tests without coverage); fails as `make test` does, below 90 % of the RTL's lines or branches after the exclusions in `dv/coverage/`, on a test plan cover point (`cp_*`) never hit, or when coverage data it expects is missing |
 | `make weights` | the pile-up term, the ranges of its mantissas and the weights of the reference model against double precision with NumPy |
+| `make model-check` | the event processing of the reference model (region stores, vertex, linking, pile-up weights, both sorts, output frames) against a second implementation of the specification in Python, on generated events of both builds |
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator, core read bridge and commit copy |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
