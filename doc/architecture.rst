@@ -494,10 +494,10 @@ unit                     parameter             product value                    
 \                        ``LINK_MUONS``        ``CAP_MUON``, 4                    1
 \                        ``PU_LANES``          ``CAP_TRACK``, 32                  2
 \                        ``RANKS``             ``REGION_TOP``, 32                 4
-``bpf_link_stage``       ``TRACKS``            ``CAP_TRACK``, 32                  8
-\                        ``HAD_CLUSTERS``      ``CAP_HAD``, 24                    4
-\                        ``EM_CLUSTERS``       ``CAP_EM``, 12                     4
-\                        ``MUONS``             ``CAP_MUON``, 4                    2
+``bpf_link_stage``       ``TRACKS``            ``CAP_TRACK``, 32                  4
+\                        ``HAD_CLUSTERS``      ``CAP_HAD``, 24                    2
+\                        ``EM_CLUSTERS``       ``CAP_EM``, 12                     2
+\                        ``MUONS``             ``CAP_MUON``, 4                    1
 ``bpf_pu_weight``        ``LANES``             ``CAP_TRACK``, 32                  2
 ``bpf_region_sorter``    ``INPUTS``            all store slots, 68                32
 \                        ``RANKS``             ``REGION_TOP``, 32                 16
@@ -519,8 +519,10 @@ with three regions keeps one inner node with its credits and a root fed by that 
 delayed leaf. The reduced region engine keeps every handoff between its link stage, pile-up
 weighting, sorter and candidate buffer. In a reduced link stage or pile-up weighting the objects
 above the built slots and lanes get no link and no weight, so none of these runs is the
-product's function. The reduced link stage and region engine are simulated by their own unit
-builds (Verification, Coverage), and the other reduced runs are not simulated.
+product's function. The reduced region engine is simulated at its layout size by its own unit
+build, and with it the link stage at the size above. The link stage's own reduced unit build has
+twice as many slots of each kind (Verification, Coverage). The other reduced runs are not
+simulated.
 
 Every default gives the product. ``make equiv EQUIV_GOLD=<gold> EQUIV_GATE=<gate>`` proves
 each module that differs between two revisions equal at its default parameters, in both builds,
@@ -650,6 +652,7 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_register_block``      34,764 273          4,667.3    +619.8 ps   +754.6 ps   +62.7 ps +28.1 ps 142 min
 ``bpf_error_ctrl``          44,219 505          6,001.9    +508.0 ps   +1,006.6 ps +43.4 ps +28.0 ps 154 min
 ``bpf_region_slots`` (had.) 14,286 9            2,158.3    +238.5 ps   +481.5 ps   +52.5 ps +28.6 ps 49 min
+``bpf_region_engine``       52,901 786          6,889.1    +271.9 ps   +1,038.1 ps +49.9 ps +24.8 ps 194 min
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 
 The tightest setup paths start or end at a port, which leaves 680 ps of the period to the
@@ -665,3 +668,12 @@ layout, which had no clock uncertainty and the older port delays. In the framer 
 runs from ``sched_i`` through the read address and the protected RAM's compare of a live read
 with the waiting write-back into the write-back data (+493.5 ps). The event buffer, the output
 buffer and the framer were laid out with that compare, the reduced ingress before it was added.
+The reduced region engine holds the link stage, the pile-up weighting, the region sorter and the
+candidate buffer at the sizes of the table above. Its worst setup path lies inside a pile-up lane,
+from the distance register ``dist_q`` into ``inverse_q`` (+271.9 ps), and its worst hold path at
+BC inside the closest-match lane of the track linker (+24.8 ps, below the 30 ps that hold repair
+aims for but meeting the check). The path from the link stage's handoff into the pile-up
+weighting's ``scaled_pt_q``, which fails with port delays in the pile-up weighting cut out alone
+(Known issues), meets setup here. Its detailed routing took 1 h 2 min on 3 threads and peaked at
+23.3 GB, so it ran with the machine to itself, resumed from the global routing of a run that had
+been stopped in detailed routing.

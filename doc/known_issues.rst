@@ -355,19 +355,14 @@ section of the microarchitecture). The units below have no passing layout. Every
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
-error controller's 44,219, and more for the runs below. None of them could finish beside the other
-work of the machine (24 GB), and each needs it to itself for detailed routing.
+error controller's 44,219, and 23.3 GB for the 52,901 of the reduced region engine, which passed
+with the machine to itself (README, layout table). None of the runs below could finish beside the
+other work of the machine (24 GB). The link stage and the pile-up weighting below are laid out
+and pass inside the reduced region engine, and only their runs cut out alone are missing.
 
 ====================== ====== ============================================ ======= ==================================================
 unit                   build  run (``PNR_PARAMS`` and utilization)         cells   what became of it
 ====================== ====== ============================================ ======= ==================================================
-``bpf_region_engine``  either ``LINK_TRACKS 4 LINK_HAD_CLUSTERS 2          51,000  First run killed for memory in detailed placement
-                              LINK_EM_CLUSTERS 2 LINK_MUONS 1 PU_LANES 2           beside two detailed routes. Second run (7,873
-                              RANKS 4``, at 17 %                                   ports, core 38,551 µm²) met setup at WC with
-                                                                                   +205.3 ps after global routing, and its detailed
-                                                                                   routing grew to 18.0 GB at 20 % of the first pass
-                                                                                   on 3 threads. It was stopped there so that the
-                                                                                   small top's synthesis could finish.
 ``bpf_link_stage``     either ``TRACKS 4 HAD_CLUSTERS 2 EM_CLUSTERS 2      20,554  First run at 2.8 % (die 304 µm a side) stopped
                               MUONS 1``                                            early in detailed routing at 17 GB. Second run
                                                                                    with ``PNR_PINS=dense`` at 25 % (die 104.4 µm) met
@@ -407,8 +402,8 @@ short after global routing, on a path from ``linked_i`` through the selection an
 into ``scaled_pt_q`` that starts at a port with 30 % of the period taken by the port budget. In
 the product this path starts at the link stage's handoff register, so a setup miss of this run
 would not be a miss of the block, but a layout of the unit cut out alone cannot pass with it. The
-region engine holds the link stage and the pile-up weighting with that path inside it, and its
-second run met setup after global routing.
+reduced region engine holds the link stage and the pile-up weighting with that path inside it,
+and passes with +271.9 ps of setup slack at WC.
 
 The reduced runs leave out the width of the repeated parts. The ingress with two links does not
 time the sixteen-link width of the event report and of the link counts. The regionizer with one
@@ -421,8 +416,9 @@ deep instead of 16, and leaves out the tree's four levels and the eight-stage le
 The region sorter over 32 inputs has shorter selection and count paths than over 68. The
 candidate buffer with 16 ranks has a read selection one level shallower than with 32.
 
-Only the reduced link stage and region engine are simulated, by unit builds at their layout
-sizes. The other reduced runs are not simulated, and ``make equiv`` shows only that their
+Only the reduced region engine is simulated at its layout size (its own unit build), and the
+link stage in it. The link stage's own reduced unit build has twice the slots of its layout run.
+The other reduced runs are not simulated, and ``make equiv`` shows only that their
 parameters leave the product unchanged at the defaults, with the registers of both sides started
 equal. The reduced regionizer meets hold at BC
 with +16.7 ps, below the 30 ps that hold repair aims for.
