@@ -130,8 +130,9 @@ class Cone:
             return forced[net]
         if net in memo:
             return memo[net]
-        if tied(net) is not None:
-            result = tied(net)
+        level = tied(net)
+        if level is not None:
+            result = level
         elif net in self.drivers:
             _, _, used, table, pins = self.drivers[net]
             levels = tuple(self.value(pins[pin], forced, memo) for pin in used)
