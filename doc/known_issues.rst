@@ -393,8 +393,11 @@ cells, +181.9 ps setup at WC and +31.8 ps hold at BC), but it has not been route
 counts of these runs (the microarchitecture's layout table), not at this size. The second runs of the link
 stage and the pile-up weighting each stalled for over 18 minutes in the flow's metrics report after
 the resizer, in OpenSTA's power report, and were rerun with ``SKIP_REPORT_METRICS=1`` on the make
-command line. That skips only reports that ``syn/pnr_check.py`` does not read. The first run of the
-pile-up weighting probably lost its time there as well.
+command line. The first run of the pile-up weighting probably lost its time there as well.
+``syn/config.mk`` sets ``SKIP_REPORT_METRICS`` to 1 by default, and ``SKIP_REPORT_METRICS=0`` on
+the make command line brings the reports back. It skips only the flow's timing, design-rule, power
+and area reports of each step and their metrics, and neither ``syn/pnr_check.py`` nor
+``syn/pnr_report.tcl`` reads any of them.
 
 The reduced pile-up weighting has only +70.0 ps of setup slack after synthesis, and was -58.0 ps
 short after global routing, on a path from ``linked_i`` through the selection and the multiply

@@ -57,3 +57,6 @@ endif
 # repair step, and a register-file macro's clock pin arrives late at BC.
 export TNS_END_PERCENT = 100
 export HOLD_SLACK_MARGIN = 30
+
+# No per-step metrics reports, whose power report stalled for over 18 minutes on large sparse dies
+export SKIP_REPORT_METRICS ?= 1
