@@ -8,8 +8,6 @@ import re
 import sys
 from pathlib import Path
 
-# No bytecode cache in the source tree
-sys.dont_write_bytecode = True
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent / "scripts"))
 import yosys_netlist  # noqa: E402
 

@@ -17,8 +17,6 @@ import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-# No bytecode cache in the source tree
-sys.dont_write_bytecode = True
 sys.path.insert(0, str(ROOT / "scripts"))
 import yosys_netlist  # noqa: E402
 

@@ -11,9 +11,8 @@ import sys
 from collections import Counter
 from pathlib import Path
 
-sys.dont_write_bytecode = True
-import run_gate  # noqa: E402
-import yosys_netlist  # noqa: E402
+import run_gate
+import yosys_netlist
 
 CLK_HALF = 1134
 MAX_LEAVES = 8
