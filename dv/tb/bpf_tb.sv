@@ -20,6 +20,10 @@ module bpf_tb;
   // Core clocks from an APB write to the clock at which the model applies it
   localparam int APB_TO_CORE = 24;
 
+  // Watchdog clocks left for the closing register reads, which take longer on the large build
+  // (143 reads to the small build's 55)
+  localparam int CLOSING_READ_CLOCKS = LARGE ? 16000 : 8000;
+
   // Ports
   logic                clk;
   logic                rst_ni;

@@ -588,8 +588,7 @@ task automatic test_mem_masked();
   commit_config();
   if (cycle > orbit_plan[1].start - 1000) fail("mask committed too close to the orbit start");
 
-  // The closing register reads take longer on the large build
-  max_cycles = orbit_plan[1].start + (LARGE ? 16000 : 8000);
+  max_cycles = orbit_plan[1].start + CLOSING_READ_CLOCKS;
   min_events = first_masked;
   finish_checks_at(slot_end(first_masked + 24));
   mem_check_counters('{1, 0, 0, 0, 0, 0});

@@ -496,9 +496,7 @@ task automatic test_bc0_shift(input int delta, input int frame_offset = 0);
   end
   resync_at  = delta > 0 ? orbit_plan[1].start : orbit_plan[2].start;
   min_events = 40;
-  // The closing register reads take longer on the large build, which has 143 of them to the
-  // small build's 55
-  max_cycles = resync_at + (LARGE ? 16000 : 8000);
+  max_cycles = resync_at + CLOSING_READ_CLOCKS;
   finish_checks_at(resync_at + 4000);
   skipped  = 0;
   bc0_flag = 0;
