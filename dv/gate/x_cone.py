@@ -11,9 +11,8 @@ import sys
 from collections import Counter
 from pathlib import Path
 
-sys.dont_write_bytecode = True
-import run_gate  # noqa: E402
-import yosys_netlist  # noqa: E402
+import run_gate
+import yosys_netlist
 
 CLK_HALF = 1134
 MAX_LEAVES = 8
@@ -130,8 +129,9 @@ class Cone:
             return forced[net]
         if net in memo:
             return memo[net]
-        if tied(net) is not None:
-            result = tied(net)
+        level = tied(net)
+        if level is not None:
+            result = level
         elif net in self.drivers:
             _, _, used, table, pins = self.drivers[net]
             levels = tuple(self.value(pins[pin], forced, memo) for pin in used)
