@@ -9,13 +9,18 @@ KEYWORDS = {"module", "macromodule", "endmodule", "input", "output", "inout", "w
 MODULE = re.compile(r"^\s*(?:macro)?module\s+(" + IDENT + r")")
 ENDMODULE = re.compile(r"^\s*endmodule\b")
 PORT = re.compile(r"^\s*(input|output|inout)\s+(?:(?:wire|reg)\s+)?(?:signed\s+)?"
-                  r"(?:\[(-?\d+):(-?\d+)\]\s*)?(" + IDENT + r")\s*;")
-INSTANCE = re.compile(r"^\s*(" + IDENT + r")\s+(" + IDENT + r")\s*\(\s*$")
+                  r"(?:\[(-?\d+):(-?\d+)\]\s*)?(" + IDENT + r")\s*;\s*$")
+# Yosys names a flop after its output wire and gives its own name in a comment
+NAME_COMMENT = r"(?:/\*.*?\*/\s*)?"
+INSTANCE = re.compile(r"^\s*(" + IDENT + r")\s+(" + IDENT + r")\s*" + NAME_COMMENT + r"\(\s*$")
 PARAMETERS = re.compile(r"^\s*(" + IDENT + r")\s+#\(\s*$")
-PARAMETERS_END = re.compile(r"^\s*\)\s+(" + IDENT + r")\s*\(\s*$")
+PARAMETERS_END = re.compile(r"^\s*\)\s+(" + IDENT + r")\s*" + NAME_COMMENT + r"\(\s*$")
 CONNECTION = re.compile(r"^\s*\.(" + IDENT + r")\s*\((.*)\)\s*,?\s*$")
-ASSIGN = re.compile(r"^\s*assign\s+((?:\\\S+\s|[^=\\])+?)\s*=\s*((?:\\\S+\s|[^;\\])*?)\s*;")
+ASSIGN = re.compile(r"^\s*assign\s+((?:\\\S+\s|[^=\\])+?)\s*=\s*((?:\\\S+\s|[^;\\])*?)\s*;\s*$")
 ATTRIBUTE = re.compile(r"\s*\(\*.*\*\)\s*")
+DECLARATION = re.compile(r"^\s*(?:wire|reg)\s.*;\s*$")
+COMMENT = re.compile(r"\s*(?://.*|/\*.*\*/)?\s*")
+BLOCK = re.compile(r"^(\s*)(always(?:_ff|_comb|_latch)?|initial|function)\b")
 LITERAL = re.compile(r"(\d+)'s?([bodh])([0-9a-fxz_?]+)", re.IGNORECASE)
 UNKNOWN = re.compile(r"'s?[bodh][0-9a-fxz_?]*x", re.IGNORECASE)
 
@@ -27,7 +32,7 @@ class NetlistError(Exception):
 
 
 class Line:
-    """A line that is none of the statements below, such as a wire or a module header's rest."""
+    """A line that is none of the statements below: a declaration, a comment or a blank line."""
 
     __slots__ = ("number", "lines")
 
@@ -49,6 +54,8 @@ class ModuleLine(Line):
 
 
 class Module(ModuleLine):
+    """The module header, with the lines of its port list."""
+
     __slots__ = ()
 
 
@@ -75,6 +82,12 @@ class Assign(Line):
         super().__init__(number, lines)
         self.left = left
         self.right = right
+
+
+class Block(Line):
+    """An always, initial or function block of a word-level netlist, kept as written."""
+
+    __slots__ = ()
 
 
 class Instance(Line):
@@ -118,6 +131,8 @@ def constant(text):
     width = int(found.group(1))
     base = found.group(2).lower()
     digits = found.group(3).lower().replace("_", "").replace("?", "z")
+    if not digits:
+        return None
     if base == "d":
         if digits in ("x", "z"):
             bits = digits
@@ -145,15 +160,33 @@ def has_unknown(line):
     return "'" in line and UNKNOWN.search(line) is not None
 
 
+def code(line):
+    """A line without its comment and the white space around it."""
+    return line.split("//", 1)[0].strip()
+
+
 def read(path):
     """Statements of a netlist file in order, each with its line number and lines. Every line of
-    the file is in exactly one statement, so a writer can copy the ones it does not change. A
-    line inside an instance that is no connection, and a file that ends inside an instance or a
-    module, raise NetlistError."""
+    the file is in exactly one statement, so a writer can copy the ones it does not change. A line
+    that is none of the statements that Yosys writes, a line inside an instance that is no
+    connection, a block that does not close and a file that ends inside a statement or a module
+    raise NetlistError."""
     module = None
+    header = None
     instance = None
+    block = None
+    closer = None
+    indent = 0
     with open(path, encoding="utf-8", errors="replace") as text:
         for number, line in enumerate(text, 1):
+
+            # Rest of a module header, Yosys breaks the port list every 20 ports
+            if header is not None:
+                header.lines.append(line)
+                if code(line).endswith(";"):
+                    yield header
+                    header = None
+                continue
 
             # Parameters, connections and end of an open instance
             if instance is not None:
@@ -175,23 +208,48 @@ def read(path):
                 values[bare(found.group(1))] = found.group(2).strip()
                 continue
 
+            # Body of a block, the lines indented deeper than its first and then its closer
+            if block is not None:
+                depth = len(line) - len(line.lstrip())
+                if line.strip() and depth > indent:
+                    block.lines.append(line)
+                    continue
+                if closer is not None:
+                    if depth != indent or line.strip() != closer:
+                        raise NetlistError(f"{path}:{number}: the block of line {block.number} "
+                                           f"ends without {closer}")
+                    block.lines.append(line)
+                    yield block
+                    block = None
+                    continue
+                if len(block.lines) == 1 and not code(block.lines[0]).endswith(";"):
+                    raise NetlistError(f"{path}:{block.number}: the block has no statement")
+                yield block
+                block = None
+
             found = MODULE.match(line)
             if found:
                 if module is not None:
                     raise NetlistError(f"{path}:{number}: module {bare(found.group(1))} starts "
                                        f"inside module {module}")
                 module = bare(found.group(1))
-                yield Module(number, [line], module)
+                header = Module(number, [line], module)
+                if code(line).endswith(";"):
+                    yield header
+                    header = None
                 continue
             if ATTRIBUTE.fullmatch(line):
                 yield Attribute(number, [line])
                 continue
             if module is None:
+                if not COMMENT.fullmatch(line):
+                    raise NetlistError(f"{path}:{number}: cannot read {line.strip()} outside a "
+                                       "module")
                 yield Line(number, [line])
                 continue
 
             # Statements of a module body, most of them wires
-            if line.lstrip().startswith("wire "):
+            if DECLARATION.match(line):
                 yield Line(number, [line])
                 continue
             if ENDMODULE.match(line):
@@ -208,6 +266,13 @@ def read(path):
             if found:
                 yield Assign(number, [line], found.group(1).strip(), found.group(2).strip())
                 continue
+            found = BLOCK.match(line)
+            if found:
+                indent = len(found.group(1))
+                block = Block(number, [line])
+                closer = ("endfunction" if found.group(2) == "function" else
+                          "end" if code(line).endswith("begin") else None)
+                continue
             found = PARAMETERS.match(line)
             if found and found.group(1) not in KEYWORDS:
                 instance = Instance(number, [line], bare(found.group(1)), None, {})
@@ -216,7 +281,14 @@ def read(path):
             if found and found.group(1) not in KEYWORDS:
                 instance = Instance(number, [line], bare(found.group(1)), bare(found.group(2)))
                 continue
+            if not COMMENT.fullmatch(line):
+                raise NetlistError(f"{path}:{number}: cannot read {line.strip()} in module "
+                                   f"{module}")
             yield Line(number, [line])
+    if block is not None:
+        raise NetlistError(f"{path} ends inside the block of line {block.number}")
+    if header is not None:
+        raise NetlistError(f"{path} ends inside the header of module {header.name}")
     if instance is not None:
         raise NetlistError(f"{path} ends inside the {instance.cell} instance of line "
                            f"{instance.number}")
