@@ -134,6 +134,7 @@ task automatic test_abort_apb_clear();
   wait_clock(first_bc0 + 20);
   apb_write(REG_CTRL, CTRL_COMMIT);
   spec_expect_status(1, "commit held by the flip guard");
+  rules_expect_abort_apb(0, "before the APB reset");
   apb_reset_pulse(4);
   shadow_now = new();
   rules_expect_abort_apb(1, "after the APB reset that ended the commit");
