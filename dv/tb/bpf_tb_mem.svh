@@ -599,7 +599,8 @@ endtask
 
 // One bit in a word written by an abandoned frame and one in a row that the frame left unwritten,
 // which still holds the frame delivered two slots before. The abandoned frame's header ended the
-// delivered half, so neither counts.
+// delivered half, so neither counts. The link then sends nothing for 130 slots, so that neither
+// word is written again before the scrubber has read it.
 task automatic test_mem_abandoned();
   tb_config cfg;
   int empty[$];
@@ -607,6 +608,7 @@ task automatic test_mem_abandoned();
   int choice;
   int written;
   injection_e fault;
+  logic [47:0] want[int];
   cfg = new();
   link = $urandom_range(NL - 1, 0);
   choice = $urandom_range(2, 0);
@@ -625,32 +627,43 @@ task automatic test_mem_abandoned();
     end
   endcase
   injection_plan[14*16+link] = fault;
+  for (int i = 15; i < 145; i++) injection_plan[i*16+link] = INJ_DROP;
   mem_flip_row(12, (link + 1) % NL, $urandom_range(ROWS - 1, 0), 0);
   mem_flip_row(14, link, $urandom_range(written - 1, 0), $urandom_range(1, 0));
   mem_flip_row(14, link, $urandom_range(ROWS - 1, written), $urandom_range(1, 0));
   $display("link %0d: %s in source slot 14, rows 0 to %0d written", link, fault.name(),
            written - 1);
   mem_start(cfg, 24);
-  min_events = 20;
-  finish_checks_at(slot_end(26));
+  min_events = 140;
+  finish_checks_at(planned_start(14) + DESKEW + 130 * SLOT_CLOCKS);
   mem_check_counters('{1, 0, 0, 0, 0, 0});
   mem_check_flags(empty, empty, empty);
   mem_expect_link_error(14, ERR_MISSING + link);
   expect_no_link_errors(6, 14, "abandoned frame");
-  expect_no_link_errors(15, 26, "abandoned frame");
+
+  // Missing while the link is silent, with its lock lost after ERR_LIMIT slots
+  for (int i = 15; i <= 140; i++) want[i] = 48'(64'd1 << (ERR_MISSING + link));
+  expect_link_bits(15, 140, want, "abandoned frame");
 endtask
 
 // One bit in a word of a complete frame with a crc or id verdict, and one in a frame of a link
-// that is still qualifying. Neither frame is delivered, so neither word counts.
+// that is still qualifying. Neither frame is delivered, so neither word counts. The first link
+// then sends nothing and the second is down, both until 130 slots after the crc or id frame, so
+// that neither word is written again before the scrubber has read it.
 task automatic test_mem_rejected();
   tb_config cfg;
   int empty[$];
   int link;
+  int qualifying;
   int choice;
   int error_bit;
   injection_e fault;
+  window_t down;
+  longint silent_end;
+  logic [47:0] want[int];
   cfg = new();
   link = $urandom_range(NL - 1, 0);
+  qualifying = (link + 2) % NL;
   choice = $urandom_range(4, 0);
   case (choice)
     0: fault = INJ_CRC_PAYLOAD;
@@ -661,18 +674,32 @@ task automatic test_mem_rejected();
   endcase
   error_bit = (fault inside {INJ_CRC_PAYLOAD, INJ_CRC_TRAILER} ? ERR_CRC : ERR_ID) + link;
   injection_plan[14*16+link] = fault;
-  mem_flip_row(2, (link + 2) % NL, $urandom_range(ROWS - 1, 0), $urandom_range(1, 0));
+  for (int i = 15; i < 145; i++) injection_plan[i*16+link] = INJ_DROP;
+  mem_flip_row(2, qualifying, $urandom_range(ROWS - 1, 0), $urandom_range(1, 0));
   mem_flip_row(12, (link + 1) % NL, $urandom_range(ROWS - 1, 0), 0);
   mem_flip_row(14, link, $urandom_range(ROWS - 1, 0), $urandom_range(1, 0));
   $display("link %0d: %s in source slot 14", link, fault.name());
   mem_start(cfg, 24);
-  min_events = 20;
-  finish_checks_at(slot_end(26));
+
+  // Down links do not hold the first resynchronization open, silent ones would
+  silent_end = planned_start(14) + DESKEW + 130 * SLOT_CLOCKS;
+  down.link = qualifying;
+  down.from = planned_start(3);
+  down.to = silent_end;
+  down_windows.push_back(down);
+
+  min_events = 140;
+  finish_checks_at(silent_end);
   mem_check_counters('{1, 0, 0, 0, 0, 0});
   mem_check_flags(empty, empty, empty);
-  mem_expect_link_error(14, error_bit);
-  expect_no_link_errors(6, 14, "rejected frame");
-  expect_no_link_errors(15, 26, "rejected frame");
+
+  // The down link is missing throughout, the faulted one from the slot after its fault on
+  for (int i = 6; i <= 140; i++) begin
+    want[i] = 48'(64'd1 << (ERR_MISSING + qualifying));
+    if (i > 14) want[i][ERR_MISSING+link] = 1;
+  end
+  want[14][error_bit] = 1;
+  expect_link_bits(6, 140, want, "rejected frame");
 endtask
 
 // Every frame of one link starts eight clocks late, so row 61 arrives at W - 2 and is stored on

@@ -174,7 +174,8 @@ endtask
 // Two bits in words that the release never reads: a link still qualifying, a masked link, and
 // rows 62 and 63. None of them drops data or counts. One bit in row 62 is not counted either,
 // because the word was never written. A single-bit flip on a delivered link shows that the
-// counters work.
+// counters work. Rows 62 and 63 and the masked link's words are never written, so the counters
+// are read 129 slots after the last flip, once the scrubber has read every word at least once.
 task automatic test_mem_unread();
   tb_config cfg;
   int empty[$];
@@ -190,8 +191,8 @@ task automatic test_mem_unread();
   mem_flip(mem_flip_t'{21, MEM_EVENT, 0, -1, mem_random_bit(), 0});
   $display("link %0d is masked", masked);
   mem_start(cfg, 26);
-  min_events = 20;
-  finish_checks_at(slot_end(28));
+  min_events = 140;
+  finish_checks_at(planned_start(21) + DESKEW + 129 * SLOT_CLOCKS);
   mem_check_counters('{1, 0, 0, 0, 0, 0});
   mem_check_flags(empty, empty, empty);
   expect_no_link_errors(6, 28, "unread words");
