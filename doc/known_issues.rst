@@ -340,6 +340,26 @@ Known weaknesses
   row that misses the store on its header compiles every file that includes it again.
 * The shared netlist reader of ``syn/parts_check.py``, ``dv/gate/run_gate.py`` and
   ``dv/gate/x_cone.py`` reads the whole small top in 16 s, where the readers it replaced took 8 s.
+* ``tb_mem_masked`` reads the memory counters about 40 slots after it flips a word of the masked
+  link, and nothing writes that word again. The specification gives the scrubber 128 slots to
+  reach a word, so the check that the word is not counted rests on the design's scrubber, which
+  reads an undelivered link's buffer within two slots. A run long enough for the specification's
+  bound needs a higher watchdog limit for this test, which has not been set.
+  ``tb_large_mem_masked`` has the same weakness.
+* ``tb_mem_unread``, ``tb_mem_abandoned`` and ``tb_mem_rejected`` keep their flipped words
+  unwritten and read the counters 129 or 130 slots after the last flip, so that the scrubber has
+  read every word by then. Their large-build lines (``tb_large_mem_unread``,
+  ``tb_large_mem_abandoned``, ``tb_large_mem_rejected`` and their seeds) have not been run in this
+  form, because the large testbench could not be built while a layout held most of the machine's
+  memory. The small build compiles the same test code, and ``make lint`` passes.
+* ``tb_core_reset_pulses`` puts its ``bc0_i`` and ``ocr_i`` pulses only on clocks with ``rst_ni``
+  low. Pulses in the two clocks after ``rst_ni`` rises, while the reset is still being released
+  inside the block, are not tested, and the specification does not say whether the core ignores
+  them.
+* ``dv/gate/x_cone.py`` traces X through cell instances and plain assignments only. On a
+  word-level netlist (``make gate-word-netlist``) the registers, memories and case functions are
+  always and function blocks, which the netlist reader keeps as written, so their cones are not
+  traced.
 
 Units not laid out
 ==================
