@@ -206,8 +206,11 @@ A single-bit error in an event buffer counts only while its half holds a deliver
 they flip, and one from a control flip on a delivered link. The abandoned or rejected frame's own
 header ends the delivered half, and its event must carry the missing, crc or id bit of its link
 alone. The masked link sends nothing from slot 594 on, so in ``tb_mem_masked`` only the masked
-verdict ends the half. The scrubber of an undelivered link reads every word within two slots, and
-a count it should not make would show. The mask is committed at ``first_bc0 + 2000`` and takes
+verdict ends the half. ``tb_mem_abandoned`` and ``tb_mem_rejected`` leave the faulted link silent
+for 130 slots and read the counters after that, so the scrubber has had the 128 slots that the
+specification gives it to reach every word, and a count it should not make would show.
+``tb_mem_masked`` reads them about 40 slots after its flip, which rests on the design's scrubber
+reaching the word sooner (Known issues). The mask is committed at ``first_bc0 + 2000`` and takes
 effect at the second orbit start, so the test runs a little over one orbit of mostly empty
 events. ``tb_mem_late_row`` holds every frame of one link at 8 clocks of skew without bubbles,
 so row 61 arrives at ``W - 2``. Its flips land on ``W``, and the test fails unless all three hit
