@@ -107,10 +107,10 @@ Known weaknesses
   ``tb_bc0_late_past`` is 19,602 clocks (297 slots) late, so at frame offset 0 it also falls on
   an old-phase slot start. That test counts skips by its own rule, which already left the slot
   out, and passes.
-* A header before ``N(k)`` is not checked by any top-level test, because the PHY model cannot
-  start a frame early. Counter saturation and a clear on the clock of an increment cannot be
-  reached from the ports in a test of normal length and are left to the unit tests of the error
-  controller.
+* The PHY model cannot start a frame before ``N(k)``, so ``tb_header_early`` queues its early
+  frames itself, one clock before the slot start and only on two links. Counter saturation and a
+  clear on the clock of an increment cannot be reached from the ports in a test of normal length
+  and are left to the unit tests of the error controller.
 * ``tb_unused_bits`` writes ones only to the bits outside the register fields. On the small build
   the ``LINK_MASK`` bits of links 6 to 15 lie inside the field, although the build has no such
   links, and the specification does not say whether they read back as written. No test writes
@@ -121,6 +121,8 @@ Known weaknesses
   yet completed counts as aborted. An APB reset during the copy itself is not reached at the top
   level, because the ports do not show when the copy runs. The specification also does not say
   whether a core reset clears ``ABORT_APB``. The model clears it, and no test was written for it.
+  ``tb_abort_apb_no_flip`` ends its commit at the same point and checks that no flip follows at
+  the next orbit start.
 * The verdict of slot ``k`` is taken 6 clocks after the start of slot ``k + 1``, so a drop of
   ``link_up_i`` in the first 6 clocks of a slot comes after the frame of the slot before has
   completed but before its verdict. The link is then not ``ACTIVE`` at that verdict, and its good
@@ -138,7 +140,11 @@ Known weaknesses
   specification does not settle the outcome either. The link is ``DOWN`` on that clock, and the
   table of error bits goes by the situation at the verdict, yet the payload is delivered when the
   link was ``ACTIVE`` before the verdict. The model flags the link missing and delivers nothing.
-  Neither of these two outcomes is tested.
+  The outcome of the drop on clock 5 is not tested. ``tb_link_up_on_verdict`` drops four links on
+  the verdict clock alone and takes the missing bit of slot ``k`` from the table. It checks the
+  part that the specification settles, that the frame does not count towards the next
+  qualification, and compares the payload of slot ``k`` with the model only. The block delivers
+  nothing there either.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * The large build runs only some of the small build's timebase and memory error tests at the top

@@ -431,6 +431,67 @@ tb_link_up_before_verdict    ``link_up_i`` goes low in the first six clocks of s
                              ``QUALIFYING`` after the verdict of slot ``k``. The link bits of
                              slots 6 to 42 and the link counters are worked out without the
                              model, and no lock loss may be counted.
+tb_register_map              Every word address from 0x000 to 0xFFC is read in traffic. An unmapped
+                             address must answer with ``PSLVERR`` and zero, an APB-domain register
+                             with the model's value and no wait state, and a core register with the
+                             model's value after at least one wait state. Counters of links and
+                             regions that the build lacks must read zero. A read with address bits
+                             1:0 set must equal the aligned one. Ones are then written to every
+                             unmapped address, ``ID``, ``BUILD`` and every core-domain address,
+                             and each write must end with ``PSLVERR``. Every shadow register must
+                             still read its programmed value and ``STATUS`` zero. Clean.
+tb_core_reset_state          A core reset in traffic after a crc error, a full region and a
+                             corrected event buffer word have counted, with frame offset 30,
+                             crossing offset 100, ``QUAL_COUNT`` 2 and the muon link masked in the
+                             committed set. Before the next bc0 ``CORE_STATUS`` must read zero,
+                             every link ``DOWN`` or ``HUNTING``, every counter zero, ``STATUS``
+                             ``CONFIG_LOST`` alone and every shadow register its programmed value.
+                             No commit follows, so the events after that bc0 must use the reset
+                             values: word 0 and crossing ID from offsets of 0, epoch 0, and every
+                             link, the muon link included, missing in slots 0 to 3 only.
+tb_core_read_at_reset        Reads of ``EVENTS``, ``LINK_STATE``, a link counter and
+                             ``CORE_STATUS`` each meet a core reset asserted one clock after their
+                             setup edge (the first two) or first access edge (the others), while
+                             they wait for the core. Each must end after the reset with
+                             ``PSLVERR`` and data zero.
+tb_abort_apb_no_flip         A commit that unmasks the muon link and raises the neutral minimum to
+                             40 waits for the flip guard after the first bc0 and is ended by an APB
+                             reset. ``ABORT_APB`` must be set and still set after the next orbit
+                             start, the epoch must not change anywhere in the run, and after that
+                             orbit start the muon link must stay masked (no muon, never flagged)
+                             while neutrals below 40 still appear.
+tb_link_up_on_verdict        Every frame starts 8 clocks after its slot. ``link_up_i`` is low on
+                             the verdict clock ``W(k)`` alone, after a whole good frame, on links
+                             0, 2, 4 and 5 in slots 16, 20, 24 and 28. The link must read
+                             ``HUNTING`` after that verdict, and slot ``k`` must be missing
+                             together with the next ``QUAL_COUNT`` slots, because the verdict
+                             taken while the link was down does not count. The link bits of
+                             slots 6 to 42 and the link counters are worked out without the model.
+                             The payload of slot ``k`` is checked against the model alone (Known
+                             issues, section Known weaknesses).
+tb_error_run_cleared         Runs of bad verdicts one short of ``ERR_LIMIT`` broken by one good
+                             frame: three crc frames twice on link 1, and crc, id and missing,
+                             then id, id and missing on the muon link. Neither link may lose its
+                             lock.
+                             On link 3 three dropped frames, one good frame and four crc frames
+                             lose it once, and the link is then missing for ``QUAL_COUNT`` slots.
+                             The link bits of slots 6 to 48 and the link counters are worked out
+                             without the model.
+tb_id_full_width             Four headers with one high bit of an ID field flipped and the trailer
+                             CRC made to match: crossing ID bit 11 on link 0, orbit ID bit 23 on
+                             link 2, orbit ID bit 8 on link 4 and link ID bit 3 on link 5. Each of
+                             those events must carry the id bit of its link alone, and each of the
+                             four id counters must read one.
+tb_header_early              A whole, correct frame whose header comes one clock before its slot
+                             start, on link 3 in slot 20 and on link 0 in slot 30, with no frame
+                             in the slot before. Both slots must be missing on that link and the
+                             link must keep its lock. The link bits and the link counters are
+                             worked out without the model.
+tb_mem_counter_clear         One bit flipped in each buffer as in ``tb_mem_single``, then
+                             ``CTRL.CLEAR``. The six memory counters must read 1, 0, 1, 0, 1 and 0
+                             before the clear and zero after it. A single-bit and a double-bit
+                             error in the event buffer after the clear must count one each, with
+                             the ``ecc`` bit on the second event alone.
 ============================ ======================================================================
 
 ``tb_counter_clear``, ``tb_offsets_commit`` and ``tb_resync_masked_down`` pass in ``make test``
@@ -456,6 +517,29 @@ of slot ``k``, the link bits of slot ``k`` and of the first slot delivered again
 drop. All five also passed at seeds 1001 to 1003, with the random initial state drawn from the same
 seed, in 15 one-off runs of the simulation binary of that build with the arguments of
 ``scripts/run_tests.py``. These runs are not tests.
+
+The nine tests from ``tb_register_map`` to ``tb_mem_counter_clear`` pass in ``make test`` with their
+names in ``TEST_FILTER`` (506, 98, 83, 667, 90, 96, 78, 86 and 90 events compared with the
+model). Each was also run on a copy of the tree with one of its expected values changed, and each
+then failed on that check. With ``PSLVERR`` low expected from unmapped addresses, all 784 unmapped
+reads failed. With the reset values expected to keep every link missing for one slot more, slot 4
+after the restart failed. With ``PSLVERR`` low expected from the reads that met a core reset, all
+four failed. With one epoch change expected, the count of changes failed. With the missing bits of a
+drop on the verdict clock expected for ``QUAL_COUNT`` slots instead of one more, the last slot of
+each of the four drops failed, and with a lock loss expected on link 1 of ``tb_error_run_cleared``
+its lock-lost counter failed. With the missing bit expected in place of the id bit, all four
+rewritten headers failed, and with the early frames expected to be taken, both of their slots
+failed. With the memory counters expected to keep their counts over ``CTRL.CLEAR``, the three that
+had counted failed.
+
+The interface specification does not say whether a counter of a link or region that the build lacks
+answers with ``PSLVERR``, so ``tb_register_map`` accepts either and requires zero. The small build
+answers all 88 such reads with zero and no ``PSLVERR``, as the reference model does, and refuses all
+934 writes of ones. The first run of ``tb_mem_counter_clear`` sent generated events over the clear,
+and seven region counters then read up to 13 more than the model at the end. The block adds an
+event's region counts some clocks after its verdict, which the specification leaves open, so a count
+that lands between the two clears stays in the block alone. The test now sends empty events from
+slot 24 to 38, as ``tb_counter_clear`` does around its clear.
 
 Large build at the top level
 ============================
