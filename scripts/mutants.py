@@ -29,7 +29,7 @@ PROOFS = ROOT / "dv/mutants/proofs"
 TEST_MAP = ROOT / "dv/mutants/tests.map"
 KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
-TABLE_SIZE = 30
+TABLE_SIZE = 42
 MAX_WAIVERS = 2
 UNITS = ["backend", "control", "engine", "ingress", "regionizer", "vertex"]
 HEADER = ("# Deliberate test bugs. Each row is one fault applied to a copy of the tree by\n"
@@ -75,11 +75,24 @@ LINE_GONE = "line-gone"
 ERROR = "error"
 
 
+def unit_files(unit):
+    """A folder under rtl/ gives its files, a module name (bpf_...) its own file."""
+    if unit.startswith("bpf_"):
+        paths = sorted((ROOT / "rtl").glob(f"*/{unit}.sv"))
+        if len(paths) != 1:
+            raise SystemExit(f"draw: {len(paths)} files hold module {unit}")
+        return paths
+    paths = sorted((ROOT / "rtl" / unit).glob("*.sv"))
+    if not paths:
+        raise SystemExit(f"draw: no files in rtl/{unit}")
+    return paths
+
+
 def candidate_lines(units):
     """Lines of the unit RTL where at least one operator applies."""
     pools = {"control": [], "data": []}
     for unit in units:
-        for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        for path in unit_files(unit):
             if path.name.endswith("_pkg.sv"):
                 continue
             rel = path.relative_to(ROOT).as_posix()
@@ -180,7 +193,8 @@ def mutate(row, tree):
 
 
 def draw(options):
-    """Append rows until the table holds TABLE_SIZE, half of them on control lines."""
+    """Append rows until the table holds TABLE_SIZE, half of them on control lines, or with
+    --rows that many rows more, half of them on control lines."""
     rows = read_rows(TABLE)
     retired = read_rows(RETIRED)
     taken = {(row["file"], row["old"]) for row in rows + retired}
@@ -191,7 +205,10 @@ def draw(options):
     picker = random.Random(seed)
     new_rows = []
     for kind in ("control", "data"):
-        wanted = TABLE_SIZE // 2 - sum(1 for row in rows if row["class"] == kind)
+        if options.rows:
+            wanted = options.rows // 2 if kind == "control" else options.rows - options.rows // 2
+        else:
+            wanted = TABLE_SIZE // 2 - sum(1 for row in rows if row["class"] == kind)
         pool = [f"{rel}:{number}" for rel, number, text in pools[kind]
                 if (rel, text) not in taken]
         for place in shuf(pool, wanted, f"{seed}-{kind}"):
@@ -492,6 +509,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     drawer = sub.add_parser("draw")
     drawer.add_argument("--seed", default="butuan-pf")
+    drawer.add_argument("--rows", type=int, default=0)
     drawer.add_argument("units", nargs="*", default=UNITS)
     runner = sub.add_parser("run")
     runner.add_argument("--out", default="build/mutants")
