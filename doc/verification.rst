@@ -227,7 +227,8 @@ dv/unit/regionizer    edges, corners and the seam, evictions, back-to-back overf
 dv/unit/vertex        histogram, window ties (within and across scan steps), floor and fraction,
                       cuts, saturation, no tracks
 dv/unit/link_stage    linking, identities, residuals, ties by input position, the clamp and the
-                      three-link chain, the energy invariant, also at the layout's reduced size
+                      three-link chain, the energy invariant, also at the layout's reduced size,
+                      and the linker's results held between their group strobes
 dv/unit/pu_weight     the fixed-point weighting against a C implementation and double precision
 dv/unit/region_sorter sort order and ties, the candidate buffer with ECC flips and scrubbing
 dv/unit/engine        a whole region engine against the model, also at the layout's reduced size
@@ -1154,7 +1155,7 @@ Not proved
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 30 deliberate test bugs, drawn with ``shuf`` by
+``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, drawn with ``shuf`` by
 ``scripts/mutants.py draw`` over the RTL of the units, half on lines that the script classes as
 control logic, each with a fault from a fixed list of operators. Each row gives the file, the
 line, the old and the new text and the test that catches it. ``make mutants`` runs every named
@@ -1181,12 +1182,15 @@ error        anything else, for example a test that fails without the fault, a w
 A build error or a wall-clock time-out is never a kill. A row that does not build or whose line
 is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
 which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
-the table holds 30, drawing as many control rows and data rows as the table lacks. Rows are
-never replaced or redrawn. Every unit's own tests pass, so all 30 rows run in CI.
+the table holds 42, drawing as many control rows and data rows as the table lacks. Rows are
+never replaced or redrawn. Every unit's own tests pass, so all 42 rows run in CI.
 
-One row of the table names a test other than the unit test it was drawn with. M19 only changes
-the link index of the second EM link, which exists in the large build alone, so it runs against
-``regionizer_large``. M08 did the same with ``ingress_small_cut_frame``, which sends a frame one
+Four rows of the table name a test other than the unit test they were drawn with. M19 only
+changes the link index of the second EM link, which exists in the large build alone, so it runs
+against ``regionizer_large``. M45 moves the upper eta edge of the first region row, and only the
+large build has more than one row, so it runs against ``region_member_large``. M36 and M41 break
+every output frame, so they run against ``framer_basic``, the shortest framer test, instead of
+``framer_faults``. M08 did the same with ``ingress_small_cut_frame``, which sends a frame one
 word short as the only frame of its buffer slot and expects the scrubber to correct a flip in its
 last row within 128 slots. The test stays, but M08 has left the table because its line went with the
 event buffer's own scrubber when the buffers moved to the protected RAM. Its replacement, M31,
@@ -1198,6 +1202,41 @@ M01 and M14 have left the table as well. M01 changed the generate condition of a
 in the window maximum, which went when the window maximum was rebuilt as a scan, and M14
 changed the APB access decode, which now also waits for the response enable after an APB
 reset. M32 and M33 were drawn in their place.
+
+M34 to M45 were added for the 17 modules that had no row: the output buffer and framer, the
+protected RAM, the SECDED encoder and decoder, the CRC, the APB registers, the core read bridge,
+the candidate buffer, the closest-match lanes, the distance, the track-calorimeter linker, the
+event buffer, the link state machine, the region membership, the vertex histogram and the
+window maximum. ``draw`` takes module names as well as unit folders, and ``--rows`` draws that
+many rows on top of the table, half of them control rows. The rows were drawn with::
+
+    scripts/mutants.py draw --rows 12 bpf_output_buffer bpf_output_framer bpf_ecc_ram \
+        bpf_secded_enc bpf_secded_dec bpf_crc32_64 bpf_apb_regs bpf_core_read_bridge \
+        bpf_cand_buffer bpf_closest_match bpf_link_dr2 bpf_tkcalo_linker bpf_event_buffer \
+        bpf_link_fsm bpf_region_member bpf_vertex_histogram bpf_vertex_window_max
+
+The seed is the default ``butuan-pf``, which the draw extends with the first new id to
+``butuan-pf-M34``, and the same command on the table before these rows gives the same rows. The
+draw picks lines, not modules, so the 12 rows fell in seven modules: four in the APB registers,
+two each in the output framer and the track-calorimeter linker, and one each in the protected
+RAM, the vertex histogram, the distance and the region membership. The other ten modules still
+have no row (known issues, section Known weaknesses). The map of tests now sends the protected
+RAM, the SECDED code, the CRC and the event buffer to their tests in ``dv/unit/common``, the
+distance to ``link_stage_dr2`` and the region membership to ``region_member_small``. Every drawn
+line is reached by a unit test, so no row needed the small top-level build.
+
+Eleven of the 12 rows were killed on their first run. M38 survived ``link_stage_random``. It
+lets the track-calorimeter linker write a half of its results on every update of the stream
+instead of the last one only. The final values are the same, and the link stage reads each half
+only after its group strobe, so the linked output does not change. The linker's own outputs do
+change while the clusters stream, so the row is not equivalent. The link stage testbench now
+checks on every clock that each half of the linker's results changes only when its group strobe
+is high, and M38 fails ``link_stage_random`` by that check.
+
+The 12 rows alone took 256 s with ``make mutants JOBS=2`` and their ids, 668 s of CPU, on the
+shared machine and before the new check (M38 then survived). The slowest parts were the
+unmutated builds of ``common_ecc_ram_d8_l2`` and ``vertex_small``, each about two minutes there.
+M38 alone with the check took 45 s.
 
 Every row builds its own mutated copy with ``make test`` and runs its own test, as the tests
 themselves do. Verilator writes every C++ file of a build again, so make would compile all of

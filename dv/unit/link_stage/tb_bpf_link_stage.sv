@@ -781,6 +781,30 @@ module tb_bpf_link_stage
     if (now > MaxCycles) $fatal(1, "FAIL link_stage: watchdog after %0d cycles", now);
   end
 
+  // Track-calorimeter results of each half
+  // The charged sums read each half at fixed steps, so a half may only change on the clock its
+  // group strobe is high. The link stage's outputs would not show a half that changed early.
+  logic [CAP_TRACK-1:0]                      held_valid;
+  logic [CAP_TRACK-1:0][$clog2(CAP_HAD)-1:0] held_index;
+  bit                                        held_known = 1'b0;
+
+  always @(negedge clk) begin
+    for (int group = 0; group < 2; group++) begin
+      for (int lane = 0; lane < CAP_TRACK / 2; lane++) begin
+        int slot;
+        slot = group * CAP_TRACK / 2 + lane;
+        if (held_known && !u_dut.group_done[group] &&
+            (u_dut.tkcalo_valid[slot] !== held_valid[slot] ||
+             u_dut.tkcalo_index[slot] !== held_index[slot])) begin
+          report($sformatf("linker result of track %0d changed without its group strobe", slot));
+        end
+      end
+    end
+    held_valid = u_dut.tkcalo_valid;
+    held_index = u_dut.tkcalo_index;
+    held_known = 1'b1;
+  end
+
   task automatic run_one(string name, bpf_region_store_t value, bpf_cfg_t bank);
     wait_idle();
     cfg[0] = bank;
