@@ -1233,10 +1233,10 @@ change while the clusters stream, so the row is not equivalent. The link stage t
 checks on every clock that each half of the linker's results changes only when its group strobe
 is high, and M38 fails ``link_stage_random`` by that check.
 
-The 12 rows alone took 256 s with ``make mutants JOBS=2`` and their ids, 668 s of CPU, on the
-shared machine and before the new check (M38 then survived). The slowest parts were the
-unmutated builds of ``common_ecc_ram_d8_l2`` and ``vertex_small``, each about two minutes there.
-M38 alone with the check took 45 s.
+A run of the 12 rows alone with the check in place (``make mutants JOBS=2`` and their ids)
+killed all 12 in 138 s, with 432 s of CPU, on the shared machine. The first run, before the
+check, took 256 s and 668 s of CPU at a higher load. The unmutated builds of
+``common_ecc_ram_d8_l2`` and ``vertex_small`` were the slowest parts of both runs.
 
 Every row builds its own mutated copy with ``make test`` and runs its own test, as the tests
 themselves do. Verilator writes every C++ file of a build again, so make would compile all of

@@ -149,7 +149,7 @@ Every figure below names the target that measured it.
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 50 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 40 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived. The 30 rows up to M33 are from the CI run, and M34 to M45, added after it, from a run of those rows alone | `make mutants`, the new rows with `MUTANTS` set to their ids |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 23 min 5 s on a clean clone with an empty HOME, with three gate-level runs and a seed batch of the small build beside it. The tests of `make coverage` took 1,172 s, and lint, elaboration, `make weights` and `make formal` (50 s) ran beside them. `make mutants` then took 194 s for the 30 rows up to M33. M34 to M45 have not run in CI, and alone they took 256 s at `JOBS=2` (668 s of CPU) on the shared machine. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
+| CI time | aim of half an hour | 23 min 5 s on a clean clone with an empty HOME, with three gate-level runs and a seed batch of the small build beside it. The tests of `make coverage` took 1,172 s, and lint, elaboration, `make weights` and `make formal` (50 s) ran beside them. `make mutants` then took 194 s for the 30 rows up to M33. M34 to M45 have not run in CI, and alone they took 138 s at `JOBS=2` (432 s of CPU) on the shared machine. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
 design with the usual optimisation and the testbench's initial process, one coroutine of about
