@@ -1235,8 +1235,8 @@ is high, and M38 fails ``link_stage_random`` by that check.
 
 A run of the 12 rows alone with the check in place (``make mutants JOBS=2`` and their ids)
 killed all 12 in 138 s, with 432 s of CPU, on the shared machine. The first run, before the
-check, took 256 s and 668 s of CPU at a higher load. The unmutated builds of
-``common_ecc_ram_d8_l2`` and ``vertex_small`` were the slowest parts of both runs.
+check, took 256 s and 668 s of CPU at a higher load. The unmutated build of
+``common_ecc_ram_d8_l2`` was the slowest part of both runs.
 
 Every row builds its own mutated copy with ``make test`` and runs its own test, as the tests
 themselves do. Verilator writes every C++ file of a build again, so make would compile all of
