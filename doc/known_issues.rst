@@ -45,8 +45,8 @@ Known weaknesses
   the object that Verilator names ``Vbpf_tb_bpf_tb__0.o`` (``dv/tb/bpf_tb_objects.mk``). A
   Verilator that names that file otherwise would build it at ``-Os`` again, which changes no
   result but takes the large build back to about 25 minutes. In ``.ci/run`` lint, elaboration
-  (about 4 GB), the weight check and the proofs now run beside the test builds, which raises the
-  peak memory of CI.
+  (about 4 GB), the weight and model checks and the proofs now run beside the test builds, which
+  raises the peak memory of CI.
 * The interface specification gives no frequency for ``pclk_i``. ``tb_commit_after_reset``,
   ``tb_commit_window_sweep`` and ``tb_apb_reset_window`` run at 9.77 ns (the commit tests at five
   phases) and, as the tests ending in ``_fast_apb`` and ``_slow_apb``, at 1.37 ns and 100 ns, one
@@ -115,14 +115,16 @@ Known weaknesses
   the ``LINK_MASK`` bits of links 6 to 15 lie inside the field, although the build has no such
   links, and the specification does not say whether they read back as written. No test writes
   them.
+* ``tb_register_map`` accepts a read of a counter of a link or region that the build lacks with
+  or without ``PSLVERR`` and checks only that it returns zero. The interface specification
+  requires no ``PSLVERR`` there, so a block that answered with an error would still pass.
 * ``tb_commit_traffic`` and ``tb_abort_apb_clear`` end a commit with an APB reset while the commit
-  waits for the flip guard, before its copy has started. The specification speaks of aborting a copy
-  in progress, so ``ABORT_APB`` in these tests rests on the model's reading that every commit not
-  yet completed counts as aborted. An APB reset during the copy itself is not reached at the top
-  level, because the ports do not show when the copy runs. The specification also does not say
-  whether a core reset clears ``ABORT_APB``. The model clears it, and no test was written for it.
-  ``tb_abort_apb_no_flip`` ends its commit at the same point and checks that no flip follows at
-  the next orbit start.
+  waits for the flip guard, before its copy has started. The interface specification counts such a
+  commit as aborted, as it does one whose copy is in progress. An APB reset during the copy itself
+  is not reached at the top level, because the ports do not show when the copy runs. The
+  specification also does not say whether a core reset clears ``ABORT_APB``. The model clears it,
+  and no test was written for it. ``tb_abort_apb_no_flip`` ends its commit at the same point and
+  checks that no flip follows at the next orbit start.
 * The verdict of slot ``k`` is taken 6 clocks after the start of slot ``k + 1``, so a drop of
   ``link_up_i`` in the first 6 clocks of a slot comes after the frame of the slot before has
   completed but before its verdict. The link is then not ``ACTIVE`` at that verdict, and its good
@@ -130,21 +132,19 @@ Known weaknesses
   expects exactly that. After a drop that ends by clock 4 the link is ``HUNTING`` again before the
   verdict clock, so the frame counts as the first of a new qualification, and the test checks this
   in ``LINK_STATE`` and in the missing bits. After a drop on clock 5 the link moves from ``DOWN`` to
-  ``HUNTING`` on the verdict clock itself, and the specification does not say whether that verdict
-  still counts. The model does not count it, and neither does the block. In a trial on a copy of the
-  tree with the next frame of that link sent, the link read ``HUNTING`` after the verdict and was
-  missing for ``QUAL_COUNT`` + 1 slots, with every event equal to the model's. The test therefore
-  drops that link's next frame as well, so that both readings give the same events, and does not
-  read its state. The drop on clock 0 also loses the next frame, because the PHY model sends no
-  frame for a slot whose first clock finds the link down. For a drop on the verdict clock itself the
-  specification does not settle the outcome either. The link is ``DOWN`` on that clock, and the
-  table of error bits goes by the situation at the verdict, yet the payload is delivered when the
-  link was ``ACTIVE`` before the verdict. The model flags the link missing and delivers nothing.
-  The outcome of the drop on clock 5 is not tested. ``tb_link_up_on_verdict`` drops four links on
-  the verdict clock alone and takes the missing bit of slot ``k`` from the table. It checks the
-  part that the specification settles, that the frame does not count towards the next
-  qualification, and compares the payload of slot ``k`` with the model only. The block delivers
-  nothing there either.
+  ``HUNTING`` on the verdict clock itself. The interface specification has the verdict ignored,
+  because the link was ``DOWN`` on the clock before it, and the model and the block both ignore it.
+  In a trial on a copy of the tree with the next frame of that link sent, the link read ``HUNTING``
+  after the verdict and was missing for ``QUAL_COUNT`` + 1 slots, with every event equal to the
+  model's. The test therefore drops that link's next frame as well, so that the events are the same
+  whether the verdict counts or not, and does not read its state. The drop on clock 0 also loses the
+  next frame, because the PHY model sends no frame for a slot whose first clock finds the link down.
+  The outcome of the drop on clock 5 is not tested. A drop on the verdict clock itself makes the
+  link ``DOWN`` for that verdict, so by the specification nothing of it is delivered and an unmasked
+  link gets its missing bit. The model and the block both do this. ``tb_link_up_on_verdict`` drops
+  four links on the verdict clock alone, takes the missing bit of slot ``k`` from the table and
+  checks that the frame does not count towards the next qualification. It compares the payload of
+  slot ``k`` with the model only.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * The large build runs only some of the small build's timebase and memory error tests at the top

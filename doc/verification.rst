@@ -575,14 +575,15 @@ rewritten headers failed, and with the early frames expected to be taken, both o
 failed. With the memory counters expected to keep their counts over ``CTRL.CLEAR``, the three that
 had counted failed.
 
-The interface specification does not say whether a counter of a link or region that the build lacks
-answers with ``PSLVERR``, so ``tb_register_map`` accepts either and requires zero. The small build
-answers all 88 such reads with zero and no ``PSLVERR``, as the reference model does, and refuses all
-934 writes of ones. The first run of ``tb_mem_counter_clear`` sent generated events over the clear,
-and seven region counters then read up to 13 more than the model at the end. The block adds an
-event's region counts some clocks after its verdict, which the specification leaves open, so a count
-that lands between the two clears stays in the block alone. The test now sends empty events from
-slot 24 to 38, as ``tb_counter_clear`` does around its clear.
+The interface specification has a counter of a link or region that the build lacks read as zero
+without ``PSLVERR``, but ``tb_register_map`` accepts either answer and requires only the zero (Known
+issues, section Known weaknesses). The small build answers all 88 such reads with zero and no
+``PSLVERR``, as the reference model does, and refuses all 934 writes of ones. The first run of
+``tb_mem_counter_clear`` sent generated events over the clear, and seven region counters then read
+up to 13 more than the model at the end. The block adds an event's region counts some clocks after
+its verdict, which the specification leaves open, so a count that lands between the two clears stays
+in the block alone. The test now sends empty events from slot 24 to 38, as ``tb_counter_clear`` does
+around its clear.
 
 Large build at the top level
 ============================
@@ -756,7 +757,10 @@ one for the other seven (``make test TEST_FILTER=<the test names> JOBS=3``), wit
 of each simulation as Verilator reports it. The machine was loaded two to three times over. The
 builds took 554 s and 490 s, and their 25 and 21 runs took 430 s and 495 s of CPU time at three
 jobs. ``tb_large_mem_double`` was run again on a third build after its change of picks
-(``make test TEST_FILTER='tb_large_mem_double*' JOBS=3``), and its row is from that run.
+(``make test TEST_FILTER='tb_large_mem_double*' JOBS=3``), and its row is from that run. The rows
+of ``tb_large_mem_unread``, ``tb_large_mem_abandoned`` and ``tb_large_mem_rejected`` are of these
+tests before they kept their flipped words unwritten until the scrubber had read them, and they
+have not been run since (Known issues, section Known weaknesses).
 
 ========================== ============= ========== ==================
 test                       seeds         result     wall time per run
@@ -1390,8 +1394,9 @@ and only roughly comparable, and the CPU times are the better measure. The CPU t
 builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in every run except
 M01, which its proof, since retired with the row, moved from waived to equivalent. Before these
 changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
-table, with M32 and M33 in place of M01 and M14, runs in every run of ``.ci/run``, and the README
-(section Measured results) gives the time and the classes of the last one.
+table, with M32 and M33 in place of M01 and M14 and with M34 to M45, runs in every run of
+``.ci/run``. The README (section Measured results) gives the time and the classes of the last CI
+run, which had the rows up to M33 only, and of the run of M34 to M45 alone.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
@@ -1799,8 +1804,9 @@ of 4,885 ps from 3.3 ns. A missing netlist, cell model, Verilator binary or repl
 error, a time-out and an unparsed line all fail the target. The run script ``dv/gate/run_gate.py``
 writes the compile and run times and the peak memory to ``build/ci/gate/summary.txt``. It reads the
 netlist with ``scripts/yosys_netlist.py``, the reader that ``dv/gate/x_cone.py`` and
-``syn/parts_check.py`` use as well, and a line inside a cell or module instance that is not a
-named connection stops it with the line's number.
+``syn/parts_check.py`` use as well. The reader stops with the line's number on any line that is
+not a statement Yosys writes, on a line inside an instance that is not a connection and on a
+block that does not close, and it also stops on a file that ends inside a statement or a module.
 
 Check 1 starts from X with every input low and the links down:
 

@@ -79,7 +79,7 @@ no test of that build is aimed at the feature.
 
 | feature | small build (`tb_small`) | large build (`tb_large`) |
 |---|---|---|
-| link ingress, with frame checks, deskew, link states and event buffers | `tb_crc_error`, `tb_frame_errors`, `tb_crc_midframe`, `tb_event_timeout`, `tb_noise`, `tb_skew_sweep`, `tb_skew_high`, `tb_link_down`, `tb_recover_link_down`, `tb_recover_qual_max`, `tb_recover_bx_slip`, `tb_recover_orbit_slip`, `tb_cover_link_states`, `tb_mem_single`, `tb_mem_double`, `tb_mem_scrub`, `tb_mem_unread`, `tb_mem_masked`, `tb_mem_abandoned`, `tb_mem_rejected`, `tb_mem_late_row`, `tb_qual_limit_zero`, `tb_link_up_one_clock`, `tb_crc_before_id`, `tb_link_up_before_verdict` | `tb_large_link_faults`, `tb_large_skew_sweep`, `tb_large_mem_single`, `tb_large_mem_double`, `tb_large_mem_late_row`, `tb_large_mem_scrub`, `tb_large_mem_unread`, `tb_large_mem_masked`, `tb_large_mem_abandoned`, `tb_large_mem_rejected` |
+| link ingress, with frame checks, deskew, link states and event buffers | `tb_crc_error`, `tb_frame_errors`, `tb_crc_midframe`, `tb_event_timeout`, `tb_noise`, `tb_skew_sweep`, `tb_skew_high`, `tb_link_down`, `tb_recover_link_down`, `tb_recover_qual_max`, `tb_recover_bx_slip`, `tb_recover_orbit_slip`, `tb_cover_link_states`, `tb_mem_single`, `tb_mem_double`, `tb_mem_scrub`, `tb_mem_unread`, `tb_mem_masked`, `tb_mem_abandoned`, `tb_mem_rejected`, `tb_mem_late_row`, `tb_qual_limit_zero`, `tb_link_up_one_clock`, `tb_crc_before_id`, `tb_link_up_before_verdict`, `tb_link_up_on_verdict`, `tb_error_run_cleared`, `tb_id_full_width`, `tb_header_early` | `tb_large_link_faults`, `tb_large_skew_sweep`, `tb_large_mem_single`, `tb_large_mem_double`, `tb_large_mem_late_row`, `tb_large_mem_scrub`, `tb_large_mem_unread`, `tb_large_mem_masked`, `tb_large_mem_abandoned`, `tb_large_mem_rejected` |
 | timebase, bc0 and resynchronization (alignment to the orbit) | `tb_offsets`, `tb_bc0_early`, `tb_bc0_late`, `tb_bc0_late_ocr`, `tb_bc0_late_far`, `tb_bc0_late_past`, `tb_bc0_late_past_skip`, `tb_bc0_shift_on_slot`, `tb_bc0_shift_before_slot`, `tb_bc0_shift_after_slot`, `tb_resync_ctrl`, `tb_resync_bc0_error`, `tb_resync_masked_down`, `tb_offsets_commit`, `tb_core_reset_pulses` | `tb_large_bc0_early`, `tb_large_bc0_late`, `tb_large_bc0_late_far`, `tb_large_bc0_late_past`, `tb_large_bc0_shift_on_slot`, `tb_large_resync_ctrl`, `tb_large_resync_bc0_error` |
 | regionizer | `tb_edges`, `tb_full_region`, `tb_occupancy`, `tb_largest_last`, `tb_load_hadronic` | `tb_large_edges`, `tb_large_corners`, `tb_large_full_region`, `tb_large_full_halo`, `tb_large_occupancy` |
 | vertex finder | `tb_no_tracks`, `tb_ties`, `tb_occupancy` | `tb_large_occupancy`, `tb_large_output_full` |
@@ -88,10 +88,13 @@ no test of that build is aimed at the feature.
 | region sort and candidate buffers | `tb_largest_last`, `tb_ties`, `tb_mem_banks`, `tb_mem_middle`, `tb_mem_below_null` | `tb_large_output_full`, `tb_large_mem_unplaced`, `tb_large_mem_single`, `tb_large_mem_double` |
 | global sort | `tb_ties`, `tb_largest_last`, `tb_mem_middle`, `tb_mem_below_null` | `tb_large_output_full`, `tb_large_mem_unplaced` |
 | output framer and output buffers | `tb_offsets`, `tb_mem_single`, `tb_mem_double` | `tb_large_output_full`, `tb_large_mem_single`, `tb_large_mem_double` |
-| error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced`, `tb_large_bc0_early`, `tb_large_mem_double` |
-| register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
+| error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear`, `tb_mem_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced`, `tb_large_bc0_early`, `tb_large_mem_double` |
+| register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses`, `tb_register_map`, `tb_core_reset_state`, `tb_core_read_at_reset`, `tb_abort_apb_no_flip` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
 
-The targets are those of the requirements. Every figure of this table was measured on this tree.
+The targets are those of the requirements. Every figure of this table was measured on this tree, but
+the CI run behind the test, coverage, testbench build and CI time figures predates the nine
+top-level tests from `tb_register_map` to `tb_mem_counter_clear`, mutant rows M34 to M45 and
+`make model-check`, which were run on their own.
 
 | target | required | measured | measured by |
 |---|---|---|---|
@@ -145,12 +148,12 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 312 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
+| tests | all pass | 312 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one), none listed as a known failure. The nine small-build tests from `tb_register_map` to `tb_mem_counter_clear` were added after the CI run and passed in `make test` with their names in `TEST_FILTER` | `make coverage` (runs every test of `make test`) |
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 50 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 40 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived. The 30 rows up to M33 are from the CI run, and M34 to M45, added after it, from a run of those rows alone | `make mutants`, the new rows with `MUTANTS` set to their ids |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 23 min 5 s on a clean clone with an empty HOME, with three gate-level runs and a seed batch of the small build beside it. The tests of `make coverage` took 1,172 s, and lint, elaboration, `make weights` and `make formal` (50 s) ran beside them. `make mutants` then took 194 s for the 30 rows up to M33. M34 to M45 have not run in CI, and alone they took 138 s at `JOBS=2` (432 s of CPU) on the shared machine. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
+| CI time | aim of half an hour | 23 min 5 s on a clean clone with an empty HOME, with three gate-level runs and a seed batch of the small build beside it. The tests of `make coverage` took 1,172 s, and lint, elaboration, `make weights` and `make formal` (50 s) ran beside them. `make mutants` then took 194 s for the 30 rows up to M33. M34 to M45 have not run in CI, and alone they took 138 s at `JOBS=2` (432 s of CPU) on the shared machine. The nine top-level tests from `tb_register_map` to `tb_mem_counter_clear` and `make model-check` were added to CI after this run. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
 design with the usual optimisation and the testbench's initial process, one coroutine of about
