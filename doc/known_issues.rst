@@ -79,19 +79,19 @@ Known weaknesses
   found by one live read. The scrubber's write-back of both banks on one clock is not isolated at
   the top level, and ``tb_mem_scrub`` cannot tell whether the scrubber or the release found its
   error, because either counts it once.
-* The large-build tests at the top level run at three seeds each in ``make test``. Seeds 101 to
-  115 were run by hand as well and passed, but only two of those runs are tests. The directed
-  events of ``tb_large_corners``, ``tb_large_full_halo`` and ``tb_large_clamp_chain`` are the same
-  at every seed. Small-build tests were also run by hand at seeds 1001 to 1020 (Verification,
-  section Seeds), and 18 of those runs are tests. A later batch ran the 78 small-build test lines
-  that differ in more than their seed at seeds 2001 to 2040, with the random initial state drawn
-  from the same seed. Each seed was one ``make test JOBS=3`` run on a list of those lines kept
-  outside the tree (``TEST_DIRS``), so none of these runs is a test. Of the 3,120 runs, 3,114
-  passed at the first attempt. Six runs of ``tb_bc0_shift_*`` at seed 2032 were killed at the
-  300 s time-out with no output while the machine had no free memory, and all eight
-  ``tb_bc0_shift_*`` runs of that seed passed in 30 s when run again. Note that ``make test
-  SEED=N`` does not draw new events. It sets ``+verilator+seed`` only, and only on a line without
-  one, while every top-level test line gives its own ``+seed``.
+* The large-build tests at the top level run at three seeds each in ``make test``, apart from
+  ``tb_large_bc0_late_ocr`` at one. Seeds 101 to 115 were run by hand as well and passed, but only
+  two of those runs are tests. The directed events of ``tb_large_corners``, ``tb_large_full_halo``
+  and ``tb_large_clamp_chain`` are the same at every seed. Small-build tests were also run by hand
+  at seeds 1001 to 1020 (Verification, section Seeds), and 18 of those runs are tests. A later batch
+  ran the 78 small-build test lines that differ in more than their seed at seeds 2001 to 2040, with
+  the random initial state drawn from the same seed. Each seed was one ``make test JOBS=3`` run on a
+  list of those lines kept outside the tree (``TEST_DIRS``), so none of these runs is a test. Of the
+  3,120 runs, 3,114 passed at the first attempt. Six runs of ``tb_bc0_shift_*`` at seed 2032 were
+  killed at the 300 s time-out with no output while the machine had no free memory, and all eight
+  ``tb_bc0_shift_*`` runs of that seed passed in 30 s when run again. Note that ``make test SEED=N``
+  does not draw new events. It sets ``+verilator+seed`` only, and only on a line without one, while
+  every top-level test line gives its own ``+seed``.
 * A resynchronization performed on the clock where an old-phase slot is due is tested with a late
   bc0 only, on the small build. ``tb_bc0_shift_on_slot``, ``tb_bc0_shift_before_slot`` and
   ``tb_bc0_shift_after_slot`` put the late bc0 on that clock and one clock either side, at frame

@@ -588,14 +588,14 @@ around its clear.
 Large build at the top level
 ============================
 
-The large build (16 links, 3 x 3 regions) is the main build, so its top level has tests of its
-own, in ``dv/tb/bpf_tb_large.svh``. Every test compares every output word of every event and the
-clock of word 0 with the model, and reads the counters and link states against the model at the
-end. Several tests also place objects themselves and check a result that they compute from the
-specification, without the model. In those directed events the testbench applies the region
-store rules (capacity per kind, core copies before halo copies, eviction of the newest halo copy)
-to every one of the nine regions and checks the overflow bits of the error word against them.
-Every test runs at three seeds at least (see Seeds of the large-build tests below).
+The large build (16 links, 3 x 3 regions) is the main build, so its top level has tests of its own,
+in ``dv/tb/bpf_tb_large.svh``. Every test compares every output word of every event and the clock of
+word 0 with the model, and reads the counters and link states against the model at the end. Several
+tests also place objects themselves and check a result that they compute from the specification,
+without the model. In those directed events the testbench applies the region store rules (capacity
+per kind, core copies before halo copies, eviction of the newest halo copy) to every one of the nine
+regions and checks the overflow bits of the error word against them. Every test runs at three seeds
+at least, apart from ``tb_large_bc0_late_ocr`` at one (see Seeds of the large-build tests below).
 
 ========================= ===========================================================================
 test                      what it checks
@@ -814,14 +814,15 @@ or of the first word's (seed 157) failed on 18, 8 and 34 of the event's 132 outp
 Seeds of the large-build tests
 ------------------------------
 
-Every large-build test runs at three seeds in ``make test``. The first line of each test keeps its
+Every large-build test runs at three seeds in ``make test``, apart from ``tb_large_bc0_late_ocr``,
+the ``+late_ocr`` variant of ``tb_large_bc0_late``, at one. The first line of each test keeps its
 original seed, and the others are named after their seed (for example ``tb_large_smoke_seed116``).
-The seed draws the generated events, the bit flips and, through
-``+verilator+seed`` set to the same value, the random initial state. The directed events of
-``tb_large_corners``, ``tb_large_full_halo`` and ``tb_large_clamp_chain`` do not depend on it, but
-their other slots do. The seeds 116 to 140 were new when they were added, one per test line. The
-results below are from one build of ``tb_large`` (``make test TEST_FILTER='tb_large_*'
-JOBS=4``), with the wall time of each simulation as Verilator reports it.
+The seed draws the generated events, the bit flips and, through ``+verilator+seed`` set to the same
+value, the random initial state. The directed events of ``tb_large_corners``, ``tb_large_full_halo``
+and ``tb_large_clamp_chain`` do not depend on it, but their other slots do. The seeds 116 to 140
+were new when they were added, one per test line. The results below are from one build of
+``tb_large`` (``make test TEST_FILTER='tb_large_*' JOBS=4``), with the wall time of each simulation
+as Verilator reports it.
 
 ========================= ============= ========== ==================
 test                      seeds         result     wall time per run
