@@ -29,7 +29,7 @@ PROOFS = ROOT / "dv/mutants/proofs"
 TEST_MAP = ROOT / "dv/mutants/tests.map"
 KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
-TABLE_SIZE = 42
+TABLE_SIZE = 52
 MAX_WAIVERS = 2
 UNITS = ["backend", "control", "engine", "ingress", "regionizer", "vertex"]
 HEADER = ("# Deliberate test bugs. Each row is one fault applied to a copy of the tree by\n"
@@ -53,6 +53,13 @@ OPERATORS = [
     ("true-to-false", r"1'b1", "1'b0"),
     ("false-to-true", r"1'b0", "1'b1"),
     ("drop-not", r"\(!", "("),
+]
+
+# Taken only when no line of the drawn modules holds an operator of the fixed list, which is
+# the case for the pure XOR trees of the SECDED encoder and the CRC. Earlier draws never reach
+# here, so they repeat unchanged.
+EXTRA_OPERATORS = [
+    ("bitxor-to-bitor", r" \^ ", " | "),
 ]
 
 CONTROL_WORDS = re.compile(
@@ -88,7 +95,7 @@ def unit_files(unit):
     return paths
 
 
-def candidate_lines(units):
+def candidate_lines(units, operators):
     """Lines of the unit RTL where at least one operator applies."""
     pools = {"control": [], "data": []}
     for unit in units:
@@ -100,7 +107,7 @@ def candidate_lines(units):
                 code = text.split("//", 1)[0]
                 if not code.strip() or SKIP_LINE.search(text):
                     continue
-                if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+                if not any(re.search(pattern, code) for _, pattern, _ in operators):
                     continue
                 kind = "control" if CONTROL_WORDS.search(code) else "data"
                 pools[kind].append((rel, number, text.strip()))
@@ -194,28 +201,46 @@ def mutate(row, tree):
 
 def draw(options):
     """Append rows until the table holds TABLE_SIZE, half of them on control lines, or with
-    --rows that many rows more, half of them on control lines."""
+    --rows that many rows more, half of them on control lines where the modules allow."""
     rows = read_rows(TABLE)
     retired = read_rows(RETIRED)
     taken = {(row["file"], row["old"]) for row in rows + retired}
-    pools = candidate_lines(options.units)
+    operators = OPERATORS
+    pools = candidate_lines(options.units, operators)
+    if not any(pools.values()):
+        operators = OPERATORS + EXTRA_OPERATORS
+        pools = candidate_lines(options.units, operators)
     first = next_number(rows + retired)
     # The first draw keeps its original seed, later top-ups take the next id into theirs
     seed = options.seed if first == 1 else f"{options.seed}-M{first:02d}"
     picker = random.Random(seed)
+    free = {kind: [f"{rel}:{number}" for rel, number, text in pools[kind]
+                   if (rel, text) not in taken] for kind in ("control", "data")}
+    if options.rows:
+        wanted = {"control": options.rows // 2, "data": options.rows - options.rows // 2}
+        # A module with lines of one class only, such as the SECDED decoder, would give no row
+        # at all, so the class that runs short hands its rest to the other
+        for kind, other in (("control", "data"), ("data", "control")):
+            short = wanted[kind] - len(free[kind])
+            if short > 0:
+                wanted[kind] -= short
+                wanted[other] += short
+    else:
+        # Each class takes what it lacks of half the table, control first, and never more than
+        # the table lacks in all. The one-row draws leave the classes uneven, which would
+        # otherwise overfill the table.
+        missing = max(0, TABLE_SIZE - len(rows))
+        lacking = {kind: max(0, TABLE_SIZE // 2 - sum(1 for row in rows if row["class"] == kind))
+                   for kind in ("control", "data")}
+        wanted = {"control": min(lacking["control"], missing)}
+        wanted["data"] = min(lacking["data"], missing - wanted["control"])
     new_rows = []
     for kind in ("control", "data"):
-        if options.rows:
-            wanted = options.rows // 2 if kind == "control" else options.rows - options.rows // 2
-        else:
-            wanted = TABLE_SIZE // 2 - sum(1 for row in rows if row["class"] == kind)
-        pool = [f"{rel}:{number}" for rel, number, text in pools[kind]
-                if (rel, text) not in taken]
-        for place in shuf(pool, wanted, f"{seed}-{kind}"):
+        for place in shuf(free[kind], wanted[kind], f"{seed}-{kind}"):
             rel, number = place.rsplit(":", 1)
             text = (ROOT / rel).read_text().splitlines()[int(number) - 1]
             code = text.split("//", 1)[0]
-            usable = [op for op in OPERATORS if re.search(op[1], code)]
+            usable = [op for op in operators if re.search(op[1], code)]
             name, pattern, replacement = picker.choice(usable)
             match = re.search(pattern, code)
             new_text = text[:match.start()] + replacement + text[match.end():]
