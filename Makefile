@@ -114,7 +114,7 @@ formal:
 # Deliberate test bugs from dv/mutants/mutants.tsv, each on a copy of the tree against its test.
 # Only killed rows and the survivors in dv/mutants/waivers.txt pass. MUTANTS=M03 or MUTANTS=engine
 # runs some rows only. Rows whose line is gone or that do not build leave the table with
-# scripts/mutants.py prune, and scripts/mutants.py draw appends new rows up to 42. The rows' C++
+# scripts/mutants.py prune, and scripts/mutants.py draw appends new rows up to 52. The rows' C++
 # compiles pass through scripts/mutants.py compile, which copies the object of an identical
 # earlier compile of the same run.
 MUTANTS ?=

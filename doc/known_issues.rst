@@ -236,10 +236,6 @@ Known weaknesses
   plan). M28 swaps the lanes of a merge node on equal keys, which no test reaches. The node alone
   is not equal to its mutant, and its eqy proof over the small build's global sorter was stopped
   unfinished.
-* Ten modules have no mutant row: the output buffer, the SECDED encoder and decoder, the CRC, the
-  core read bridge, the candidate buffer, the closest-match lanes, the event buffer, the link
-  state machine and the window maximum. M34 to M45 were drawn over the 17 modules that had none,
-  and because the draw picks lines, not modules, all 12 rows fell in the other seven.
 * A mutant row whose fault changes the model's header still compiles its whole testbench, and the
   three rows of the error controller each compile half of its model, because that testbench
   concatenates its fast code into two files.

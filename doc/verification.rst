@@ -278,7 +278,8 @@ dv/unit/global_sorter merge order and ties, all ranks in one region, fixed merge
                       with a correction in every word of an event
 dv/unit/framer        output timing, words and trailer CRC, output buffer ECC and scrubbing
 dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment
-dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access
+dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access,
+                      and the read bridge's request two core clocks behind the APB side's
 dv/unit/model         the reference model's self-test on hand-worked cases
 dv/formal             the formal harnesses under random stimulus, properties as assertions
 dv/tb                 top-level tests on both builds, listed below
@@ -1281,9 +1282,9 @@ Not proved
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 42 deliberate test bugs, drawn with ``shuf`` by
-``scripts/mutants.py draw`` over the RTL of the units, half on lines that the script classes as
-control logic, each with a fault from a fixed list of operators. Each row gives the file, the
+``dv/mutants/mutants.tsv`` holds 52 deliberate test bugs, drawn with ``shuf`` by
+``scripts/mutants.py draw`` over the RTL of the units, 22 of them on lines that the script classes
+as control logic, each with a fault from a fixed list of operators. Each row gives the file, the
 line, the old and the new text and the test that catches it. ``make mutants`` runs every named
 test on the tree as it is before any of its rows, because a test that already fails would kill
 every row. It then applies each row to its own copy of the tree, never to the product, and runs
@@ -1308,8 +1309,9 @@ error        anything else, for example a test that fails without the fault, a w
 A build error or a wall-clock time-out is never a kill. A row that does not build or whose line
 is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
 which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
-the table holds 42, drawing as many control rows and data rows as the table lacks. Rows are
-never replaced or redrawn. Every unit's own tests pass, so all 42 rows run in CI.
+the table holds 52. Each class takes what it lacks of 26 rows, control rows first, up to the 52
+in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 52 rows run in
+CI.
 
 Four rows of the table name a test other than the unit test they were drawn with. M19 only
 changes the link index of the second EM link, which exists in the large build alone, so it runs
@@ -1345,11 +1347,11 @@ The seed is the default ``butuan-pf``, which the draw extends with the first new
 ``butuan-pf-M34``, and the same command on the table before these rows gives the same rows. The
 draw picks lines, not modules, so the 12 rows fell in seven modules: four in the APB registers,
 two each in the output framer and the track-calorimeter linker, and one each in the protected
-RAM, the vertex histogram, the distance and the region membership. The other ten modules still
-have no row (known issues, section Known weaknesses). The map of tests now sends the protected
-RAM, the SECDED code, the CRC and the event buffer to their tests in ``dv/unit/common``, the
-distance to ``link_stage_dr2`` and the region membership to ``region_member_small``. Every drawn
-line is reached by a unit test, so no row needed the small top-level build.
+RAM, the vertex histogram, the distance and the region membership. The other ten modules got
+their rows in the next draw, below. The map of tests now sends the protected RAM, the SECDED
+code, the CRC and the event buffer to their tests in ``dv/unit/common``, the distance to
+``link_stage_dr2`` and the region membership to ``region_member_small``. Every drawn line is
+reached by a unit test, so no row needed the small top-level build.
 
 Eleven of the 12 rows were killed on their first run. M38 survived ``link_stage_random``. It
 lets the track-calorimeter linker write a half of its results on every update of the stream
@@ -1363,6 +1365,59 @@ A run of the 12 rows alone with the check in place (``make mutants JOBS=2`` and 
 killed all 12 in 138 s, with 432 s of CPU, on the shared machine. The first run, before the
 check, took 256 s and 668 s of CPU at a higher load. The unmutated build of
 ``common_ecc_ram_d8_l2`` was the slowest part of both runs.
+
+M46 to M55 give one row to each of those ten modules. We drew them one module at a time, in the
+order of the table below, each with ``scripts/mutants.py draw --rows 1 <module>`` and the default
+seed. The draw extends the seed with the first new id, so the rows came from the seeds
+``butuan-pf-M46`` to ``butuan-pf-M55`` in turn. The draw needed two changes for these modules.
+The SECDED encoder and the CRC are plain XOR trees, and no line of either holds an operator of
+the fixed list. When the named modules give no line at all, the draw now also takes
+``bitxor-to-bitor``, which replaces an XOR by an OR. A single row is a data row, and the SECDED
+decoder has control lines only, so a class with fewer free lines than it wants now hands the rest
+to the other class. Neither change touches a draw that had lines enough, and the draw of M34 to
+M45, repeated on the table before those rows, gives the same 12 rows.
+
+Each row runs the unit test that ``dv/mutants/tests.map`` gives for its file, and none needed a
+top-level build. The output buffer runs ``framer_faults`` rather than the shorter
+``framer_basic``, because only a test that injects bit errors counts corrections. The link state
+machine, the core read bridge, the closest-match lanes and the window maximum have no testbench
+of their own, so they run the tests of the ingress, the register block, the link stage and the
+vertex finder. The formal-harness runs of the link state machine and the read bridge, and the
+shorter ``link_stage_directed`` for M52, were not tried against these rows.
+
+=== ==================== ========================================================= =======================
+row module               fault                                                     test
+=== ==================== ========================================================= =======================
+M46 output buffer        no correction is ever flagged, because it needs a live    ``framer_faults``
+                         read and a scrub to correct on the same clock
+M47 SECDED encoder       the check bits OR the data columns instead of XOR         ``common_secded``
+M48 SECDED decoder       a single error is never flagged and reads as a double     ``common_secded``
+                         error
+M49 CRC                  the polynomial is ORed into the remainder                 ``common_crc32``
+M50 core read bridge     the request synchronizer resets to 1                      ``regs_small``
+M51 candidate buffer     the scrubbers of both banks never get their grant         ``cand_buffer``
+M52 closest-match lanes  an object at the best distance, or from a lower source at ``link_stage_random``
+                         any distance, replaces the best
+M53 event buffer         the scrubber never gets its grant                         ``common_event_buffer``
+M54 link state machine   ``QUAL_COUNT`` above 1 qualifies on the first good frame, ``ingress_small``
+                         and 0 or 1 on the second
+M55 window maximum       every step of the scan is numbered 0                      ``vertex_small``
+=== ==================== ========================================================= =======================
+
+Nine of the ten rows were killed on their first run. M50 survived ``regs_small``. With the
+fault, the bridge sees a read request for the first two clocks out of a core reset, reports
+itself busy, and would start a core read if it were enabled. In the register block it is enabled
+only once the reset notice has been acknowledged, and that acknowledge crosses a synchronizer of
+its own that also resets to 0, so it arrives no earlier than the real request. No port of the
+register block changes, but the bridge alone is not equal to its mutant, because enabled
+straight out of reset it starts a core read. The register testbench now checks on every core
+clock that the bridge's synchronized request equals the APB side's request of two core clocks
+before, 0 out of a core reset. The five ``regs_*`` tests pass with the check, and M50 fails
+``regs_small`` by it, first on the clock after the power-on reset.
+
+A run of the ten rows alone with the check in place (``make mutants JOBS=2`` and their ids)
+killed all ten in 132 s, with 395 s of CPU, on the shared machine. The first run, before the
+check, took 135 s and 402 s of CPU.
 
 Every row builds its own mutated copy with ``make test`` and runs its own test, as the tests
 themselves do. Verilator writes every C++ file of a build again, so make would compile all of

@@ -204,6 +204,29 @@ module tb_bpf_regs;
     monitor_armed <= rst_n;
   end
 
+  // Bridge read request
+  // We check the bridge's synchronized request against the APB side's request two core clocks
+  // earlier, low out of a core reset. No port shows a wrong reset value, because a core reset
+  // keeps the bridge disabled for longer than its synchronizer.
+  logic [1:0] read_req_seen;
+  int unsigned bridge_checks = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_req_seen <= '0;
+    end else begin
+      bridge_checks++;
+      if (dut.u_read_bridge.busy_o !== read_req_seen[1]) begin
+        errors++;
+        if (errors < 40) begin
+          $display("error: [%s] read bridge busy %b, want %b at %0t", phase,
+                   dut.u_read_bridge.busy_o, read_req_seen[1], $time);
+        end
+      end
+      read_req_seen <= {read_req_seen[0], dut.read_req};
+    end
+  end
+
   // APB master
   task automatic apb_access(input logic write, input bpf_addr_t addr, input bpf_data_t data,
                             output bpf_data_t rdata, output logic error, output int waits);
@@ -933,9 +956,9 @@ module tb_bpf_regs;
     wait_core_up();
     read_local_expect(REG_STATUS);
 
-    $display("%0d checks, %0d errors, %0d flips, %0d bank writes", checks, errors, flips,
-             bank_writes);
-    if (errors == 0 && checks > 2000) $display("PASS bpf_regs");
+    $display("%0d checks, %0d read bridge clocks, %0d errors, %0d flips, %0d bank writes", checks,
+             bridge_checks, errors, flips, bank_writes);
+    if (errors == 0 && checks > 2000 && bridge_checks > 0) $display("PASS bpf_regs");
     else $display("FAIL bpf_regs");
     $finish;
   end

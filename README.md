@@ -55,7 +55,7 @@ make mutants
 | `make weights` | the pile-up term, the ranges of its mantissas and the weights of the reference model against double precision with NumPy |
 | `make model-check` | the event processing of the reference model (region stores, vertex, linking, pile-up weights, both sorts, output frames) against a second implementation of the specification in Python, on generated events of both builds |
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator, core read bridge and commit copy |
-| `make mutants` | the 42 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | the 52 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
 | `make synth-parts` | synthesis of a large top in parts side by side (`SYNTH_PARTS`), the others as black boxes, then a port check of the boxes and flat slow-corner timing of the joined netlist in OpenSTA (outside CI) |
 | `make equiv` | Yosys equivalence of every module that differs between two trees (`EQUIV_GOLD`, `EQUIV_GATE`), at its default parameters in both builds, with children as black boxes. It shows that a parameter added for a reduced-size layout leaves the product unchanged (outside CI) |
@@ -106,7 +106,7 @@ The targets are those of the requirements. Every figure of this table was measur
 | tests | all pass | 312 passed, 0 failed | `make coverage` |
 | line and branch coverage | 90 % each, every test plan cover point hit | 100 % of 2,553 lines and 754 branches, 55 of 55 points | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 40 killed, 1 proved equal, 1 waived | `make mutants` |
+| mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal, 1 waived | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | build of the large testbench | 15 minutes | 487 s | `.ci/run` |
 | CI time | half an hour | 23 min 5 s | `.ci/run` |
@@ -148,9 +148,9 @@ Every figure below names the target that measured it.
 | tests | all pass | 312 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least), none listed as a known failure | `make coverage` (runs every test of `make test`) |
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 50 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 40 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived. The 30 rows up to M33 are from the CI run, and M34 to M45, added after it, from a run of those rows alone | `make mutants`, the new rows with `MUTANTS` set to their ids |
+| mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived. The 30 rows up to M33 are from the CI run, and M34 to M45 and M46 to M55, added after it, from a run of each group alone | `make mutants`, the new rows with `MUTANTS` set to their ids |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 23 min 5 s on a clean clone with an empty HOME, with three gate-level runs and a seed batch of the small build beside it. The tests of `make coverage` took 1,172 s, and lint, elaboration, `make weights` and `make formal` (50 s) ran beside them. `make mutants` then took 194 s for the 30 rows up to M33. M34 to M45 have not run in CI, and alone they took 138 s at `JOBS=2` (432 s of CPU) on the shared machine. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
+| CI time | aim of half an hour | 23 min 5 s on a clean clone with an empty HOME, with three gate-level runs and a seed batch of the small build beside it. The tests of `make coverage` took 1,172 s, and lint, elaboration, `make weights` and `make formal` (50 s) ran beside them. `make mutants` then took 194 s for the 30 rows up to M33. M34 to M55 have not run in CI. Alone, M34 to M45 took 138 s at `JOBS=2` (432 s of CPU) and M46 to M55 took 132 s (395 s of CPU) on the shared machine. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
 design with the usual optimisation and the testbench's initial process, one coroutine of about
