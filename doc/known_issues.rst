@@ -115,9 +115,6 @@ Known weaknesses
   the ``LINK_MASK`` bits of links 6 to 15 lie inside the field, although the build has no such
   links, and the specification does not say whether they read back as written. No test writes
   them.
-* ``tb_register_map`` accepts a read of a counter of a link or region that the build lacks with
-  or without ``PSLVERR`` and checks only that it returns zero. The interface specification
-  requires no ``PSLVERR`` there, so a block that answered with an error would still pass.
 * ``tb_commit_traffic`` and ``tb_abort_apb_clear`` end a commit with an APB reset while the commit
   waits for the flip guard, before its copy has started. The interface specification counts such a
   commit as aborted, as it does one whose copy is in progress. An APB reset during the copy itself
@@ -396,6 +393,11 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    routing, and its detailed routing reached 7.1 GB
                                                                                    at 60 % of the first pass with 1,839 violations
                                                                                    open. It was paused and then stopped for memory.
+                                                                                   A third run with the same settings again met
+                                                                                   setup and hold after global routing, and was
+                                                                                   paused at 50 % of the first pass (995 violations)
+                                                                                   while the track region slots routed, then
+                                                                                   stopped to leave memory for the tests.
 ``bpf_pu_weight``      either ``LANES 2``                                  38,739  First run at 6 % stopped for time after clock tree
                                                                                    synthesis. Second run with ``PNR_PINS=dense`` at
                                                                                    35 % (die 128.7 µm) was 58.0 ps short of setup at

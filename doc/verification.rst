@@ -577,9 +577,9 @@ failed. With the memory counters expected to keep their counts over ``CTRL.CLEAR
 had counted failed.
 
 The interface specification has a counter of a link or region that the build lacks read as zero
-without ``PSLVERR``, but ``tb_register_map`` accepts either answer and requires only the zero (Known
-issues, section Known weaknesses). The small build answers all 88 such reads with zero and no
-``PSLVERR``, as the reference model does, and refuses all 934 writes of ones. The first run of
+without ``PSLVERR``, and ``tb_register_map`` fails on any other answer. The small build answers
+all 88 such reads with zero and no ``PSLVERR``, as the reference model does, and refuses all 934
+writes of ones. The first run of
 ``tb_mem_counter_clear`` sent generated events over the clear, and seven region counters then read
 up to 13 more than the model at the end. The block adds an event's region counts some clocks after
 its verdict, which the specification leaves open, so a count that lands between the two clears stays

@@ -22,7 +22,7 @@ function automatic int ports_core_register(int unsigned addr);
   return 0;
 endfunction
 
-int ports_absent_errors = 0;
+int ports_absent_reads = 0;
 
 // One raw read, checked against the map and the model
 task automatic ports_map_read(input int unsigned addr);
@@ -48,8 +48,11 @@ task automatic ports_map_read(input int unsigned addr);
       end
     end
     2: begin
-      if (data != 0) fail($sformatf("counter %03h of no link or region reads %08h", addr, data));
-      if (error) ports_absent_errors++;
+      if (data != 0 || error) begin
+        fail($sformatf(
+             "counter %03h of no link or region reads %08h with PSLVERR %0d", addr, data, error));
+      end
+      ports_absent_reads++;
     end
     3: begin
       if (error || waits != 0 || (data != first_value && data != last_value)) begin
@@ -104,8 +107,8 @@ task automatic test_register_map();
     ports_map_read(REG_LINK_QUAL | low);
     ports_map_read(REG_EVENTS | low);
   end
-  $display("register map: counters of absent links and regions answered %0d reads with PSLVERR",
-           ports_absent_errors);
+  $display("register map: %0d reads of counters of absent links and regions", ports_absent_reads);
+  if (!LARGE && ports_absent_reads == 0) fail("register map: no counter of an absent link read");
 
   // Writes of ones where no write is taken
   refused = 0;

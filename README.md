@@ -301,14 +301,15 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50 | whole | 15,200 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time in the second pass of detailed routing with 9,310 violations left by the first, then resumed at detailed routing and stopped again for time in the third pass with 2,091 violations, converging slowly (7,940, 2,249, 2,091) |
 | `bpf_link_stage` | TRACKS 4, HAD_CLUSTERS 2, EM_CLUSTERS 2, MUONS 1, with CORE_UTILIZATION 2.8 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots | 20,554 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped early in the first detailed routing pass at 17 GB, die 304 µm a side |
 | `bpf_link_stage` | as above, with PNR_PINS=dense and CORE_UTILIZATION 25 | as above | 20,554 after synthesis | met after global routing | +30.7 ps at BC after global routing | not reached | not reached | not finished, stopped for memory at 60 % of the first detailed routing pass, 1,839 violations open, 7.1 GB, die 104.4 µm a side |
+| `bpf_link_stage` | as above, third run with the same settings | as above | 20,554 after synthesis | met after global routing | +30.7 ps at BC after global routing | not reached | not reached | not finished, paused at 50 % of the first detailed routing pass with 995 violations open while the track region slots routed, then stopped so that the tests had memory. The link stage passes inside the reduced region engine |
 | `bpf_pu_weight` | LANES 2, with CORE_UTILIZATION 6 | 2 of 32 lanes | 38,739 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time after clock tree synthesis |
 | `bpf_pu_weight` | LANES 2, with PNR_PINS=dense and CORE_UTILIZATION 35 | 2 of 32 lanes | 38,739 after synthesis | -58.0 ps after global routing, port path into `scaled_pt_q` | not reached | not reached | not reached | not finished, stopped at 20 % of the first detailed routing pass at 10.0 GB |
 | `bpf_region_slots` (track) | CAP 32, LANES 9, WIDTH 64, with CORE_UTILIZATION 25 | whole | 34,210 after synthesis | +192.6 ps after global routing | not reached | not reached | not reached | not finished, stopped for memory and time at 60 % of the first detailed routing pass, 10,359 violations open, 11.7 GB |
 
 Every run that finished passes. The reduced region engine passes with its link stage, pile-up
 weighting, region sorter and candidate buffer inside it. Its detailed routing took 1 h 2 min on 3
-threads at a peak of 23.3 GB, with the machine to itself. The link stage and the pile-up weighting
-cut out alone were each run twice, and the track region slots once, without finishing, because
+threads at a peak of 23.3 GB, with the machine to itself. The link stage cut out alone was run three
+times, the pile-up weighting twice, and the track region slots once, without finishing, because
 detailed routing needed more memory than the machine had beside its other work (known issues,
 section Units not laid out). The rows of the muon and EM region slots and of the reduced
 regionizer predate the change that stopped the region slots clearing their bodies, which removes
