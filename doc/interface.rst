@@ -234,6 +234,13 @@ header:
 * a payload word arrives after the 62nd, where the trailer is due,
 * ``link_up_i`` is low on any clock of the frame.
 
+A word on a clock with ``link_up_i`` low is not received, because the link is ``DOWN`` on that
+clock. A header there opens no frame, and a payload word or trailer there is taken into no frame,
+since the frame in progress is abandoned on that clock. Such a header does not end the delivered
+frame that an event buffer half holds either (Memory protection). For example, a header 3 clocks
+after ``N(k)`` with ``link_up_i`` low opens no frame of slot ``k``, and a single-bit error in the
+frame that the link delivered in slot ``k - 2`` still counts.
+
 A header that abandons a frame also opens a new frame when it falls within 8 clocks of the most
 recent slot start. For example, a header repeated 3 clocks
 after ``N(k)`` abandons the frame it interrupts and opens a new frame of slot ``k``.
@@ -734,8 +741,16 @@ Writing 1 to ``COMMIT`` while ``COMMIT_PENDING`` is set completes with ``PSLVERR
 that write has an effect, ``RESYNC`` and ``CLEAR`` included. The bits of one write act together.
 
 ``ABORT_CORE`` is set when a core reset aborts a commit and is cleared by writing 1 to it or by the
-next completed commit. ``CONFIG_LOST`` is set by every core reset and cleared by the next
-completed commit.
+next completed commit.
+
+``CONFIG_LOST`` tells software that the core has lost the configuration it held. It is set by every
+core reset that starts while the APB domain is out of reset, and cleared by the next completed
+commit and by an APB reset. A core reset that starts while the APB domain is in reset, as at
+power-on, leaves it clear whichever of the two resets ends first. At power-on nothing has been
+committed, so ``STATUS`` reads 0 however the two resets are released. A core reset that starts
+less than 8 core clocks plus 4 ``pclk_i`` cycles before the APB domain leaves reset may set it or
+not. Note that a core reset inside an APB reset is not flagged, even when the core held a committed
+configuration before both resets.
 
 Core-domain registers
 ---------------------

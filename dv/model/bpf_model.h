@@ -40,8 +40,10 @@ extern "C" {
 // Life cycle
 // Power-on: both domains reset. large is 0 for the small build and 1 for the large build.
 void bpf_model_init(int large);
-// Core reset asserted (call when rst_ni falls). Events in flight are discarded, a commit in
-// progress is aborted, the shadow registers are kept. Clock numbering restarts at 0.
+// Core reset asserted while the APB domain is out of reset (call when rst_ni falls). Events in
+// flight are discarded, a commit in progress is aborted, the shadow registers are kept and
+// STATUS.CONFIG_LOST is set. Clock numbering restarts at 0. A core reset that starts inside an
+// APB reset leaves CONFIG_LOST clear, so call bpf_model_apb_reset() after this one for it.
 void bpf_model_core_reset(void);
 // APB reset asserted. Shadow registers return to reset values and a copy not yet completed is
 // aborted (CORE_STATUS.ABORT_APB).

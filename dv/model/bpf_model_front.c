@@ -319,6 +319,8 @@ static int slot_step(void) {
 // Link lanes
 static void lane_step(int link, int up, int valid, int ctrl, uint64_t data) {
   lane_t *lane = &model.lanes[link];
+
+  // Nothing is received on a down clock, and a header there ends no delivered half
   if (!up) {
     lane->open = 0;
     return;

@@ -8,15 +8,16 @@ its section. They are found in these sections:
 - APB reset alone: `STATUS` after an APB reset, and a commit aborted before its copy has started.
 - Orbit and timebase: `ocr_i` on an orbit start, a resynchronization requested before the first
   bc0, misplaced and missing bc0 pulses, and the pulse that performs a resynchronization.
-- Frame acceptance: headers near a skipped slot, a header that abandons a frame, and a payload
-  word where the trailer is due.
+- Frame acceptance: headers near a skipped slot, a header that abandons a frame, a payload word
+  where the trailer is due, and words on a clock with `link_up_i` low, which end no delivered half.
 - Link states: when a verdict changes the state, the bank of `QUAL_COUNT` and `ERR_LIMIT`, a link
   that was down before its verdict, and a verdict on the clock of a resynchronization.
 - Data delivery and link error bits: `link_up_i` low on the verdict clock.
 - Error word: the clocks covered by the bc0 bit, the end of a resynchronization, and the ecc bit,
   which output buffer errors leave clear.
 - Memory protection: double-bit errors in null words and in links that are not delivered.
-- APB-domain registers and Core-domain registers: a `CTRL` write while a commit is pending, and the
+- APB-domain registers and Core-domain registers: a `CTRL` write while a commit is pending,
+  `CONFIG_LOST` after power-on and after a core reset that starts inside an APB reset, and the
   counters of links and regions that the build does not have.
 - Track and calorimeter linking, Candidates of a region and Pile-up weighting: the charged sum of
   a cluster, the neutral candidates, the candidate position, the pile-up neighbours and the
@@ -29,6 +30,9 @@ its section. They are found in these sections:
   N(k) + 471.
 - The block ignores its inputs on clocks 0 and 1, while its reset is released (Clocks and
   resets). The testbench keeps `bc0_i` low and sends no frames for the first four clocks.
+- The testbench calls the model's core reset only when `rst_ni` falls, and the APB domain is then
+  out of reset. The resets at power-on are part of `bpf_model_init()`, so `STATUS` reads 0 after
+  them in whichever order they end.
 - The testbench tells the model when a commit copy has completed, and the model flags an orbit
   start that lies between the earliest possible completion and that call.
 - Inside the window after a core reset either outcome of a `CTRL` write is allowed (Core reset
@@ -61,17 +65,3 @@ its section. They are found in these sections:
   scrubber can find it. The model counts it at the verdict and flags an ambiguity when a header or
   a masked verdict of that parity ends the half less than 128 slots after the flip, since the
   scrubber may not have read the word by then.
-
-## Readings not in the specification
-
-The readings below are kept as the model states them and are not written into the specification.
-The first disagrees with the section Data delivery and link error bits, and the second with the
-rule of the section APB-domain registers that every core reset sets `CONFIG_LOST`. For the third
-the specification is silent, and the block does end the half on such a header.
-
-- Delivery and the link error bits use the link state held before the verdict clock, even when
-  link_up_i drops on the verdict clock itself.
-- After power-on (both resets) STATUS reads 0, so a testbench that holds the core reset beyond the
-  APB reset calls the core reset of the model as well.
-- A header on a clock with `link_up_i` low does not end the delivered frame that an event buffer
-  half holds.
