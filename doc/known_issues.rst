@@ -5,9 +5,26 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A test that fails is listed here and in
-``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
-failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
+Two tests of ``make test`` fail, ``tb_reset_order_together`` and ``tb_mem_header_link_down``. A
+test that fails is listed here and in ``dv/known_failures.txt``, which keeps it running on every
+``make test`` as ``XFAIL`` without failing the target.
+
+* ``tb_reset_order_together`` (``+seed=188``) releases ``rst_ni`` and ``presetn_i`` on the same
+  instant, after core clock 40 of the run. With the random initial state of ``+verilator+seed+1``,
+  the one of ``make test``, an assertion of the block fails within 15 clocks of the release, before
+  the first ``STATUS`` read completes: ``CoreAndHaloApart`` in the muon slots of region 2. At
+  ``+verilator+seed+2`` it is ``InvalidVertexIsZero`` in the vertex finder, and at seeds 8 and 10
+  ``CountInRange`` in the timebase. At seeds 3 to 7, 9, 11 and 12 the test passes, with ``STATUS``
+  reading 0 as the interface specification requires. The same assertions stayed quiet at seeds 1
+  and 2 when the core reset ended at clock 16 or 600 and ``presetn_i`` well apart from it
+  (``tb_reset_order_apb_late``, ``tb_reset_order_core_late``). The assertion stops the simulation,
+  so at the failing seeds ``STATUS`` is never read. The cause in the RTL was not looked for.
+* ``tb_mem_header_link_down`` (``+seed=192``) sends a lone header on the muon link (link 5) on
+  clock 1792, 3 clocks after the start of slot 22, while ``link_up_i`` is low, and flips bit 42 of
+  row 61 of the half that holds the link's delivered frame of slot 18 on clock 1993 (``W`` of slot
+  24). The interface specification (Frame acceptance) and the model count the flip once, but
+  ``EB_CORRECTED`` reads 0, so the block ends the delivered half on a header that arrives while
+  the link is down. Every output word of the 197 events matched the model. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
 failure of ``make formal``, the mutant M28 survives its test and is waived in ``make mutants``,
 and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when
 their flops start from X (all under Known weaknesses). Layouts that stopped or did not finish are
@@ -116,29 +133,27 @@ Known weaknesses
   links, and the specification does not say whether they read back as written. No test writes
   them.
 * ``tb_commit_traffic`` and ``tb_abort_apb_clear`` end a commit with an APB reset while the commit
-  waits for the flip guard, before its copy has started. The specification speaks of aborting a copy
-  in progress, so ``ABORT_APB`` in these tests rests on the model's reading that every commit not
-  yet completed counts as aborted. An APB reset during the copy itself is not reached at the top
-  level, because the ports do not show when the copy runs. The specification also does not say
+  waits for the flip guard, before its copy has started, which the interface specification counts
+  as an aborted commit (APB reset alone). An APB reset during the copy itself is not reached at the
+  top level, because the ports do not show when the copy runs. The specification does not say
   whether a core reset clears ``ABORT_APB``. The model clears it, and no test was written for it.
 * The verdict of slot ``k`` is taken 6 clocks after the start of slot ``k + 1``, so a drop of
   ``link_up_i`` in the first 6 clocks of a slot comes after the frame of the slot before has
-  completed but before its verdict. The link is then not ``ACTIVE`` at that verdict, and its good
-  frame is flagged missing. ``tb_link_up_before_verdict`` drops the link on clocks 0 to 5 and
-  expects exactly that. After a drop that ends by clock 4 the link is ``HUNTING`` again before the
-  verdict clock, so the frame counts as the first of a new qualification, and the test checks this
-  in ``LINK_STATE`` and in the missing bits. After a drop on clock 5 the link moves from ``DOWN`` to
-  ``HUNTING`` on the verdict clock itself, and the specification does not say whether that verdict
-  still counts. The model does not count it, and neither does the block. In a trial on a copy of the
-  tree with the next frame of that link sent, the link read ``HUNTING`` after the verdict and was
-  missing for ``QUAL_COUNT`` + 1 slots, with every event equal to the model's. The test therefore
-  drops that link's next frame as well, so that both readings give the same events, and does not
-  read its state. The drop on clock 0 also loses the next frame, because the PHY model sends no
-  frame for a slot whose first clock finds the link down. For a drop on the verdict clock itself the
-  specification does not settle the outcome either. The link is ``DOWN`` on that clock, and the
-  table of error bits goes by the situation at the verdict, yet the payload is delivered when the
-  link was ``ACTIVE`` before the verdict. The model flags the link missing and delivers nothing.
-  Neither of these two outcomes is tested.
+  completed but before its verdict. ``tb_link_up_before_verdict`` drops the link on clocks 0 to 5
+  and ``tb_link_up_on_verdict`` on the verdict clock itself, and the interface specification gives
+  the outcome of each (Link states, and Data delivery and link error bits). After a drop on clock 5
+  the link moves from ``DOWN`` to ``HUNTING`` on the verdict clock, and that verdict starts no
+  qualification. ``tb_link_up_before_verdict`` still drops that link's next frame, which it did
+  while the specification was silent on this case, so both outcomes give the same events there and
+  the rule is not checked. In a trial on a copy of the tree with the next frame sent, the link read
+  ``HUNTING`` after the verdict and was missing for ``QUAL_COUNT`` + 1 slots, with every event equal
+  to the model's, but that run is not a test. The drop on clock 0 also loses the next frame,
+  because the PHY model sends no frame for a slot whose first clock finds the link down.
+* A core reset that starts inside an APB reset leaves ``CONFIG_LOST`` clear (interface
+  specification, APB-domain registers), so software is not told when such a pair of resets takes a
+  committed configuration from the core. The tests of the reset order start both resets together
+  at power-on only. No test starts a core reset inside a later APB reset, or within 8 core clocks
+  plus 4 ``pclk_i`` cycles of the end of one, where either outcome is allowed.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * The large build runs only some of the small build's timebase and memory error tests at the top

@@ -26,9 +26,9 @@ stored word of an event buffer, a candidate buffer bank or an output buffer on a
 model works out from the flip windows of the microarchitecture document which event's data the
 flip lands on, and predicts the corrected or dropped words, the ``ecc`` bit, the late error bits
 of the trailers and the six memory counters. A flip whose effect the specification leaves open
-(for example a double-bit error in a link that is not delivered) counts as a situation outside the
-specification, which fails the test. The unit tests of the protected RAM and the three buffers also flip stored bits
-through the RAM model.
+(for example one outside the flip windows, or three bits in one word) counts as a situation outside
+the specification, which fails the test. The unit tests of the protected RAM and the three buffers
+also flip stored bits through the RAM model.
 
 ``make weights`` checks the model's pile-up arithmetic with NumPy in two parts. First it builds
 the inverse tables T and K from their formulas, compares them with the model's, and checks that no
@@ -431,6 +431,39 @@ tb_link_up_before_verdict    ``link_up_i`` goes low in the first six clocks of s
                              ``QUALIFYING`` after the verdict of slot ``k``. The link bits of
                              slots 6 to 42 and the link counters are worked out without the
                              model, and no lock loss may be counted.
+tb_link_up_on_verdict        ``link_up_i`` goes low on the verdict clock ``W(k)`` itself, for one
+                             clock on link 0 in slot 16 and for two clocks on link 2 in slot 24,
+                             after a good frame of an ``ACTIVE`` link. Slot ``k`` must be missing
+                             on that link, and its output words must equal those of the model's
+                             event level run on the source payload without the link, which must
+                             differ from those with it. ``LINK_STATE`` must show the link
+                             ``HUNTING`` after the verdict. The next frames start 8 clocks late,
+                             after the drop, so the link must be missing for ``QUAL_COUNT`` + 1
+                             slots from slot ``k``. The link bits of slots 6 to 42 and the link
+                             counters are worked out without the model.
+tb_reset_order_together      Both resets are released on the same instant at power-on. ``STATUS``
+                             must read 0 in the first ``pclk_i`` cycle after them, 300 clocks
+                             later, after the first commit and after 24 slots of traffic.
+tb_reset_order_core_late     At power-on ``presetn_i`` is released at clock 40 and ``rst_ni`` at
+                             clock 600. ``STATUS`` must read 0 in the first cycle after the APB
+                             reset, inside the core reset, where ``CORE_STATUS`` must answer with
+                             ``PSLVERR``, in the first cycle after the core reset and 300 clocks
+                             later, and after the commit and the traffic.
+tb_reset_order_apb_late      At power-on ``rst_ni`` is released at clock 16 and ``presetn_i`` at
+                             clock 600. A ``STATUS`` read started in the first cycle after the core
+                             reset is held over the APB reset and must return 0, as must the read
+                             in the next cycle, one 300 clocks later and those after the commit and
+                             the traffic.
+tb_reset_order_core_alone    A core reset of 400 clocks in traffic after a commit. ``STATUS`` must
+                             read 0 before it and 4 (``CONFIG_LOST``) inside it, in the first
+                             cycle after it and 300 clocks later, then 0 once a new commit has
+                             completed.
+tb_mem_header_link_down      The muon link delivers its frame of slot 18 and is down from 20
+                             clocks before slot 20 until 129 slots after the flip. A lone header
+                             with the IDs of slot 22 arrives on clock 3 of that slot, while the
+                             link is down, and one bit of a random row of the buffer half of slot
+                             18 is flipped at ``W(24)``. The header is not received, so the half
+                             still holds the delivered frame and ``EB_CORRECTED`` must read 1.
 ============================ ======================================================================
 
 ``tb_counter_clear``, ``tb_offsets_commit`` and ``tb_resync_masked_down`` pass in ``make test``
@@ -456,6 +489,21 @@ of slot ``k``, the link bits of slot ``k`` and of the first slot delivered again
 drop. All five also passed at seeds 1001 to 1003, with the random initial state drawn from the same
 seed, in 15 one-off runs of the simulation binary of that build with the arguments of
 ``scripts/run_tests.py``. These runs are not tests.
+
+The six tests from ``tb_link_up_on_verdict`` to ``tb_mem_header_link_down`` were run with
+``scripts/run_tests.py`` at the seeds of their lines. ``tb_link_up_on_verdict``,
+``tb_reset_order_core_late``, ``tb_reset_order_apb_late`` and ``tb_reset_order_core_alone`` pass
+(90, 59, 59 and 97 events compared with the model). ``tb_reset_order_together`` and
+``tb_mem_header_link_down`` fail on the block and are known failures (Known issues, section Failing
+tests). Each of the six was also run on a copy of the tree with one of its expected values changed,
+and each then failed on that check. With the link missing for ``QUAL_COUNT`` slots instead of
+``QUAL_COUNT`` + 1, the link bits of slots 20 and 28 and both missing counters failed. With
+``CONFIG_LOST`` expected in the first read after the last reset of ``tb_reset_order_together``,
+``tb_reset_order_core_late`` and ``tb_reset_order_apb_late``, or clear in the first read after the
+core reset of ``tb_reset_order_core_alone``, that read failed against the block and against the
+model. ``tb_reset_order_together`` was run for this at a random initial state at which it passes
+(``+verilator+seed+3``). With ``EB_CORRECTED`` expected to read 0 in ``tb_mem_header_link_down``, the
+read still failed against the model, which counts the flip.
 
 Large build at the top level
 ============================

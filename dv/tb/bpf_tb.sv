@@ -1094,6 +1094,7 @@ module bpf_tb;
   `include "bpf_tb_probe.svh"
   `include "bpf_tb_probe2.svh"
   `include "bpf_tb_rules.svh"
+  `include "bpf_tb_readings.svh"
 
   always @(posedge pclk) cover_apb_step();
 
@@ -1148,6 +1149,7 @@ module bpf_tb;
     bpf_model_init(int'(LARGE));
     bpf_gen_init(int'(LARGE), seed);
     if (soak_test_known(test_name)) run_soak_test(test_name);
+    else if (readings_test_known(test_name)) run_readings_test(test_name);
     else run_test();
   end
 
