@@ -491,19 +491,18 @@ seed, in 15 one-off runs of the simulation binary of that build with the argumen
 ``scripts/run_tests.py``. These runs are not tests.
 
 The six tests from ``tb_link_up_on_verdict`` to ``tb_mem_header_link_down`` were run with
-``scripts/run_tests.py`` at the seeds of their lines. ``tb_link_up_on_verdict``,
-``tb_reset_order_core_late``, ``tb_reset_order_apb_late`` and ``tb_reset_order_core_alone`` pass
-(90, 59, 59 and 97 events compared with the model). ``tb_reset_order_together`` and
-``tb_mem_header_link_down`` fail on the block and are known failures (Known issues, section Failing
-tests). Each of the six was also run on a copy of the tree with one of its expected values changed,
-and each then failed on that check. With the link missing for ``QUAL_COUNT`` slots instead of
-``QUAL_COUNT`` + 1, the link bits of slots 20 and 28 and both missing counters failed. With
-``CONFIG_LOST`` expected in the first read after the last reset of ``tb_reset_order_together``,
-``tb_reset_order_core_late`` and ``tb_reset_order_apb_late``, or clear in the first read after the
-core reset of ``tb_reset_order_core_alone``, that read failed against the block and against the
-model. ``tb_reset_order_together`` was run for this at a random initial state at which it passes
-(``+verilator+seed+3``). With ``EB_CORRECTED`` expected to read 0 in ``tb_mem_header_link_down``, the
-read still failed against the model, which counts the flip.
+``scripts/run_tests.py`` at the seeds of their lines. The first five pass (90, 59, 59, 59 and 97
+events compared with the model), and ``tb_reset_order_together`` also passed at the random initial
+states of ``+verilator+seed+1`` to ``+verilator+seed+12``. ``tb_mem_header_link_down`` fails on the
+block and is a known failure (Known issues, section Failing tests). Each of the six was also run on
+a copy of the tree with one of its expected values changed, and each then failed on that check.
+With the link missing for ``QUAL_COUNT`` slots instead of ``QUAL_COUNT`` + 1, the link bits of
+slots 20 and 28 and both missing counters failed. With ``CONFIG_LOST`` expected in the first read
+after the last reset of ``tb_reset_order_together``, ``tb_reset_order_core_late`` and
+``tb_reset_order_apb_late``, or clear in the first read after the core reset of
+``tb_reset_order_core_alone``, that read failed against the block and against the model. With
+``EB_CORRECTED`` expected to read 0 in ``tb_mem_header_link_down``, the read still failed against
+the model, which counts the flip.
 
 Large build at the top level
 ============================
