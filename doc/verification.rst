@@ -441,9 +441,10 @@ tb_link_up_on_verdict        ``link_up_i`` goes low on the verdict clock ``W(k)`
                              after the drop, so the link must be missing for ``QUAL_COUNT`` + 1
                              slots from slot ``k``. The link bits of slots 6 to 42 and the link
                              counters are worked out without the model.
-tb_reset_order_together      Both resets are released on the same instant at power-on. ``STATUS``
-                             must read 0 in the first ``pclk_i`` cycle after them, 300 clocks
-                             later, after the first commit and after 24 slots of traffic.
+tb_reset_order_together      Both resets are released at power-on, ``presetn_i`` 1 ps after
+                             ``rst_ni``. ``STATUS`` must read 0 in the first ``pclk_i`` cycle after
+                             them, 300 clocks later, after the first commit and after 24 slots of
+                             traffic.
 tb_reset_order_core_late     At power-on ``presetn_i`` is released at clock 40 and ``rst_ni`` at
                              clock 600. ``STATUS`` must read 0 in the first cycle after the APB
                              reset, inside the core reset, where ``CORE_STATUS`` must answer with
