@@ -5,13 +5,21 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A test that fails is listed here and in
-``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
+One test of ``make test`` fails, ``tb_mem_header_link_down``. A test that fails is listed here and
+in ``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
 failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
 failure of ``make formal``, the mutant M28 survives its test and is waived in ``make mutants``,
 and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when
 their flops start from X (all under Known weaknesses). Layouts that stopped or did not finish are
 listed under Units not laid out.
+
+* ``tb_mem_header_link_down`` (``+seed=192``) sends a lone header on the muon link (link 5) on
+  rising edge 1792 of ``clk_i`` counted from the start of the simulation, 3 clocks after the start
+  of slot 22, while ``link_up_i`` is low. It then flips bit 42 of row 61 of the half that holds the
+  link's delivered frame of slot 18 on edge 1993 (``W`` of slot 24). The interface specification
+  (Frame acceptance) and the model count the flip once, but ``EB_CORRECTED`` reads 0, so the block
+  ends the delivered half on a header that arrives while the link is down. Every output word of
+  the 197 events matched the model.
 
 Missed targets
 ==============
@@ -116,32 +124,40 @@ Known weaknesses
   links, and the specification does not say whether they read back as written. No test writes
   them.
 * ``tb_commit_traffic`` and ``tb_abort_apb_clear`` end a commit with an APB reset while the commit
-  waits for the flip guard, before its copy has started. The interface specification counts such a
-  commit as aborted, as it does one whose copy is in progress. An APB reset during the copy itself
-  is not reached at the top level, because the ports do not show when the copy runs. The
-  specification also does not say whether a core reset clears ``ABORT_APB``. The model clears it,
-  and no test was written for it. ``tb_abort_apb_no_flip`` ends its commit at the same point and
-  checks that no flip follows at the next orbit start.
+  waits for the flip guard, before its copy has started, which the interface specification counts
+  as an aborted commit (APB reset alone). An APB reset during the copy itself is not reached at the
+  top level, because the ports do not show when the copy runs. The specification does not say
+  whether a core reset clears ``ABORT_APB``. The model clears it, and no test was written for it.
+  ``tb_abort_apb_no_flip`` ends its commit at the same point and checks that no flip follows at
+  the next orbit start.
 * The verdict of slot ``k`` is taken 6 clocks after the start of slot ``k + 1``, so a drop of
   ``link_up_i`` in the first 6 clocks of a slot comes after the frame of the slot before has
-  completed but before its verdict. The link is then not ``ACTIVE`` at that verdict, and its good
-  frame is flagged missing. ``tb_link_up_before_verdict`` drops the link on clocks 0 to 5 and
-  expects exactly that. After a drop that ends by clock 4 the link is ``HUNTING`` again before the
-  verdict clock, so the frame counts as the first of a new qualification, and the test checks this
-  in ``LINK_STATE`` and in the missing bits. After a drop on clock 5 the link moves from ``DOWN`` to
-  ``HUNTING`` on the verdict clock itself. The interface specification has the verdict ignored,
-  because the link was ``DOWN`` on the clock before it, and the model and the block both ignore it.
-  In a trial on a copy of the tree with the next frame of that link sent, the link read ``HUNTING``
-  after the verdict and was missing for ``QUAL_COUNT`` + 1 slots, with every event equal to the
-  model's. The test therefore drops that link's next frame as well, so that the events are the same
-  whether the verdict counts or not, and does not read its state. The drop on clock 0 also loses the
-  next frame, because the PHY model sends no frame for a slot whose first clock finds the link down.
-  The outcome of the drop on clock 5 is not tested. A drop on the verdict clock itself makes the
-  link ``DOWN`` for that verdict, so by the specification nothing of it is delivered and an unmasked
-  link gets its missing bit. The model and the block both do this. ``tb_link_up_on_verdict`` drops
-  four links on the verdict clock alone, takes the missing bit of slot ``k`` from the table and
-  checks that the frame does not count towards the next qualification. It compares the payload of
-  slot ``k`` with the model only.
+  completed but before its verdict. ``tb_link_up_before_verdict`` drops the link on clocks 0 to 5,
+  and ``tb_link_up_on_verdict`` and ``tb_verdict_clock_drop`` on the verdict clock itself
+  (``tb_link_up_on_verdict`` compares the payload of that slot with the model only), and the
+  interface specification gives
+  the outcome of each (Link states, and Data delivery and link error bits). After a drop on clock 5
+  the link moves from ``DOWN`` to ``HUNTING`` on the verdict clock, and that verdict starts no
+  qualification. ``tb_link_up_before_verdict`` still drops that link's next frame, which it did
+  while the specification was silent on this case, so both outcomes give the same events there and
+  the rule is not checked. In a trial on a copy of the tree with the next frame sent, the link read
+  ``HUNTING`` after the verdict and was missing for ``QUAL_COUNT`` + 1 slots, with every event equal
+  to the model's, but that run is not a test. The drop on clock 0 also loses the next frame,
+  because the PHY model sends no frame for a slot whose first clock finds the link down.
+* A testbench process that waits on an edge of ``rst_ni`` changes the simulation of the block. In
+  a first form of ``tb_reset_order_together``, which waited on the rise of ``rst_ni`` to release
+  ``presetn_i``, assertions of the core failed on the first clock edge, while ``rst_ni`` was still
+  low, at 4 of 12 random initial states (``CoreAndHaloApart`` in the regionizer,
+  ``InvalidVertexIsZero`` in the vertex finder and ``CountInRange`` in the timebase). The same
+  release with ``rst_ni`` polled passes at all 12, and so did two variants that released
+  ``presetn_i`` 30 clocks before and after ``rst_ni`` without the wait. We take it for an effect of
+  Verilator's scheduling and did not look into it further, so testbench code must not wait on
+  ``rst_ni`` edges.
+* A core reset that starts inside an APB reset leaves ``CONFIG_LOST`` clear (interface
+  specification, APB-domain registers), so software is not told when such a pair of resets takes a
+  committed configuration from the core. The tests of the reset order start both resets together
+  at power-on only. No test starts a core reset inside a later APB reset, or within 8 core clocks
+  plus 4 ``pclk_i`` cycles of the end of one, where either outcome is allowed.
 * In ``tb_large_corners`` most events put more objects of some kind into a region than it holds,
   so linking near the corners is partly checked on truncated stores.
 * The large build runs only some of the small build's timebase and memory error tests at the top
