@@ -206,12 +206,13 @@ A single-bit error in an event buffer counts only while its half holds a deliver
 they flip, and one from a control flip on a delivered link. The abandoned or rejected frame's own
 header ends the delivered half, and its event must carry the missing, crc or id bit of its link
 alone. The masked link sends nothing from slot 594 on, so in ``tb_mem_masked`` only the masked
-verdict ends the half. ``tb_mem_abandoned`` and ``tb_mem_rejected`` leave the faulted link silent
-for 130 slots and read the counters after that, so the scrubber has had the 128 slots that the
-specification gives it to reach every word, and a count it should not make would show.
-``tb_mem_masked`` reads them about 40 slots after its flip, which rests on the design's scrubber
-reaching the word sooner (Known issues). The mask is committed at ``first_bc0 + 2000`` and takes
-effect at the second orbit start, so the test runs a little over one orbit of mostly empty
+verdict ends the half. ``tb_mem_abandoned`` and ``tb_mem_rejected`` leave the faulted link
+silent for 130 slots, and ``tb_mem_masked`` leaves the masked link silent for 150 slots. All three
+read the counters at least 130 slots after the last flip, so the scrubber has had the 128 slots
+that the specification gives it to reach every word, and a count it should not make would show.
+Over that time every event must be present with the link bits that the silence sets, which are
+none for the masked link. The mask is committed at ``first_bc0 + 2000`` and takes effect at the
+second orbit start, so ``tb_mem_masked`` runs for about one and a quarter orbits of mostly empty
 events. ``tb_mem_late_row`` holds every frame of one link at 8 clocks of skew without bubbles,
 so row 61 arrives at ``W - 2``. Its flips land on ``W``, and the test fails unless all three hit
 a row stored on the edge of ``W``. The single flip must count and the double flip must drop the
@@ -738,7 +739,7 @@ The bc0 tests needed more time on the large build. Its closing reads of the stat
 against 55 on the small build, take longer than the 8,000 clocks that these tests allowed after
 the resynchronization. Their first runs on the large build passed every check up to those reads
 and then stopped at the watchdog, so the bc0 tests, and ``tb_mem_masked`` with the same limit
-after its orbit start, now allow 16,000 clocks on the large build.
+counted from 130 slots after its flip, now allow 16,000 clocks on the large build.
 
 ``tb_large_mem_double`` also picks its two event buffer words differently. The small build's test
 flips the first object of link 0 and the second of link 2, and a lost object there often changes

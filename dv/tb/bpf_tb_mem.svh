@@ -563,22 +563,31 @@ endfunction
 
 // One bit in a word that a link delivered just before its mask takes effect, flipped on the first
 // masked verdict of that half. The link sends nothing from then on, so only the verdict ends the
-// delivered half, and the scrubber corrects the word without counting it.
+// delivered half, and the scrubber corrects the word without counting it. The link stays silent
+// until the counters are read, at least 130 slots after the flip, so that the scrubber has read the
+// word by then.
 task automatic test_mem_masked();
   tb_config cfg;
   tb_config masked_cfg;
   int empty[$];
   int link;
   int first_masked;
+  int row;
+  int offset;
+  longint silent_end;
+  logic [47:0] none[int];
   cfg = new();
   link = $urandom_range(NL - 1, 0);
   first_masked = SLOTS_PER_ORBIT;
   mem_flip_row(12, (link + 1) % NL, $urandom_range(ROWS - 1, 0), 0);
-  mem_flip_row(first_masked, link, $urandom_range(ROWS - 1, 0), $urandom_range(1, 0));
-  for (int i = 24; i < first_masked + 40; i++) mode_plan[i] = GEN_EMPTY;
-  for (int i = first_masked; i < first_masked + 40; i++) injection_plan[i*16+link] = INJ_DROP;
+  row = $urandom_range(ROWS - 1, 0);
+  offset = $urandom_range(1, 0);
+  mem_flip_row(first_masked, link, row, offset);
+  for (int i = 24; i < first_masked + 150; i++) mode_plan[i] = GEN_EMPTY;
+  for (int i = first_masked; i < first_masked + 150; i++) injection_plan[i*16+link] = INJ_DROP;
   $display("link %0d masked from source slot %0d on", link, first_masked);
   standard_start(cfg, 2);
+  silent_end = planned_start(first_masked) + DESKEW + offset + 130 * SLOT_CLOCKS;
 
   // The mask is committed early in the first orbit and takes effect at the second orbit start
   wait_clock(first_bc0 + 2000);
@@ -588,12 +597,15 @@ task automatic test_mem_masked();
   commit_config();
   if (cycle > orbit_plan[1].start - 1000) fail("mask committed too close to the orbit start");
 
-  max_cycles = orbit_plan[1].start + CLOSING_READ_CLOCKS;
-  min_events = first_masked;
-  finish_checks_at(slot_end(first_masked + 24));
+  max_cycles = silent_end + CLOSING_READ_CLOCKS;
+  min_events = first_masked + 120;
+  finish_checks_at(silent_end);
   mem_check_counters('{1, 0, 0, 0, 0, 0});
   mem_check_flags(empty, empty, empty);
-  expect_no_link_errors(6, first_masked + 24, "masked link");
+  expect_no_link_errors(6, first_masked + 127, "masked link");
+
+  // A masked link sets no link bit, and every slot up to here has its event
+  expect_link_bits(6, first_masked + 126, none, "masked link");
 endtask
 
 // One bit in a word written by an abandoned frame and one in a row that the frame left unwritten,
