@@ -624,8 +624,9 @@ around its clear.
 The six tests from ``tb_verdict_clock_drop`` to ``tb_mem_header_link_down`` were run with
 ``scripts/run_tests.py`` at the seeds of their lines. The first five pass (90, 59, 59, 59 and 97
 events compared with the model), and ``tb_reset_order_together`` also passed at the random initial
-states of ``+verilator+seed+1`` to ``+verilator+seed+12``. ``tb_mem_header_link_down`` fails on the
-block and is a known failure (Known issues, section Failing tests). Each of the six was also run on
+states of ``+verilator+seed+1`` to ``+verilator+seed+12``. ``tb_mem_header_link_down`` first failed on the
+block, whose link lane gave up the delivered half on a header while the link was down. The lane
+now gives it up only on a header it receives, and the test passes. Each of the six was also run on
 a copy of the tree with one of its expected values changed, and each then failed on that check.
 With the link missing for ``QUAL_COUNT`` slots instead of ``QUAL_COUNT`` + 1, the link bits of
 slots 20 and 28 and both missing counters failed. With ``CONFIG_LOST`` expected in the first read

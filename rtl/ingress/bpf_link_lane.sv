@@ -243,9 +243,10 @@ module bpf_link_lane
     end
   end
 
-  // Buffer halves that hold a delivered frame. Any header in the window gives up the half of
-  // its slot, because the frame that follows overwrites it or is abandoned. A masked verdict
-  // gives it up as well, so words left from before the mask stop counting.
+  // Buffer halves that hold a delivered frame. A header received in the window gives up the half
+  // of its slot, because the frame that follows overwrites it or is abandoned. A header on a clock
+  // with the link down is not received and leaves the half alone. A masked verdict gives the half
+  // up as well, so words left from before the mask stop counting.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       delivered_half_o <= '0;
@@ -253,7 +254,7 @@ module bpf_link_lane
       if (deadline_i.pulse && (masked_i || verdict_deliver)) begin
         delivered_half_o[verdict_parity] <= verdict_deliver;
       end
-      if (is_header && window_open_i) begin
+      if (open_frame) begin
         delivered_half_o[window_tag_i.seq[0]] <= 1'b0;
       end
     end

@@ -457,8 +457,9 @@ module tb_bpf_ingress #(
     end
   endfunction
 
-  // Buffer halves that hold a delivered frame: a header in a slot's window gives up the half of
-  // its sequence parity, a masked verdict gives it up too, and a delivering verdict takes it
+  // Buffer halves that hold a delivered frame: a header received in a slot's window (link up) gives
+  // up the half of its sequence parity, a masked verdict gives it up too, and a delivering verdict
+  // takes it
   task automatic model_headers();
     event_c open;
     open = null;
@@ -466,7 +467,7 @@ module tb_bpf_ingress #(
       if (now >= events[e].n && now <= events[e].n + DESKEW_WORDS) open = events[e];
     if (open == null) return;
     for (int l = 0; l < NumLinks; l++) begin
-      if (link_valid[l] && link_ctrl[l] && link_data[l][63:48] == SYNC_HEADER) begin
+      if (link_up[l] && link_valid[l] && link_ctrl[l] && link_data[l][63:48] == SYNC_HEADER) begin
         m_half[l][open.tag.seq[0]] = 0;
       end
     end
