@@ -91,10 +91,13 @@ no test of that build is aimed at the feature.
 | error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear`, `tb_mem_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced`, `tb_large_bc0_early`, `tb_large_mem_double` |
 | register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses`, `tb_register_map`, `tb_core_reset_state`, `tb_core_read_at_reset`, `tb_abort_apb_no_flip` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
 
-The targets are those of the requirements. Every figure of this table was measured on this tree, but
-the CI run behind the test, coverage, testbench build and CI time figures predates the nine
-top-level tests from `tb_register_map` to `tb_mem_counter_clear`, mutant rows M34 to M45 and
-`make model-check`, which were run on their own.
+The targets are those of the requirements. The synthesis, gate-level and layout figures were
+measured before the link lane stopped giving up a delivered buffer half on a header that arrives
+while the link is down. That change adds one input to the clear of the half in `bpf_link_lane`,
+and those figures were not measured again. The CI run behind the test, coverage, testbench build
+and CI time figures predates the nine top-level tests from `tb_register_map` to
+`tb_mem_counter_clear`, mutant rows M34 to M45 and `make model-check`, which were run on their
+own.
 
 | target | required | measured | measured by |
 |---|---|---|---|
@@ -306,7 +309,9 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_pu_weight` | LANES 2, with PNR_PINS=dense and CORE_UTILIZATION 35 | 2 of 32 lanes | 38,739 after synthesis | -58.0 ps after global routing, port path into `scaled_pt_q` | not reached | not reached | not reached | not finished, stopped at 20 % of the first detailed routing pass at 10.0 GB |
 | `bpf_region_slots` (track) | CAP 32, LANES 9, WIDTH 64, with CORE_UTILIZATION 25 | whole | 34,210 after synthesis | +192.6 ps after global routing | not reached | not reached | not reached | not finished, stopped for memory and time at 60 % of the first detailed routing pass, 10,359 violations open, 11.7 GB |
 
-Every run that finished passes. The reduced region engine passes with its link stage, pile-up
+Every run that finished passes. The rows of the link lane and of the reduced ingress predate the
+change that keeps a delivered buffer half over a header that arrives while the link is down, which
+adds one input to the clear of the half. The reduced region engine passes with its link stage, pile-up
 weighting, region sorter and candidate buffer inside it. Its detailed routing took 1 h 2 min on 3
 threads at a peak of 23.3 GB, with the machine to itself. The link stage cut out alone was run three
 times, the pile-up weighting twice, and the track region slots once, without finishing, because
