@@ -668,6 +668,8 @@ layout, which had no clock uncertainty and the older port delays. In the framer 
 runs from ``sched_i`` through the read address and the protected RAM's compare of a live read
 with the waiting write-back into the write-back data (+493.5 ps). The event buffer, the output
 buffer and the framer were laid out with that compare, the reduced ingress before it was added.
+The link lane and the reduced ingress were laid out before the lane stopped giving up a delivered
+buffer half on a header that arrives while the link is down, a change of one input of that clear.
 The reduced region engine holds the link stage, the pile-up weighting, the region sorter and the
 candidate buffer at the sizes of the table above. Its worst setup path lies inside a pile-up lane,
 from the distance register ``dist_q`` into ``inverse_q`` (+271.9 ps), and its worst hold path at
