@@ -366,12 +366,6 @@ Known weaknesses
   are seen only through their effects, because the model does not return them, and the ``ecc``
   bit and trailer CRC of an event with lost ranks are not compared, because
   ``bpf_model_event_lost`` changes only the output ranks.
-* ``tb_mem_unread``, ``tb_mem_masked``, ``tb_mem_abandoned`` and ``tb_mem_rejected`` keep their
-  flipped words unwritten and read the counters more than 128 slots after the last flip, so that
-  the scrubber has read every word by then. Their large-build lines (``tb_large_mem_unread``,
-  ``tb_large_mem_masked``, ``tb_large_mem_abandoned``, ``tb_large_mem_rejected`` and their seeds)
-  have not been run in this form, because the large testbench could not be built while a layout
-  held most of the machine's memory. The small build compiles the same test code.
 * ``tb_core_reset_pulses`` puts its ``bc0_i`` and ``ocr_i`` pulses only on clocks with ``rst_ni``
   low. Pulses in the two clocks after ``rst_ni`` rises, while the reset is still being released
   inside the block, are not tested. By the specification the reset is released two clocks after

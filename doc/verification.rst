@@ -809,9 +809,11 @@ of each simulation as Verilator reports it. The machine was loaded two to three 
 builds took 554 s and 490 s, and their 25 and 21 runs took 430 s and 495 s of CPU time at three
 jobs. ``tb_large_mem_double`` was run again on a third build after its change of picks
 (``make test TEST_FILTER='tb_large_mem_double*' JOBS=3``), and its row is from that run. The rows
-of ``tb_large_mem_unread``, ``tb_large_mem_abandoned`` and ``tb_large_mem_rejected`` are of these
-tests before they kept their flipped words unwritten until the scrubber had read them, and they
-have not been run since (Known issues, section Known weaknesses).
+of ``tb_large_mem_unread``, ``tb_large_mem_masked``, ``tb_large_mem_abandoned`` and
+``tb_large_mem_rejected`` are of these tests before they kept their flipped words unwritten until
+the scrubber had read them. In that form all 12 of their lines passed on one more build
+(``make test TEST_FILTER='tb_large_mem_unread*,tb_large_mem_abandoned*,tb_large_mem_rejected*,tb_large_mem_masked*'
+JOBS=3``), whose run times are not in the table.
 
 ========================== ============= ========== ==================
 test                       seeds         result     wall time per run
