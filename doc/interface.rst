@@ -782,7 +782,8 @@ Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by ``CTRL.CLEAR``. 
 increments once for every event on which the link had that error bit (crc, id, missing) and once
 per transition from ``ACTIVE`` to ``HUNTING`` at the error limit (lock lost). Region counters add the event's
 counts. On the small build the counters of links 6 to 15 and of regions 3 to 8 read as zero
-without ``PSLVERR``.
+without ``PSLVERR``, and a write to one of them completes with ``PSLVERR``, as to any read-only
+register.
 
 Configuration commit and epochs
 -------------------------------

@@ -5,13 +5,22 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A test that fails is listed here and in
-``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
-failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
+Four lines of one test fail, ``tb_reset_order_same_instant`` at ``+verilator+seed+1``, ``2``,
+``8`` and ``10``. A test that fails is listed here and in ``dv/known_failures.txt``, which keeps
+it running on every ``make test`` as ``XFAIL`` without failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
 failure of ``make formal``, the mutant M28 survives its test and is waived in ``make mutants``,
 and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when
 their flops start from X (all under Known weaknesses). Layouts that stopped or did not finish are
 listed under Units not laid out.
+
+* ``tb_reset_order_same_instant`` (``+seed=193``) starts both resets at power-on, waits on the
+  rise of ``rst_ni`` and releases ``presetn_i`` in the same time step. At 4 of 12 random initial
+  states (``+verilator+seed+1`` to ``12``) core assertions fail on the first clock edge, 1 ns into
+  the run, while ``rst_ni`` is low: ``CoreAndHaloApart`` of the muon region slots, or
+  ``CountInRange`` of the timebase. Their ``disable iff`` takes the core reset, which should hold
+  them off there. ``tb_reset_order_together`` polls ``rst_ni`` instead, and passes at all 12 states,
+  as does every other test. We have not found whether the testbench's wait changes the order in
+  which Verilator applies the first reset edge or the block has a flop that misses it.
 
 Missed targets
 ==============

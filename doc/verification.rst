@@ -551,6 +551,9 @@ tb_reset_order_together      Both resets are released at power-on, ``presetn_i``
                              ``rst_ni``. ``STATUS`` must read 0 in the first ``pclk_i`` cycle after
                              them, 300 clocks later, after the first commit and after 24 slots of
                              traffic.
+tb_reset_order_same_instant  The same, with ``presetn_i`` released in the time step of the rise of
+                             ``rst_ni``, which the test waits on. Run at four random initial
+                             states, at which it fails (Known issues, section Failing tests).
 tb_reset_order_core_late     At power-on ``presetn_i`` is released at clock 40 and ``rst_ni`` at
                              clock 600. ``STATUS`` must read 0 in the first cycle after the APB
                              reset, inside the core reset, where ``CORE_STATUS`` must answer with

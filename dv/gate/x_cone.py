@@ -32,6 +32,10 @@ def read_module(netlist, module, models):
             continue
         elif isinstance(item, yosys_netlist.EndModule):
             break
+        elif isinstance(item, yosys_netlist.Block):
+            # A word-level netlist keeps registers and functions as blocks, whose cones we cannot trace
+            raise run_gate.GateError(f"{netlist}: module {module} has always, initial or function "
+                                     "blocks, give a cell-level netlist")
         elif isinstance(item, yosys_netlist.Assign):
             left, right = yosys_netlist.term(item.left), yosys_netlist.term(item.right)
             if left and right:

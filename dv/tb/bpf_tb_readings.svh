@@ -80,6 +80,22 @@ task automatic test_reset_order_together();
   readings_traffic(cfg);
 endtask
 
+// Both resets released on the same instant, with the release of presetn_i taken from the edge of
+// rst_ni. This first form of the test failed core assertions at some initial states.
+task automatic test_reset_order_same_instant();
+  tb_config cfg;
+  cfg = new();
+  readings_power_on(40);
+  @(posedge rst_ni);
+  presetn = 1'b1;
+  @(posedge pclk);
+  readings_status_now(0, "first cycle after both resets");
+  wait_clocks(300);
+  @(posedge pclk);
+  readings_status_now(0, "300 clocks after both resets");
+  readings_traffic(cfg);
+endtask
+
 // The APB reset ends at clock 40 and the core reset 560 clocks later. The core reset started
 // inside the APB reset, so it leaves CONFIG_LOST clear before and after its end.
 task automatic test_reset_order_core_late();
@@ -112,13 +128,16 @@ endtask
 // cycle after the core reset is held over the rest of the APB reset.
 task automatic test_reset_order_apb_late();
   tb_config cfg;
+  longint   read_done;
   cfg = new();
+  read_done = 0;
   readings_power_on(16);
   wait_clock(16);
   fork
     begin
       @(posedge pclk);
       readings_status_now(0, "read held from the first cycle after the core reset");
+      read_done = cycle;
     end
     begin
       wait_clock(600);
@@ -126,7 +145,8 @@ task automatic test_reset_order_apb_late();
       presetn <= 1'b1;
     end
   join
-  if (cycle < 600) fail("held read completed inside the APB reset");
+  if (read_done < 600)
+    fail($sformatf("held read completed on clock %0d, inside the APB reset", read_done));
   @(posedge pclk);
   readings_status_now(0, "next cycle after the APB reset");
   wait_clocks(300);
@@ -341,7 +361,7 @@ task automatic test_mem_header_link_down();
 endtask
 
 function automatic bit readings_test_known(string name);
-  return name inside {"tb_verdict_clock_drop", "tb_reset_order_together",
+  return name inside {"tb_verdict_clock_drop", "tb_reset_order_together", "tb_reset_order_same_instant",
                       "tb_reset_order_core_late", "tb_reset_order_apb_late",
                       "tb_reset_order_core_alone", "tb_mem_header_link_down"};
 endfunction
@@ -350,6 +370,7 @@ task automatic run_readings_test(input string name);
   case (name)
     "tb_verdict_clock_drop": test_verdict_clock_drop();
     "tb_reset_order_together": test_reset_order_together();
+    "tb_reset_order_same_instant": test_reset_order_same_instant();
     "tb_reset_order_core_late": test_reset_order_core_late();
     "tb_reset_order_apb_late": test_reset_order_apb_late();
     "tb_reset_order_core_alone": test_reset_order_core_alone();

@@ -184,6 +184,13 @@ task automatic test_core_reset_state();
 
   reset_start = planned_start(30) + 20;
   reset_end   = reset_start + 400;
+  if (cycle >= reset_start) begin
+    fail($sformatf(
+         "core reset planned for clock %0d, but the reads before it ended on clock %0d",
+         reset_start,
+         cycle
+         ));
+  end
   reset_from.push_back(reset_start);
   reset_to.push_back(reset_end);
   wait_clock(reset_end + 200);
@@ -455,8 +462,8 @@ task automatic test_link_up_on_verdict();
   expect_link_counts(int'(cfg.qual_count), steps, "link_up_i low on the verdict clock");
 endtask
 
-// Runs of bad verdicts one short of ERR_LIMIT, broken by one good frame, never lose the lock, and
-// crc, id and missing verdicts add up in one run. A run of ERR_LIMIT loses it.
+// Runs of bad verdicts one short of ERR_LIMIT, broken by one good frame, never lose the lock, also
+// when crc, id and missing verdicts mix in one run. A run of ERR_LIMIT crc verdicts loses it.
 task automatic test_error_run_cleared();
   tb_config cfg;
   logic [47:0] want[int];
