@@ -653,6 +653,7 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_error_ctrl``          44,219 505          6,001.9    +508.0 ps   +1,006.6 ps +43.4 ps +28.0 ps 154 min
 ``bpf_region_slots`` (had.) 14,286 9            2,158.3    +238.5 ps   +481.5 ps   +52.5 ps +28.6 ps 49 min
 ``bpf_region_engine``       52,901 786          6,889.1    +271.9 ps   +1,038.1 ps +49.9 ps +24.8 ps 194 min
+``bpf_region_slots`` (trk.) 31,771 30           4,631.3    +238.4 ps   +523.8 ps   +49.0 ps +28.7 ps 164 min
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 
 The tightest setup paths start or end at a port, which leaves 680 ps of the period to the
@@ -678,4 +679,9 @@ aims for but meeting the check). The path from the link stage's handoff into the
 weighting's ``scaled_pt_q``, which fails with port delays in the pile-up weighting cut out alone
 (Known issues), meets setup here. Its detailed routing took 1 h 2 min on 3 threads and peaked at
 23.3 GB, so it ran with the machine to itself, resumed from the global routing of a run that had
-been stopped in detailed routing.
+been stopped in detailed routing. The track region slots (``CAP 32 LANES 9 WIDTH 64``, the
+product's track store, with ``CORE_UTILIZATION=25``) pass as well, after detailed routing of
+1 h 33 min at a peak of 15.8 GB that left 23,308, 7,027, 6,327, 304 and 11 violations after its
+first five passes and none after the sixth. Their worst setup path runs from port to port, from
+``show_i`` to ``slot_o`` (+238.4 ps), and their hold slack at BC, +28.7 ps, is below the 30 ps
+that hold repair aims for but meets the check.

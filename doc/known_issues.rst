@@ -387,14 +387,16 @@ Units not laid out
 ==================
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
-section of the microarchitecture). The units below have no passing layout. Every unit that is too
+section of the microarchitecture). The two units below have no passing layout cut out alone,
+though both pass inside the reduced region engine. Every unit that is too
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
-error controller's 44,219, and 23.3 GB for the 52,901 of the reduced region engine, which passed
-with the machine to itself (README, layout table). None of the runs below could finish beside the
-other work of the machine (24 GB). The link stage and the pile-up weighting below are laid out
-and pass inside the reduced region engine, and only their runs cut out alone are missing.
+error controller's 44,219, 15.8 GB for the 31,771 of the track region slots, and 23.3 GB for the
+52,901 of the reduced region engine, which passed with the machine to itself (README, layout
+table). None of the runs below could finish beside the other work of the machine (24 GB). The
+link stage and the pile-up weighting below are laid out and pass inside the reduced region
+engine, and only their runs cut out alone are missing.
 
 ====================== ====== ============================================ ======= ==================================================
 unit                   build  run (``PNR_PARAMS`` and utilization)         cells   what became of it
@@ -418,11 +420,6 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    endpoints of ``scaled_pt_q``, and its detailed
                                                                                    routing reached 10.0 GB at 20 % of the first pass
                                                                                    and was stopped.
-``bpf_region_slots``   large  ``CAP 32 LANES 9 WIDTH 64`` (track kind), at 34,210  One run (2,650 ports, core 18,547 µm²), which met
-                              25 %                                                 setup at WC with +192.6 ps after global routing.
-                                                                                   Its detailed routing had 10,359 violations at 60 %
-                                                                                   of the first pass after 45 min, at 11.7 GB, and
-                                                                                   was stopped for memory and time.
 ====================== ====== ============================================ ======= ==================================================
 
 The link stage and the pile-up weighting cut out alone have over 11,000 ports each, so with the

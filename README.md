@@ -135,8 +135,7 @@ not repeated on this one.
 The following is not done in this release:
 
 - layouts of the link stage and the pile-up weighting cut out alone (both pass inside the
-  reduced region engine), of the track region slots, and of the block as a whole (known issues,
-  section Units not laid out),
+  reduced region engine) and of the block as a whole (known issues, section Units not laid out),
 - the area of the pile-up pair lane (known issues, section Missed targets),
 - the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
   gate-level run of the large build and a single hierarchical synthesis of the large top (known
@@ -298,6 +297,7 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50, with CORE_UTILIZATION 25 | whole | 14,286 | +238.5 ps | +52.5 ps / +28.6 ps | 0 | 0 | pass |
 | `bpf_pu_lane` | none, with PNR_PINS=dense | whole | 3,138 | +181.9 ps | +54.2 ps / +31.8 ps | 0 | 0 | pass, a trial of the dense pin placement |
 | `bpf_region_engine` | LINK_TRACKS 4, LINK_HAD_CLUSTERS 2, LINK_EM_CLUSTERS 2, LINK_MUONS 1, PU_LANES 2, RANKS 4, with CORE_UTILIZATION 17 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots in the linkers, 2 of 32 pile-up lanes, 4 of 32 ranks | 52,901 | +271.9 ps | +49.9 ps / +24.8 ps | 0 | 0 | pass, resumed at detailed routing after its second run had been stopped there, alone on the machine. The first run was killed for memory in detailed placement |
+| `bpf_region_slots` (track) | CAP 32, LANES 9, WIDTH 64, with CORE_UTILIZATION 25 | whole | 31,771 | +238.4 ps | +49.0 ps / +28.7 ps | 0 | 0 | pass, resumed at detailed routing after its first run had been stopped there |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
@@ -307,14 +307,14 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_link_stage` | as above, third run with the same settings | as above | 20,554 after synthesis | met after global routing | +30.7 ps at BC after global routing | not reached | not reached | not finished, paused at 50 % of the first detailed routing pass with 995 violations open while the track region slots routed, then stopped so that the tests had memory. The link stage passes inside the reduced region engine |
 | `bpf_pu_weight` | LANES 2, with CORE_UTILIZATION 6 | 2 of 32 lanes | 38,739 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time after clock tree synthesis |
 | `bpf_pu_weight` | LANES 2, with PNR_PINS=dense and CORE_UTILIZATION 35 | 2 of 32 lanes | 38,739 after synthesis | -58.0 ps after global routing, port path into `scaled_pt_q` | not reached | not reached | not reached | not finished, stopped at 20 % of the first detailed routing pass at 10.0 GB |
-| `bpf_region_slots` (track) | CAP 32, LANES 9, WIDTH 64, with CORE_UTILIZATION 25 | whole | 34,210 after synthesis | +192.6 ps after global routing | not reached | not reached | not reached | not finished, stopped for memory and time at 60 % of the first detailed routing pass, 10,359 violations open, 11.7 GB |
 
 Every run that finished passes. The rows of the link lane and of the reduced ingress predate the
 change that keeps a delivered buffer half over a header that arrives while the link is down, which
 adds one input to the clear of the half. The reduced region engine passes with its link stage, pile-up
 weighting, region sorter and candidate buffer inside it. Its detailed routing took 1 h 2 min on 3
-threads at a peak of 23.3 GB, with the machine to itself. The link stage cut out alone was run three
-times, the pile-up weighting twice, and the track region slots once, without finishing, because
+threads at a peak of 23.3 GB, with the machine to itself. The track region slots pass with the product's 32
+slots and nine lanes, after 1 h 33 min of detailed routing at a peak of 15.8 GB. The link stage
+cut out alone was run three times and the pile-up weighting twice without finishing, because
 detailed routing needed more memory than the machine had beside its other work (known issues,
 section Units not laid out). The rows of the muon and EM region slots and of the reduced
 regionizer predate the change that stopped the region slots clearing their bodies, which removes
