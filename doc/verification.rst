@@ -1505,9 +1505,9 @@ and only roughly comparable, and the CPU times are the better measure. The CPU t
 builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in every run except
 M01, which its proof, since retired with the row, moved from waived to equivalent. Before these
 changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
-table, with M32 and M33 in place of M01 and M14 and with M34 to M45, runs in every run of
+table, with M32 and M33 in place of M01 and M14 and with M34 to M55, runs in every run of
 ``.ci/run``. The README (section Measured results) gives the time and the classes of the last CI
-run, which had the rows up to M33 only, and of the run of M34 to M45 alone.
+run, which had all 52 rows.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows

@@ -94,10 +94,8 @@ no test of that build is aimed at the feature.
 The targets are those of the requirements. The synthesis, gate-level and layout figures were
 measured before the link lane stopped giving up a delivered buffer half on a header that arrives
 while the link is down. That change adds one input to the clear of the half in `bpf_link_lane`,
-and those figures were not measured again. The CI run behind the test, coverage, testbench build
-and CI time figures predates the nine top-level tests from `tb_register_map` to
-`tb_mem_counter_clear`, mutant rows M34 to M45 and `make model-check`, which were run on their
-own.
+and those figures were not measured again. The test, coverage, mutant, testbench build and CI
+time figures are of the CI run on this tree.
 
 | target | required | measured | measured by |
 |---|---|---|---|
@@ -109,13 +107,13 @@ own.
 | core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
 | core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps | `make synth-parts` with the large-build list and parameters |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
-| tests | all pass | 312 passed, 0 failed | `make coverage` |
+| tests | all pass | 327 passed, 4 known failures of one test | `make coverage` |
 | line and branch coverage | 90 % each, every test plan cover point hit | 100 % of 2,553 lines and 754 branches, 55 of 55 points | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal, 1 waived | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| build of the large testbench | 15 minutes | 487 s | `.ci/run` |
-| CI time | half an hour | 23 min 5 s | `.ci/run` |
+| build of the large testbench | 15 minutes | 355 s | `.ci/run` |
+| CI time | half an hour | 23 min 1 s | `.ci/run` |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
 meet setup. The small build was synthesized hierarchically and timed flat (`make synth
@@ -150,18 +148,18 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 312 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one), none listed as a known failure. The nine small-build tests from `tb_register_map` to `tb_mem_counter_clear` were added after the CI run and passed in `make test` with their names in `TEST_FILTER` | `make coverage` (runs every test of `make test`) |
+| tests | all pass | 327 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). Missed for four lines of `tb_reset_order_same_instant`, which fail as listed known failures (known issues, section Failing tests) | `make coverage` (runs every test of `make test`) |
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
-| formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 50 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived. The 30 rows up to M33 are from the CI run, and M34 to M45 and M46 to M55, added after it, from a run of each group alone | `make mutants`, the new rows with `MUTANTS` set to their ids |
+| formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 38 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived, in 336 s | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 23 min 5 s on a clean clone with an empty HOME, with three gate-level runs and a seed batch of the small build beside it. The tests of `make coverage` took 1,172 s, and lint, elaboration, `make weights` and `make formal` (50 s) ran beside them. `make mutants` then took 194 s for the 30 rows up to M33. M34 to M55 have not run in CI. Alone, M34 to M45 took 138 s at `JOBS=2` (432 s of CPU) and M46 to M55 took 132 s (395 s of CPU) on the shared machine. The nine top-level tests from `tb_register_map` to `tb_mem_counter_clear` and `make model-check` were added to CI after this run. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
+| CI time | aim of half an hour | 23 min 1 s on a clean clone with an empty HOME, with the end of one layout and the detailed routing of another beside it. The tests of `make coverage` took 1,016 s, and lint, elaboration, `make weights`, `make model-check` and `make formal` (38 s) ran beside them. `make mutants` then took 336 s for its 52 rows. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
 design with the usual optimisation and the testbench's initial process, one coroutine of about
 140,000 lines, at `-O0`. In the CI run above the large testbench, with user coverage alone, built
-in 487 s of wall time and 570 s of CPU time, against an aim of 15 minutes, and the small testbench
-with full coverage in 211 s. On an idle machine, before the new tests' code was added, the two
+in 355 s of wall time and 678 s of CPU time, against an aim of 15 minutes, and the small testbench
+with full coverage in 170 s. On an idle machine, before the new tests' code was added, the two
 took 185 s and 91 s. The test runner starts the builds with the most compile jobs first,
 runs the tests of a finished build ahead of the builds still waiting, and compiles the objects
 that every build shares once.
