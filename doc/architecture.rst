@@ -654,6 +654,7 @@ unit                        cells  hold buffers area (µm²) setup WC    setup B
 ``bpf_region_slots`` (had.) 14,286 9            2,158.3    +238.5 ps   +481.5 ps   +52.5 ps +28.6 ps 49 min
 ``bpf_region_engine``       52,901 786          6,889.1    +271.9 ps   +1,038.1 ps +49.9 ps +24.8 ps 194 min
 ``bpf_region_slots`` (trk.) 31,771 30           4,631.3    +238.4 ps   +523.8 ps   +49.0 ps +28.7 ps 164 min
+``bpf_link_stage``          23,066 237          2,677.7    +761.3 ps   +1,187.4 ps +37.1 ps +27.5 ps 42 min
 =========================== ====== ============ ========== =========== =========== ======== ======== =========
 
 The tightest setup paths start or end at a port, which leaves 680 ps of the period to the
@@ -684,4 +685,7 @@ product's track store, with ``CORE_UTILIZATION=25``) pass as well, after detaile
 1 h 33 min at a peak of 15.8 GB that left 23,308, 7,027, 6,327, 304 and 11 violations after its
 first five passes and none after the sixth. Their worst setup path runs from port to port, from
 ``show_i`` to ``slot_o`` (+238.4 ps), and their hold slack at BC, +28.7 ps, is below the 30 ps
-that hold repair aims for but meets the check.
+that hold repair aims for but meets the check. The reduced link stage cut out alone, with its
+11,000 ports on neighbouring tracks (``PNR_PINS=dense``, ``CORE_UTILIZATION=25``, a die of
+104.4 µm), passes with +761.3 ps of setup slack at WC from the port ``sched_i`` into
+``limit_em_sq_q`` and +27.5 ps of hold slack at BC.

@@ -387,32 +387,20 @@ Units not laid out
 ==================
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
-section of the microarchitecture). The two units below have no passing layout cut out alone,
-though both pass inside the reduced region engine. Every unit that is too
+section of the microarchitecture). The unit below has no passing layout cut out alone, though it
+passes inside the reduced region engine. Every unit that is too
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
 error controller's 44,219, 15.8 GB for the 31,771 of the track region slots, and 23.3 GB for the
 52,901 of the reduced region engine, which passed with the machine to itself (README, layout
-table). None of the runs below could finish beside the other work of the machine (24 GB). The
-link stage and the pile-up weighting below are laid out and pass inside the reduced region
-engine, and only their runs cut out alone are missing.
+table). The run below could not finish beside the other work of the machine (24 GB). The
+reduced link stage cut out alone passed on its third run, after two that were stopped in detailed
+routing for memory (README, layout table).
 
 ====================== ====== ============================================ ======= ==================================================
 unit                   build  run (``PNR_PARAMS`` and utilization)         cells   what became of it
 ====================== ====== ============================================ ======= ==================================================
-``bpf_link_stage``     either ``TRACKS 4 HAD_CLUSTERS 2 EM_CLUSTERS 2      20,554  First run at 2.8 % (die 304 µm a side) stopped
-                              MUONS 1``                                            early in detailed routing at 17 GB. Second run
-                                                                                   with ``PNR_PINS=dense`` at 25 % (die 104.4 µm) met
-                                                                                   setup, and hold with +30.7 ps, after global
-                                                                                   routing, and its detailed routing reached 7.1 GB
-                                                                                   at 60 % of the first pass with 1,839 violations
-                                                                                   open. It was paused and then stopped for memory.
-                                                                                   A third run with the same settings again met
-                                                                                   setup and hold after global routing, and was
-                                                                                   paused at 50 % of the first pass (995 violations)
-                                                                                   while the track region slots routed, then
-                                                                                   stopped to leave memory for the tests.
 ``bpf_pu_weight``      either ``LANES 2``                                  38,739  First run at 6 % stopped for time after clock tree
                                                                                    synthesis. Second run with ``PNR_PINS=dense`` at
                                                                                    35 % (die 128.7 µm) was 58.0 ps short of setup at
@@ -427,8 +415,8 @@ pins of the default flow on M4 and M5 two tracks apart their dies are set by the
 logic. ``PNR_PINS=dense`` of ``make pnr`` puts the pins on M4 and M6 and on M5 and M7, one track
 apart, which fits 3.5 times as many on an edge. It routed ``bpf_pu_lane`` with every pin on
 neighbouring tracks and no violation left (``make pnr PNR_TOP=bpf_pu_lane PNR_PINS=dense``, 3,138
-cells, +181.9 ps setup at WC and +31.8 ps hold at BC), but it has not been routed to the end with
-11,000 pins. The unit build ``link_stage_reduced`` simulates the link stage at twice the slot
+cells, +181.9 ps setup at WC and +31.8 ps hold at BC), and the reduced link stage with its 11,000
+pins (README, layout table). The unit build ``link_stage_reduced`` simulates the link stage at twice the slot
 counts of these runs (the microarchitecture's layout table), not at this size. The second runs of the link
 stage and the pile-up weighting each stalled for over 18 minutes in the flow's metrics report after
 the resizer, in OpenSTA's power report, and were rerun with ``SKIP_REPORT_METRICS=1`` on the make

@@ -132,8 +132,8 @@ not repeated on this one.
 
 The following is not done in this release:
 
-- layouts of the link stage and the pile-up weighting cut out alone (both pass inside the
-  reduced region engine) and of the block as a whole (known issues, section Units not laid out),
+- layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine) and
+  of the block as a whole (known issues, section Units not laid out),
 - the area of the pile-up pair lane (known issues, section Missed targets),
 - the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
   gate-level run of the large build and a single hierarchical synthesis of the large top (known
@@ -148,7 +148,7 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 327 passed, 0 failed: unit tests of every unit (the link stage and region engine also at the reduced size of their layouts), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). Missed for four lines of `tb_reset_order_same_instant`, which fail as listed known failures (known issues, section Failing tests) | `make coverage` (runs every test of `make test`) |
+| tests | all pass | 327 passed, 0 failed: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). Missed for four lines of `tb_reset_order_same_instant`, which fail as listed known failures (known issues, section Failing tests) | `make coverage` (runs every test of `make test`) |
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
 | formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 38 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived, in 336 s | `make mutants` |
@@ -296,13 +296,13 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_pu_lane` | none, with PNR_PINS=dense | whole | 3,138 | +181.9 ps | +54.2 ps / +31.8 ps | 0 | 0 | pass, a trial of the dense pin placement |
 | `bpf_region_engine` | LINK_TRACKS 4, LINK_HAD_CLUSTERS 2, LINK_EM_CLUSTERS 2, LINK_MUONS 1, PU_LANES 2, RANKS 4, with CORE_UTILIZATION 17 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots in the linkers, 2 of 32 pile-up lanes, 4 of 32 ranks | 52,901 | +271.9 ps | +49.9 ps / +24.8 ps | 0 | 0 | pass, resumed at detailed routing after its second run had been stopped there, alone on the machine. The first run was killed for memory in detailed placement |
 | `bpf_region_slots` (track) | CAP 32, LANES 9, WIDTH 64, with CORE_UTILIZATION 25 | whole | 31,771 | +238.4 ps | +49.0 ps / +28.7 ps | 0 | 0 | pass, resumed at detailed routing after its first run had been stopped there |
+| `bpf_link_stage` | TRACKS 4, HAD_CLUSTERS 2, EM_CLUSTERS 2, MUONS 1, with PNR_PINS=dense and CORE_UTILIZATION 25 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots | 23,066 | +761.3 ps | +37.1 ps / +27.5 ps | 0 | 0 | pass, third run, resumed at detailed routing after it had been stopped there for memory |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50 | whole | 15,200 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time in the second pass of detailed routing with 9,310 violations left by the first, then resumed at detailed routing and stopped again for time in the third pass with 2,091 violations, converging slowly (7,940, 2,249, 2,091) |
 | `bpf_link_stage` | TRACKS 4, HAD_CLUSTERS 2, EM_CLUSTERS 2, MUONS 1, with CORE_UTILIZATION 2.8 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots | 20,554 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped early in the first detailed routing pass at 17 GB, die 304 µm a side |
 | `bpf_link_stage` | as above, with PNR_PINS=dense and CORE_UTILIZATION 25 | as above | 20,554 after synthesis | met after global routing | +30.7 ps at BC after global routing | not reached | not reached | not finished, stopped for memory at 60 % of the first detailed routing pass, 1,839 violations open, 7.1 GB, die 104.4 µm a side |
-| `bpf_link_stage` | as above, third run with the same settings | as above | 20,554 after synthesis | met after global routing | +30.7 ps at BC after global routing | not reached | not reached | not finished, paused at 50 % of the first detailed routing pass with 995 violations open while the track region slots routed, then stopped so that the tests had memory. The link stage passes inside the reduced region engine |
 | `bpf_pu_weight` | LANES 2, with CORE_UTILIZATION 6 | 2 of 32 lanes | 38,739 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time after clock tree synthesis |
 | `bpf_pu_weight` | LANES 2, with PNR_PINS=dense and CORE_UTILIZATION 35 | 2 of 32 lanes | 38,739 after synthesis | -58.0 ps after global routing, port path into `scaled_pt_q` | not reached | not reached | not reached | not finished, stopped at 20 % of the first detailed routing pass at 10.0 GB |
 
@@ -311,10 +311,11 @@ change that keeps a delivered buffer half over a header that arrives while the l
 adds one input to the clear of the half. The reduced region engine passes with its link stage, pile-up
 weighting, region sorter and candidate buffer inside it. Its detailed routing took 1 h 2 min on 3
 threads at a peak of 23.3 GB, with the machine to itself. The track region slots pass with the product's 32
-slots and nine lanes, after 1 h 33 min of detailed routing at a peak of 15.8 GB. The link stage
-cut out alone was run three times and the pile-up weighting twice without finishing, because
-detailed routing needed more memory than the machine had beside its other work (known issues,
-section Units not laid out). The rows of the muon and EM region slots and of the reduced
+slots and nine lanes, after 1 h 33 min of detailed routing at a peak of 15.8 GB. The reduced link stage
+cut out alone passes on its third run, with its pins on neighbouring tracks of M4 to M7
+(`PNR_PINS=dense`), after 28 min of detailed routing at 8.9 GB. The pile-up weighting cut out
+alone was run twice without finishing, because detailed routing needed more memory than the
+machine had beside its other work (known issues, section Units not laid out). The rows of the muon and EM region slots and of the reduced
 regionizer predate the change that stopped the region slots clearing their bodies, which removes
 one input of the body's write logic and nothing else. The hadronic region slots were laid out
 after it. The output framer, which missed hold at BC by 4.7 ps with the
