@@ -4,7 +4,6 @@
 import argparse
 import ctypes
 import math
-import subprocess
 import sys
 import zlib
 from collections import Counter
@@ -12,9 +11,9 @@ from pathlib import Path
 
 import numpy as np
 
+from model_library import compile_model
+
 ROOT = Path(__file__).resolve().parent.parent.parent
-MODEL_SOURCES = ["bpf_model_tables.c", "bpf_model_event.c", "bpf_model_front.c",
-                 "bpf_model_selftest.c"]
 
 ROWS = 62
 MAX_LINKS = 16
@@ -570,14 +569,8 @@ LLP = ctypes.POINTER(ctypes.c_longlong)
 
 
 def build_library(build_dir, model_dir):
-    build_dir.mkdir(parents=True, exist_ok=True)
-    library = build_dir / "libbpf_check_events.so"
-    command = ["gcc", "-std=c11", "-D_DEFAULT_SOURCE", "-O2", "-shared", "-fPIC", "-o",
-               str(library)]
-    command += [str(model_dir / name) for name in MODEL_SOURCES]
-    command += [str(ROOT / "dv" / "gen" / "bpf_gen.c"), "-lm"]
-    subprocess.run(command, check=True)
-    lib = ctypes.CDLL(str(library))
+    lib = compile_model(build_dir, "libbpf_check_events.so", [ROOT / "dv" / "gen" / "bpf_gen.c"],
+                        model_dir)
     signatures = {
         "bpf_model_init": (None, [ctypes.c_int]),
         "bpf_model_apb_write": (ctypes.c_int, [ctypes.c_uint, ctypes.c_uint]),

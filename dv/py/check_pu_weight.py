@@ -4,14 +4,14 @@
 import argparse
 import ctypes
 import math
-import subprocess
 import sys
 from pathlib import Path
 
 import numpy as np
 
+from model_library import compile_model
+
 ROOT = Path(__file__).resolve().parent.parent.parent
-SOURCES = ["bpf_model_tables.c", "bpf_model_event.c", "bpf_model_front.c", "bpf_model_selftest.c"]
 BOUND = 1 / 256
 TERM_BOUND = 3e-4
 TIE_MARGIN = 1e-6
@@ -20,12 +20,7 @@ erf = np.vectorize(math.erf, otypes=[float])
 
 
 def build_library(build_dir):
-    build_dir.mkdir(parents=True, exist_ok=True)
-    library = build_dir / "libbpf_model.so"
-    command = ["gcc", "-std=c11", "-O2", "-shared", "-fPIC", "-o", str(library)]
-    command += [str(ROOT / "dv" / "model" / name) for name in SOURCES] + ["-lm"]
-    subprocess.run(command, check=True)
-    model = ctypes.CDLL(str(library))
+    model = compile_model(build_dir, "libbpf_model.so")
     model.bpf_model_pu_weight.restype = ctypes.c_int
     model.bpf_model_pu_weight.argtypes = [
         ctypes.c_int, ctypes.POINTER(ctypes.c_uint), ctypes.POINTER(ctypes.c_uint), ctypes.c_int,
