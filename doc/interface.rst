@@ -101,9 +101,9 @@ port                 dir    width        meaning
 ``link_up_i``        in     NL           PHY lock status, high when the link is up
 ``bc0_i``            in     1            first clock of an orbit
 ``ocr_i``            in     1            orbit counter reset request (one clock pulse)
-``out_data_o``       out    2 x 64       output link words
-``out_valid_o``      out    2            output word present
-``out_ctrl_o``       out    2            high on word 0 and on the trailer of an event
+``out_data_o``       out    3 x 64       output link words (links 0 and 1 candidates, link 2 objects)
+``out_valid_o``      out    3            output word present
+``out_ctrl_o``       out    3            high on word 0 and on the trailer of an event
 ``pclk_i``           in     1            APB clock
 ``presetn_i``        in     1            APB reset, active low
 ``psel_i``           in     1            APB select
@@ -545,9 +545,11 @@ exist, the remaining ranks are null words.
 Output frames
 =============
 
-Each output link sends 66 words per event on consecutive clocks, word 0 at ``W(k) - 1 + L``.
+Each of the three output links sends 66 words per event on consecutive clocks, word 0 at
+``W(k) - 1 + L``, so the three links always carry the same event on the same clocks.
 ``out_ctrl_o`` is high on words 0 and 65. Between events, and before the first event after
-reset, ``out_valid_o`` is low and ``out_data_o`` is zero.
+reset, ``out_valid_o`` is low and ``out_data_o`` is zero. Links 0 and 1 carry the candidates as
+below, and link 2, the objects link, carries the event objects (Event objects).
 
 ====== ====================== ===============================================================
 word   link 0                 link 1
@@ -632,6 +634,127 @@ bits   field        value
 19:8   crossing     expected crossing ID of the slot
 7:0    orbit        low 8 bits of the expected orbit ID
 ====== ============ ==========================================================================
+
+Event objects
+=============
+
+The event objects are computed from the event's 128 output ranks alone, in rank order, and from
+the configuration bank of the event's epoch. A receiver can therefore recompute them from links
+0 and 1. The ranks are taken before the output buffer, so a rank that the output buffer later
+loses to a double-bit error still counts here, and the objects trailer then carries that link's
+late error bit. A null rank (no candidate, or a region candidate lost to a double-bit error)
+adds nothing and ends nothing. Objects are computed for every event, errored or not.
+
+In this section a candidate is a valid output rank with pT ``p``, eta ``eta`` and phi ``phi``
+(its candidate word fields). Ranks are taken from 0 to 127.
+
+Missing transverse energy
+-------------------------
+
+Cosine and sine come from the quarter-wave table ``Q[i] = round(65536 x sin(i x pi / 720))`` for
+``i`` from 0 to 360, so ``Q[0] = 0`` and ``Q[360] = 65536``. With ``u = phi mod 1440`` (0 to
+1439), the quadrant ``q = floor(u / 360)`` and ``r = u - 360 q``:
+
+=== ============== ==============
+q   C (cosine)     S (sine)
+=== ============== ==============
+0   ``Q[360-r]``   ``Q[r]``
+1   ``-Q[r]``      ``Q[360-r]``
+2   ``-Q[360-r]``  ``-Q[r]``
+3   ``Q[r]``       ``-Q[360-r]``
+=== ============== ==============
+
+For example phi 360 gives ``C = 0`` and ``S = 65536``, and phi -1 gives ``C = 65536`` and
+``S = -Q[1] = -286``.
+
+1. The sums over all candidates are ``SX = sum(p x C)`` and ``SY = sum(p x S)`` (exact, 41 bits
+   signed, units of 2^-16 x 0.25 GeV) and the scalar sum ``SS = sum(p)``.
+2. ``x = (-SX) >> 8`` and ``y = (-SY) >> 8``, arithmetic shifts (rounded towards minus
+   infinity). When ``x = 0`` and ``y = 0`` the missing transverse energy is 0 and its direction
+   is 0, and the steps below are not taken.
+3. Pre-rotation: when ``x < 0``, ``x`` and ``y`` are negated and the angle offset is
+   ``a = 720``, otherwise ``a = 0``. Now ``x >= 0``.
+4. Sixteen CORDIC iterations in vectoring mode, ``i`` from 0 to 15, starting with ``z = 0``:
+   when ``y >= 0``, ``x' = x + (y >> i)``, ``y' = y - (x >> i)`` and ``z' = z + A[i]``,
+   otherwise ``x' = x - (y >> i)``, ``y' = y + (x >> i)`` and ``z' = z - A[i]``. The shifts are
+   arithmetic, and all three updates use the values before the iteration. ``y = 0`` counts as
+   positive. ``A[i] = round(atan(2^-i) x 2^16 x 720 / pi)`` is 11796480, 6963869, 3679517,
+   1867780, 937515, 469214, 234664, 117339, 58671, 29335, 14668, 7334, 3667, 1833, 917 and 458.
+   After the last iteration ``x`` is below 2^34 and ``|z|`` below 2^26.
+5. Magnitude: when ``x >= 2^25`` the missing transverse energy is 65535. Otherwise it is
+   ``min((x x 39797 + 2^23) >> 24, 65535)``, where 39797 is the CORDIC gain correction
+   ``round(2^16 x prod(1 / sqrt(1 + 2^-2i)))`` over the 16 iterations.
+6. Direction: ``((z + 2^15) >> 16) + a``, wrapped into -720 to 719 by adding or subtracting
+   1440.
+
+The scalar sum is sent as ``min(SS, 1048575)``. The missing transverse energy is within
+2 units (0.5 GeV) plus ``SS / 65536`` of the length of the double-precision vector sum of
+``-p (cos(phi x pi / 720), sin(phi x pi / 720))``, and wherever that length is at least 32
+units (8 GeV) and at least ``SS / 64``, its direction is within one phi unit of the vector's
+angle. The term in ``SS`` is the table's rounding, which adds up over the candidates.
+
+Jets
+----
+
+The candidates are taken in rank order in one pass. A candidate is in the cone of a seed when
+``|deta| <= 91``, ``|dphi| <= 91`` and ``dr2 <= 8403`` (Distances, with the candidate as ``a``
+and the seed as ``b``), which is ``dR < 0.4``. Each candidate is handled as follows:
+
+1. It joins the first jet, in order of creation, whose seed has it in its cone.
+2. Otherwise, when ``p >= JET_SEED_PT`` and fewer than 16 jets exist, it creates a new jet, is
+   its seed and joins it.
+3. Otherwise it is unclustered. When ``p >= JET_SEED_PT`` (16 jets exist and none has it in its
+   cone) the event's jet overflow flag is set.
+
+A jet's axis is the eta and phi of its seed, its pT the sum of its constituents' pT saturated at
+65535, and its count the number of its constituents (1 to 128). Because the ranks come in
+descending pT with a total order, the pass gives the jets of the iterative algorithm, which takes
+the highest remaining candidate as a seed, claims every remaining candidate in its cone and
+repeats, up to the jet limit. Note that a candidate can lie in two cones, and then belongs to the
+older jet only.
+
+The jets sent are those with pT at least ``JET_PT_MIN``, ordered by pT, highest first, ties
+broken by creation order, earliest first. ``HT`` is the sum of the pT of the jets sent.
+
+Objects frame
+-------------
+
+Link 2 sends word 0, word 1, jets in words 2 to 17, taus in words 18 to 25, null words 26 to 64
+and the trailer in word 65. Word 0 and the trailer have ``out_ctrl_o`` high. Unused jet words
+are null (zero). The tau words are reserved for hadronic taus and are null in this release, as
+are the tau count and the tau overflow flag.
+
+====== ============ ==========================================================================
+word   bits         field
+====== ============ ==========================================================================
+0      63:48        missing transverse energy, 0.25 GeV, 0 to 65535
+       47:37        its direction, signed, pi/720, -720 to 719
+       36:20        reserved, 0
+       19:0         scalar sum ``min(SS, 1048575)``, 0.25 GeV
+1      63:44        ``HT``, 0.25 GeV
+       43:39        number of jets sent, 0 to 16
+       38:35        number of taus sent, 0 in this release
+       34           jet overflow flag
+       33           tau overflow flag, 0 in this release
+       32:0         reserved, 0
+2..17  63           valid, 1 for a jet, the whole word is zero for an unused word
+       62:47        jet pT, 0.25 GeV
+       46:36        eta of the seed
+       35:25        phi of the seed
+       24:17        constituent count, 1 to 128
+       16:0         reserved, 0
+65     63:32        CRC-32 (as for input frames) over words 0 to 64 of link 2
+       31           epoch
+       30           late error of link 0 in this event
+       29           late error of link 1 in this event
+       28:19        slot index ``k``
+       18:7         expected crossing ID of the slot
+       6:0          low 7 bits of the expected orbit ID
+====== ============ ==========================================================================
+
+Word ``2 + j`` holds the jet of sort position ``j``. The late error bits repeat bit 30 of the
+trailers of links 0 and 1, which leave on the same clock. The jet overflow flag does not set any
+bit of the error word, which is fixed before the jets are. It is counted in ``JET_OVERFLOW``.
 
 Memory protection
 =================
@@ -731,6 +854,8 @@ offset    name             access reset         fields
 0x02C     NEUTRAL_PT_MIN   RW     4             [15:0]
 0x040+4i  PU_MEDIAN[i]     RW     0x040000      [23:0] signed, 2^-16 units, i = 0 to 7
 0x060+4i  PU_INVRMS[i]     RW     0x2000        [15:0] unsigned, 2^-14 units, i = 0 to 7
+0x080     JET_SEED_PT      RW     8             [15:0] jet seed threshold, 0.25 GeV
+0x084     JET_PT_MIN       RW     60            [15:0] pT of the jets sent, 0.25 GeV
 0x100+4i  RES_THR[i]       RW     16            [15:0], i = 0 to 63
 ========= ================ ====== ============= ==============================================
 
@@ -775,6 +900,7 @@ offset           name               access fields
 0x744            RESYNCS            RO     resynchronizations performed
 0x748            BC0_ERRORS         RO     missing or misplaced bc0
 0x74C            EVENTS             RO     events sent
+0x750            JET_OVERFLOW       RO     events with the jet overflow flag set
 ================ ================== ====== =========================================================
 
 ``ABORT_APB`` is set when an APB reset aborts a copy and is cleared by the next completed commit.

@@ -381,6 +381,74 @@ package bpf_pkg;
   localparam int unsigned OUT_LINKS = 2;
   localparam int unsigned OUT_WORDS = 66;
 
+  // Event objects
+  localparam int unsigned CAND_LINKS = 2;
+  localparam int unsigned OBJ_LINK = 2;
+  localparam int unsigned MAX_JETS = 16;
+  localparam int unsigned MAX_TAUS = 8;
+  localparam int unsigned OBJ_JET_WORD = 2;
+  localparam int unsigned OBJ_TAU_WORD = OBJ_JET_WORD + MAX_JETS;
+  localparam int unsigned OBJ_LIVE_WORDS = OBJ_TAU_WORD + MAX_TAUS;
+  localparam int unsigned JET_COUNT_W = 8;
+  localparam int unsigned JET_DR2_MAX = PU_DR2_MAX;
+  localparam int unsigned JET_DCOORD_MAX = PU_DCOORD_MAX;
+  localparam int unsigned TRIG_QUARTER = 360;
+  localparam int unsigned TRIG_ONE = 65536;
+  localparam int unsigned MET_SUM_W = 41;
+  localparam int unsigned MET_SHIFT = 8;
+  localparam int unsigned CORDIC_ITERATIONS = 16;
+  localparam int unsigned CORDIC_GAIN = 39797;
+  localparam int unsigned CORDIC_X_W = 35;
+  localparam int unsigned CORDIC_Z_W = 28;
+  localparam int unsigned MET_SAT_BIT = 25;
+  localparam int unsigned MET_ROUND_SHIFT = 24;
+  localparam int unsigned SCALAR_SUM_W = 20;
+  localparam int unsigned HT_W = 20;
+
+  typedef struct packed {
+    bpf_pt_t                 met;
+    bpf_phi_t                met_phi;
+    logic [16:0]             reserved;
+    logic [SCALAR_SUM_W-1:0] sum_pt;
+  } bpf_obj_sums_word_t;
+
+  typedef struct packed {
+    logic [HT_W-1:0] ht;
+    logic [4:0]      jet_count;
+    logic [3:0]      tau_count;
+    logic            jet_overflow;
+    logic            tau_overflow;
+    logic [32:0]     reserved;
+  } bpf_obj_counts_word_t;
+
+  typedef struct packed {
+    logic                   valid;
+    bpf_pt_t                pt;
+    bpf_eta_t               eta;
+    bpf_phi_t               phi;
+    logic [JET_COUNT_W-1:0] count;
+    logic [16:0]            reserved;
+  } bpf_jet_word_t;
+
+  typedef struct packed {
+    logic [31:0] crc;
+    logic        epoch;
+    logic        late_error0;
+    logic        late_error1;
+    logic [9:0]  slot;
+    logic [11:0] bx;
+    logic [6:0]  orbit;
+  } bpf_obj_trailer_t;
+
+  // Jet as the finder hands it to the sorter, in creation order
+  typedef struct packed {
+    logic                   valid;
+    bpf_pt_t                pt;
+    bpf_eta_t               eta;
+    bpf_phi_t               phi;
+    logic [JET_COUNT_W-1:0] count;
+  } bpf_jet_t;
+
   // Per-event correction counts, wide enough for every word of an event
   localparam int unsigned EB_CORRECTED_W = $clog2(MAX_LINKS * PAYLOAD_WORDS + 1);
   localparam int unsigned CB_CORRECTED_W = $clog2(MAX_REGIONS * REGION_TOP + 1);
@@ -410,6 +478,8 @@ package bpf_pkg;
     logic [7:0]                          limit_mu;
     logic [Z0_W-1:0]                     pu_zcut;
     bpf_pt_t                             neutral_pt_min;
+    bpf_pt_t                             jet_seed_pt;
+    bpf_pt_t                             jet_pt_min;
     logic [PU_ETA_BINS-1:0][ALPHA_W-1:0] pu_median;
     logic [PU_ETA_BINS-1:0][15:0]        pu_invrms;
     logic [RES_BINS-1:0][PT_W-1:0]       res_thr;
@@ -430,6 +500,8 @@ package bpf_pkg;
       limit_mu: 8'd20,
       pu_zcut: 10'd20,
       neutral_pt_min: 16'd4,
+      jet_seed_pt: 16'd8,
+      jet_pt_min: 16'd60,
       pu_median: '{default: 24'sd262144},
       pu_invrms: '{default: 16'd8192},
       res_thr: '{default: 16'd16}
