@@ -5,22 +5,13 @@ Known issues
 Failing tests
 =============
 
-Four lines of one test fail, ``tb_reset_order_same_instant`` at ``+verilator+seed+1``, ``2``,
-``8`` and ``10``. A test that fails is listed here and in ``dv/known_failures.txt``, which keeps
-it running on every ``make test`` as ``XFAIL`` without failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
+No test of ``make test`` fails. A test that fails is listed here and in
+``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
+failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
 failure of ``make formal``, the mutant M28 survives its test and is waived in ``make mutants``,
 and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when
 their flops start from X (all under Known weaknesses). Layouts that stopped or did not finish are
 listed under Units not laid out.
-
-* ``tb_reset_order_same_instant`` (``+seed=193``) starts both resets at power-on, waits on the
-  rise of ``rst_ni`` and releases ``presetn_i`` in the same time step. At 4 of 12 random initial
-  states (``+verilator+seed+1`` to ``12``) core assertions fail on the first clock edge, 1 ns into
-  the run, while ``rst_ni`` is low: ``CoreAndHaloApart`` of the muon region slots, or
-  ``CountInRange`` of the timebase. Their ``disable iff`` takes the core reset, which should hold
-  them off there. ``tb_reset_order_together`` polls ``rst_ni`` instead, and passes at all 12 states,
-  as does every other test. We have not found whether the testbench's wait changes the order in
-  which Verilator applies the first reset edge or the block has a flop that misses it.
 
 Missed targets
 ==============
@@ -145,16 +136,20 @@ Known weaknesses
   ``HUNTING`` after the verdict and was missing for ``QUAL_COUNT`` + 1 slots, with every event equal
   to the model's, but that run is not a test. The drop on clock 0 also loses the next frame,
   because the PHY model sends no frame for a slot whose first clock finds the link down.
-* A testbench process that waits on an edge of ``rst_ni`` changes the simulation of the block. In
-  a first form of ``tb_reset_order_together``, which waited on the rise of ``rst_ni`` to release
-  ``presetn_i``, assertions of the core failed on the first clock edge, while ``rst_ni`` was still
-  low, at 4 of 12 random initial states (``CoreAndHaloApart`` in the regionizer,
-  ``InvalidVertexIsZero`` in the vertex finder and ``CountInRange`` in the timebase). The same
-  release with ``rst_ni`` polled passes at all 12, and so did two variants that released
-  ``presetn_i`` 30 clocks before and after ``rst_ni`` without the wait. We take it for an effect of
-  Verilator's scheduling and did not look into it further. That first form is kept as
-  ``tb_reset_order_same_instant`` (Failing tests). The reset-window tests of
-  ``dv/tb/bpf_tb_spec.svh`` still wait on the rise of ``rst_ni`` and have passed at their seeds.
+* Verilator 5.052 can lose an edge that a testbench process writes with a blocking assignment, when
+  that process or another starts an event control on the same signal in the same time step. On the
+  start of the wait it evaluates only the awaited edge, but it updates the last value that every
+  edge of the signal shares. ``tb_reset_order_same_instant`` used to drive ``rst_ni`` low at 0.2 ns
+  and wait on its rise straight away, so the ``negedge rst_ni`` of the core reset synchronizer never
+  ran. At the random initial states where the second stage of the synchronizer started at 1, the
+  core reset stayed high up to the first clock edge at 1.134 ns, and assertions saw the units'
+  random flops (``CoreAndHaloApart`` in the regionizer, ``InvalidVertexIsZero`` in the vertex finder
+  or ``CountInRange`` in the timebase). The block is not at fault, because the fall is a real edge.
+  The test now starts its wait one clock after the fall and passes at all 12 initial states. The
+  only other wait on ``rst_ni``, in the reset-window tests of ``dv/tb/bpf_tb_spec.svh``, starts many
+  clocks after ``rst_ni`` was last written, and that write is nonblocking, so Verilator has
+  evaluated every edge before any process resumes. No other test writes a reset with a blocking
+  assignment and waits on it in one time step, but no check stops a new test from doing so.
 * ``tb_error_run_cleared`` mixes crc, id and missing verdicts only in runs one short of
   ``ERR_LIMIT``. The run that loses the lock is of crc verdicts alone, so a count that restarted
   when the kind of bad verdict changed would lose no lock there and still pass. The link state

@@ -552,8 +552,11 @@ tb_reset_order_together      Both resets are released at power-on, ``presetn_i``
                              them, 300 clocks later, after the first commit and after 24 slots of
                              traffic.
 tb_reset_order_same_instant  The same, with ``presetn_i`` released in the time step of the rise of
-                             ``rst_ni``, which the test waits on. Run at four random initial
-                             states, at which it fails (Known issues, section Failing tests).
+                             ``rst_ni``, which the test waits on. The wait starts one clock after
+                             the fall of ``rst_ni``, as a board holds its reset, because Verilator
+                             loses a fall that a process writes in the time step in which it starts
+                             to wait on the same signal (Known issues, section Known weaknesses).
+                             Run at the random initial states 1, 2, 8 and 10.
 tb_reset_order_core_late     At power-on ``presetn_i`` is released at clock 40 and ``rst_ni`` at
                              clock 600. ``STATUS`` must read 0 in the first cycle after the APB
                              reset, inside the core reset, where ``CORE_STATUS`` must answer with
@@ -638,6 +641,11 @@ after the last reset of ``tb_reset_order_together``, ``tb_reset_order_core_late`
 ``tb_reset_order_core_alone``, that read failed against the block and against the model. With
 ``EB_CORRECTED`` expected to read 0 in ``tb_mem_header_link_down``, the read still failed against
 the model, which counts the flip.
+
+``tb_reset_order_same_instant`` passes in ``make test``, and it also passed at the random initial
+states of ``+verilator+seed+1`` to ``+verilator+seed+12`` in one-off runs of the simulation binary,
+which are not tests. Without the clock between the fall of ``rst_ni`` and the wait, it failed at
+states 1, 2, 8 and 10 on core assertions at the first clock edge.
 
 Large build at the top level
 ============================

@@ -60,9 +60,7 @@ task automatic readings_traffic(input tb_config cfg);
   expect_no_link_errors(6, 24, "after the power-on resets");
 endtask
 
-// Both resets released 1 ps apart. We poll rst_ni rather than wait on its edge, because with an
-// event control on rst_ni in this process, assertions of the core failed on the first clock edge
-// at some random initial states, while rst_ni was still low.
+// Both resets released 1 ps apart, with rst_ni polled on the clock
 task automatic test_reset_order_together();
   tb_config cfg;
   cfg = new();
@@ -81,11 +79,18 @@ task automatic test_reset_order_together();
 endtask
 
 // Both resets released on the same instant, with the release of presetn_i taken from the edge of
-// rst_ni. This first form of the test failed core assertions at some initial states.
+// rst_ni
 task automatic test_reset_order_same_instant();
   tb_config cfg;
   cfg = new();
   readings_power_on(40);
+
+  // We start the wait on rst_ni one clock after its fall, as a board would hold it. When a process
+  // starts an event control, Verilator 5.052 evaluates only the edge it waits for but updates the
+  // last value that every edge of rst_ni shares. A fall written in the same time step is then lost
+  // to the negedge rst_ni of the core reset synchronizer, whose output keeps its random initial
+  // value up to the first clock edge.
+  @(posedge clk);
   @(posedge rst_ni);
   presetn = 1'b1;
   @(posedge pclk);
