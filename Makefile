@@ -94,9 +94,11 @@ test:
 clean:
 	rm -rf $(BUILD_DIR)
 
-# Pile-up weights of the reference model against a double-precision evaluation, bound 1/256
+# Pile-up weights and missing transverse energy of the reference model against double-precision
+# evaluations within their bounds
 weights:
 	$(PYTHON) dv/py/check_pu_weight.py --build $(BUILD_DIR)/weights
+	$(PYTHON) dv/py/check_met.py --build $(BUILD_DIR)/weights
 
 # Event processing of the reference model against a second implementation of the rules in
 # Python, on generated events of both builds

@@ -36,6 +36,9 @@ extern "C" {
 #define BPF_MODEL_FRAME_WORDS 66
 #define BPF_MODEL_EVENT_WORDS (2 * BPF_MODEL_FRAME_WORDS)
 #define BPF_MODEL_LATENCY 400
+#define BPF_MODEL_OUTPUT_LINKS 3
+#define BPF_MODEL_OBJECT_WORDS 26
+#define BPF_MODEL_MAX_JETS 16
 
 // Life cycle
 // Power-on: both domains reset. large is 0 for the small build and 1 for the large build.
@@ -56,7 +59,8 @@ void bpf_model_clock(int bc0, int ocr, unsigned int valid, unsigned int ctrl, un
 // Clock index of the next bpf_model_clock() call
 unsigned long long bpf_model_clock_count(void);
 
-// Expected output on the clock just modelled: valid, ctrl and data of output link 0 or 1
+// Expected output on the clock just modelled: valid, ctrl and data of output link 0, 1 or 2
+// (the objects link)
 void bpf_model_output(int link, int *valid, int *ctrl, unsigned long long *data);
 
 // Registers
@@ -68,7 +72,8 @@ int bpf_model_apb_write(unsigned int addr, unsigned int data);
 int bpf_model_apb_write_seen_in_reset(unsigned int addr, unsigned int data);
 // Expected read data of any register at the current clock, *pslverr as for writes. Counters
 // change while traffic runs, so for a core register compare against the values at the request
-// and at the completion clock and accept anything in between.
+// and at the completion clock and accept anything in between. EVENTS and
+// JET_OVERFLOW count an event on its trailer clock.
 unsigned int bpf_model_apb_read(unsigned int addr, int *pslverr);
 
 // Commit timing. The specification lets the copy finish at any time after the COMMIT write (and
@@ -106,6 +111,9 @@ int bpf_model_pop_event(unsigned long long *word0_clock, unsigned long long *wor
                         unsigned int *tag);
 
 // Side information of the last popped event
+// The 66 words of output link 2 (objects link). Also valid after bpf_model_event_direct() and
+// bpf_model_event_lost().
+void bpf_model_event_objects(unsigned long long *words);
 // Slot start N(k) and deadline W(k) as clock indices
 void bpf_model_event_times(unsigned long long *start, unsigned long long *deadline);
 // Per link verdict (0 missing, 1 crc, 2 id, 3 good), state before the verdict (0 DOWN,
@@ -153,6 +161,20 @@ void bpf_model_pu_terms(int count, const unsigned int *pt, const unsigned int *d
 // the eta bin's median and inverse RMS. *alpha gets A (0 when S is 0). Returns 0 to 256.
 int bpf_model_pu_weight(int count, const unsigned int *pt, const unsigned int *dr2, int median,
                         unsigned int invrms, long long *alpha);
+// Event objects from 128 output rank words in rank order: word 0, word 1, 16 jet words and 8
+// tau words (zero) of the objects link. Thresholds are the 16-bit register values.
+void bpf_model_objects_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
+                                  unsigned int jet_pt_min, unsigned long long *words);
+// Jets of 128 rank words in creation order (16 entries each, zero past the count): pT, seed eta
+// and phi and constituent count. member[128] gets the jet a rank joined, -1 when unclustered and
+// -2 for a null rank. Returns the number of jets created.
+int bpf_model_jets_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
+                              unsigned int *jet_pt, int *jet_eta, int *jet_phi,
+                              unsigned int *jet_count, int *overflow, int *member);
+// Missing transverse energy of count candidates (pT taken as 16 bits, any phi). *scalar_sum is
+// SS before the 20-bit limit of the objects word, saturated at 0xFFFFFFFF.
+void bpf_model_met(int count, const unsigned int *pt, const int *phi, unsigned int *met,
+                   int *met_phi, unsigned int *scalar_sum);
 // Runs the built-in self-test, prints PASS or FAIL lines per case, returns the failure count
 int bpf_model_selftest(void);
 

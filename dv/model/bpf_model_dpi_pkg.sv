@@ -93,6 +93,9 @@ package bpf_model_dpi_pkg;
     output int region,
     output int slot
   );
+  import "DPI-C" function void bpf_model_event_objects(
+    output longint unsigned words[66]
+  );
   import "DPI-C" function void bpf_model_event_direct(
     input longint unsigned payload[992],
     input longint unsigned error,
@@ -108,6 +111,31 @@ package bpf_model_dpi_pkg;
   import "DPI-C" function int unsigned bpf_model_table(
     input int table_index,
     input int index
+  );
+  import "DPI-C" function void bpf_model_objects_from_ranks(
+    input longint unsigned ranks[128],
+    input int unsigned jet_seed_pt,
+    input int unsigned jet_pt_min,
+    output longint unsigned words[26]
+  );
+  import "DPI-C" function int bpf_model_jets_from_ranks(
+    input longint unsigned ranks[128],
+    input int unsigned jet_seed_pt,
+    output int unsigned jet_pt[16],
+    output int jet_eta[16],
+    output int jet_phi[16],
+    output int unsigned jet_count[16],
+    output int overflow,
+    output int member[128]
+  );
+  // count is at most 128 here
+  import "DPI-C" function void bpf_model_met(
+    input int count,
+    input int unsigned pt[128],
+    input int phi[128],
+    output int unsigned met,
+    output int met_phi,
+    output int unsigned scalar_sum
   );
   import "DPI-C" function int bpf_model_selftest();
 

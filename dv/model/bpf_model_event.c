@@ -484,6 +484,7 @@ void bpf_event_merge(bpf_event_result_t *result, const uint32_t *lost) {
     result->out_rank[rank] = rank < total ? entries[rank].rank : -1;
     result->words[(rank & 1) * BPF_MODEL_FRAME_WORDS + 1 + rank / 2] = word;
   }
+  bpf_objects_build(result);
 }
 
 void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, const bpf_tag_t *tag,
@@ -495,6 +496,8 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
   memset(result->region_stored, 0, sizeof result->region_stored);
   memset(result->cluster_copy, 0, sizeof result->cluster_copy);
   result->tag = *tag;
+  result->jet_seed_pt = config->jet_seed_pt & 0xFFFF;
+  result->jet_pt_min = config->jet_pt_min & 0xFFFF;
 
   collect_objects(payload, result);
   regionize(result, stores);

@@ -35,6 +35,8 @@ typedef struct {
 typedef struct {
   uint64_t word0_clock;
   uint64_t words[BPF_MODEL_EVENT_WORDS];
+  uint64_t object_words[BPF_MODEL_FRAME_WORDS];
+  int jet_overflow;
 } output_t;
 
 typedef struct event_node {
@@ -92,6 +94,7 @@ static struct {
   uint32_t resyncs;
   uint32_t bc0_errors;
   uint32_t events;
+  uint32_t jet_overflows;
 
   lane_t lanes[BPF_MODEL_MAX_LINKS];
   slot_t slots[SLOT_RING];
@@ -100,9 +103,9 @@ static struct {
 
   output_t outputs[OUTPUT_RING];
   int output_count;
-  int output_valid[2];
-  int output_ctrl[2];
-  uint64_t output_data[2];
+  int output_valid[BPF_MODEL_OUTPUT_LINKS];
+  int output_ctrl[BPF_MODEL_OUTPUT_LINKS];
+  uint64_t output_data[BPF_MODEL_OUTPUT_LINKS];
 
   event_node_t *head;
   event_node_t *tail;
@@ -191,6 +194,7 @@ void bpf_model_core_reset(void) {
   memset(model.link_count, 0, sizeof model.link_count);
   memset(model.region_count, 0, sizeof model.region_count);
   model.skipped = model.resyncs = model.bc0_errors = model.events = 0;
+  model.jet_overflows = 0;
   memset(model.lanes, 0, sizeof model.lanes);
   memset(model.slots, 0, sizeof model.slots);
   model.next_slot = 0;
@@ -476,12 +480,14 @@ static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
     output_t *output = &model.outputs[model.output_count++];
     output->word0_clock = node->word0_clock;
     memcpy(output->words, node->result.words, sizeof output->words);
+    memcpy(output->object_words, node->result.object_words, sizeof output->object_words);
+    output->jet_overflow = node->result.jet_overflow;
   }
   add_event(node);
 }
 
 static void output_step(void) {
-  for (int link = 0; link < 2; link++) {
+  for (int link = 0; link < BPF_MODEL_OUTPUT_LINKS; link++) {
     model.output_valid[link] = 0;
     model.output_ctrl[link] = 0;
     model.output_data[link] = 0;
@@ -491,12 +497,17 @@ static void output_step(void) {
   }
   if (!model.output_count || model.clock < model.outputs[0].word0_clock) return;
   int word = (int)(model.clock - model.outputs[0].word0_clock);
-  for (int link = 0; link < 2; link++) {
+  for (int link = 0; link < BPF_MODEL_OUTPUT_LINKS; link++) {
     model.output_valid[link] = 1;
     model.output_ctrl[link] = word == 0 || word == 65;
-    model.output_data[link] = model.outputs[0].words[link * BPF_MODEL_FRAME_WORDS + word];
   }
-  if (word == 65) count(&model.events, 1);
+  model.output_data[0] = model.outputs[0].words[word];
+  model.output_data[1] = model.outputs[0].words[BPF_MODEL_FRAME_WORDS + word];
+  model.output_data[2] = model.outputs[0].object_words[word];
+  if (word == 65) {
+    count(&model.events, 1);
+    if (model.outputs[0].jet_overflow) count(&model.jet_overflows, 1);
+  }
 }
 
 void bpf_model_clock(int bc0, int ocr, unsigned int valid, unsigned int ctrl, unsigned int up,
@@ -565,7 +576,7 @@ void bpf_model_clock(int bc0, int ocr, unsigned int valid, unsigned int ctrl, un
 unsigned long long bpf_model_clock_count(void) { return model.clock; }
 
 void bpf_model_output(int link, int *valid, int *ctrl, unsigned long long *data) {
-  link &= 1;
+  if (link < 0 || link >= BPF_MODEL_OUTPUT_LINKS) link = 0;
   *valid = model.output_valid[link];
   *ctrl = model.output_ctrl[link];
   *data = model.output_data[link];
@@ -583,6 +594,8 @@ static uint32_t *shadow_register(unsigned addr, uint32_t *mask) {
     case 0x024: *mask = 0xFFFFFF; return &s->link_limit;
     case 0x028: *mask = 0x3FF; return &s->pu_zcut;
     case 0x02C: *mask = 0xFFFF; return &s->neutral_pt_min;
+    case 0x080: *mask = 0xFFFF; return &s->jet_seed_pt;
+    case 0x084: *mask = 0xFFFF; return &s->jet_pt_min;
     default: break;
   }
   if (addr >= 0x040 && addr < 0x060) {
@@ -630,6 +643,7 @@ int bpf_model_apb_write(unsigned int addr, unsigned int data) {
         memset(model.link_count, 0, sizeof model.link_count);
         memset(model.region_count, 0, sizeof model.region_count);
         model.skipped = model.resyncs = model.bc0_errors = model.events = 0;
+        model.jet_overflows = 0;
         bpf_mem_clear();
       }
       return 0;
@@ -679,6 +693,7 @@ static int core_register(unsigned addr, uint32_t *value) {
     case 0x744: *value = model.resyncs; return 1;
     case 0x748: *value = model.bc0_errors; return 1;
     case 0x74C: *value = model.events; return 1;
+    case 0x750: *value = model.jet_overflows; return 1;
     default: return 0;
   }
 }
@@ -804,6 +819,11 @@ void bpf_model_event_vertex(int *valid, int *z, int *frac, long long *sum_w, lon
   *frac = result->vertex_frac;
   *sum_w = result->sum_w;
   *sum_z = result->sum_z;
+}
+
+void bpf_model_event_objects(unsigned long long *words) {
+  const bpf_event_result_t *result = &last_event()->result;
+  for (int i = 0; i < BPF_MODEL_FRAME_WORDS; i++) words[i] = result->object_words[i];
 }
 
 int bpf_model_event_object_count(void) { return last_event()->result.object_count; }
@@ -1129,6 +1149,9 @@ void bpf_mem_send(bpf_event_result_t *result) {
       seal_trailer(&result->words[link * BPF_MODEL_FRAME_WORDS], late[link]);
     }
   }
+
+  // The objects were taken from the ranks before the output buffers
+  bpf_objects_seal(result, late[0], late[1]);
 }
 
 void bpf_model_event_lost(const unsigned int *lost, unsigned long long *words) {

@@ -42,6 +42,8 @@ typedef struct {
   uint32_t pu_median[8];
   uint32_t pu_invrms[8];
   uint32_t res_thr[64];
+  uint32_t jet_seed_pt;
+  uint32_t jet_pt_min;
 } bpf_config_t;
 
 typedef struct {
@@ -97,6 +99,10 @@ typedef struct {
   uint64_t ranked_word[BPF_MODEL_MAX_REGIONS][32];
   int out_region[128];
   int out_rank[128];
+  unsigned jet_seed_pt;
+  unsigned jet_pt_min;
+  int jet_overflow;
+  uint64_t object_words[BPF_MODEL_FRAME_WORDS];
 } bpf_event_result_t;
 
 extern bpf_build_t bpf_build;
@@ -132,6 +138,12 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
 // Global sort of the ranked words into the output ranks, with the ranks of region r set in
 // lost[r] lost to a double-bit error (lost may be NULL)
 void bpf_event_merge(bpf_event_result_t *result, const uint32_t *lost);
+
+// Objects link words from the output ranks in result->words and the jet thresholds in result,
+// with clear late error bits in the trailer
+void bpf_objects_build(bpf_event_result_t *result);
+// Trailer of the objects link again, with the late error bits of links 0 and 1
+void bpf_objects_seal(bpf_event_result_t *result, int late0, int late1);
 
 // Memory errors, applied by the front end around the event level
 enum { BPF_MEM_EVENT, BPF_MEM_CANDIDATE, BPF_MEM_OUTPUT, BPF_MEM_BUFFERS };

@@ -496,12 +496,20 @@ static void test_output_and_skip(void) {
   check_value("output word 0 on clock 481", bpf_model_clock_count() - 1, 481);
   check("output word 0 valid", valid == 1 && ctrl == 1);
   check_value("output error word", data, 0x3Full << 32 | 1ull << 58);
+  bpf_model_output(2, &valid, &ctrl, &data);
+  check("objects word 0 with the others", valid == 1 && ctrl == 1 && data == 0);
   idle_clocks(64, -1);
   bpf_model_output(1, &valid, &ctrl, &data);
   check("output word 64", valid == 1 && ctrl == 0 && data == 0);
   idle_clocks(1, -1);
   bpf_model_output(1, &valid, &ctrl, &data);
   check("output trailer", valid == 1 && ctrl == 1 && (data & 0xFFFFFFFFull) == 0);
+  bpf_model_output(2, &valid, &ctrl, &data);
+  check("objects trailer with the others", valid == 1 && ctrl == 1 && (data & 0xFFFFFFFFull) == 0);
+  static unsigned long long link2[66];
+  bpf_model_pop_event(&data, words, tag);
+  bpf_model_event_objects(link2);
+  check_value("objects trailer of an empty event", link2[65] >> 32, bitwise_crc(link2, 65));
 
   // Resync at a bc0 on c = 40: the new slot 0 would start 40 clocks after the slot at c = 0,
   // so it is skipped and slot 1 carries the skipped bit
@@ -584,6 +592,12 @@ static void test_registers(void) {
   check_value("ID", bpf_model_apb_read(0x000, &pslverr), 0x42504601);
   check_value("BUILD", bpf_model_apb_read(0x004, &pslverr), 0x0910);
   check_value("LINK_LIMIT reset", bpf_model_apb_read(0x024, &pslverr), 0x14141E);
+  check_value("JET_SEED_PT reset", bpf_model_apb_read(0x080, &pslverr), 8);
+  check_value("JET_PT_MIN reset", bpf_model_apb_read(0x084, &pslverr), 60);
+  check_value("JET_OVERFLOW reset", bpf_model_apb_read(0x750, &pslverr), 0);
+  check("JET_OVERFLOW read-only", bpf_model_apb_write(0x750, 1) == 1);
+  check("JET_PT_MIN write", bpf_model_apb_write(0x084, 0x12345) == 0);
+  check_value("JET_PT_MIN masked", bpf_model_apb_read(0x084, &pslverr), 0x2345);
   check("write read-only", bpf_model_apb_write(0x000, 1) == 1);
   check("write unmapped", bpf_model_apb_write(0x030, 1) == 1);
   bpf_model_apb_read(0x030, &pslverr);
@@ -593,6 +607,7 @@ static void test_registers(void) {
   check("commit", bpf_model_apb_write(0x008, 1) == 0);
   check_value("commit pending", bpf_model_apb_read(0x00C, &pslverr), 1);
   check("shadow locked", bpf_model_apb_write(0x018, 1) == 1);
+  check("JET_SEED_PT locked", bpf_model_apb_write(0x080, 1) == 1);
   check("second commit refused", bpf_model_apb_write(0x008, 1) == 1);
   check("mask locked", bpf_model_apb_write(0x010, 3) == 1);
   bpf_model_commit_complete();
@@ -859,6 +874,371 @@ static void test_event_buffer_halves(void) {
   check_value("halves header before the scrubber", (unsigned long long)ambiguities, 1);
 }
 
+// Event objects
+static int wrap_angle(int phi) {
+  if (phi >= 720) return phi - 1440;
+  if (phi < -720) return phi + 1440;
+  return phi;
+}
+
+// Length and angle of the vector sum of -p (cos, sin) in double precision
+static void met_reference(int count, const unsigned *pt, const int *phi, double *length,
+                          double *angle) {
+  const double pi = 3.14159265358979323846;
+  double x = 0.0;
+  double y = 0.0;
+  for (int i = 0; i < count; i++) {
+    x -= pt[i] * cos(phi[i] * pi / 720.0);
+    y -= pt[i] * sin(phi[i] * pi / 720.0);
+  }
+  *length = sqrt(x * x + y * y);
+  *angle = atan2(y, x) * 720.0 / pi;
+}
+
+static unsigned met_pt[128];
+static int met_phi_in[128];
+
+static void check_met_bound(const char *name, int count) {
+  unsigned met, sum;
+  int phi;
+  double length, angle;
+  bpf_model_met(count, met_pt, met_phi_in, &met, &phi, &sum);
+  met_reference(count, met_pt, met_phi_in, &length, &angle);
+  double expected = length > 65535.0 ? 65535.0 : length;
+  char text[96];
+  snprintf(text, sizeof text, "%s magnitude bound", name);
+  check(text, fabs(met - expected) <= 2.0 + sum / 65536.0);
+  if (length >= 32.0 && length >= sum / 64.0) {
+    double miss = fabs(phi - angle);
+    if (miss > 720.0) miss = 1440.0 - miss;
+    snprintf(text, sizeof text, "%s direction bound", name);
+    check(text, miss <= 1.0);
+  }
+}
+
+static void test_met(void) {
+  static const int edges[] = {-720, -721, -360, -1, 0, 1, 359, 360, 361, 719, 180, -540};
+  static const unsigned pts[] = {1, 100, 65535};
+  unsigned met, sum;
+  int phi;
+  char name[64];
+
+  // One candidate: its own length, exactly opposite
+  for (unsigned e = 0; e < sizeof edges / sizeof edges[0]; e++) {
+    for (unsigned k = 0; k < sizeof pts / sizeof pts[0]; k++) {
+      met_pt[0] = pts[k];
+      met_phi_in[0] = edges[e];
+      bpf_model_met(1, met_pt, met_phi_in, &met, &phi, &sum);
+      snprintf(name, sizeof name, "met pT %u phi %d", pts[k], edges[e]);
+      check_value(name, met, pts[k]);
+      // Below 32 units the direction has no bound
+      snprintf(name, sizeof name, "met direction pT %u phi %d", pts[k], edges[e]);
+      if (pts[k] >= 32) {
+        check_value(name, (unsigned long long)(long long)phi,
+                    (unsigned long long)(long long)wrap_angle(edges[e] + 720));
+      }
+      check_value("met scalar sum of one", sum, pts[k]);
+      check_met_bound(name, 1);
+    }
+  }
+
+  // Back to back: equal pT cancels exactly, unequal leaves the difference
+  met_pt[0] = 100;
+  met_phi_in[0] = 100;
+  met_pt[1] = 100;
+  met_phi_in[1] = -620;
+  bpf_model_met(2, met_pt, met_phi_in, &met, &phi, &sum);
+  check("met back to back cancels", met == 0 && phi == 0 && sum == 200);
+  met_phi_in[0] = 0;
+  met_phi_in[1] = -720;
+  met_pt[1] = 40;
+  bpf_model_met(2, met_pt, met_phi_in, &met, &phi, &sum);
+  check("met back to back difference", met == 60 && phi == -720 && sum == 140);
+
+  bpf_model_met(0, met_pt, met_phi_in, &met, &phi, &sum);
+  check("met empty event", met == 0 && phi == 0 && sum == 0);
+
+  // 128 candidates at full pT saturate the magnitude, and the word clamps SS to 20 bits
+  static unsigned long long ranks[128];
+  static unsigned long long objects[26];
+  for (int i = 0; i < 128; i++) {
+    met_pt[i] = 65535;
+    met_phi_in[i] = 0;
+    ranks[i] = candidate(65535, 0, 0, 1, 0, 256, 1);
+  }
+  bpf_model_met(128, met_pt, met_phi_in, &met, &phi, &sum);
+  check("met saturated", met == 65535 && phi == -720 && sum == 128u * 65535u);
+  check_met_bound("met saturated", 128);
+  bpf_model_objects_from_ranks(ranks, 8, 60, objects);
+  check_value("objects word 0 saturated", objects[0],
+              65535ull << 48 | (unsigned long long)(-720 & 0x7FF) << 37 | 1048575ull);
+
+  // Full pT spread evenly, so the sum nearly cancels and the table rounding shows
+  for (int i = 0; i < 128; i++) met_phi_in[i] = wrap_angle((i * 45) % 1440 - 720);
+  check_met_bound("met full pT spread", 128);
+  for (int i = 0; i < 126; i++) met_phi_in[i] = i % 3 == 0 ? 715 : i % 3 == 1 ? -245 : 235;
+  met_pt[126] = 33;
+  met_phi_in[126] = 0;
+  check_met_bound("met review cancelling case", 127);
+
+  for (int trial = 0; trial < 2000; trial++) {
+    int count = (int)(random64() % 129);
+    for (int i = 0; i < count; i++) {
+      unsigned long long roll = random64();
+      met_pt[i] = roll & 1 ? (unsigned)(roll >> 8) & 0xFFFF : (unsigned)(roll >> 8) & 0xFF;
+      met_phi_in[i] = (int)((roll >> 32) % 1440) - 720;
+    }
+    check_met_bound("met random", count);
+  }
+}
+
+static unsigned long long rank_words[128];
+static unsigned jet_pt[16], jet_count[16];
+static int jet_eta[16], jet_phi[16], jet_member[128];
+
+static int run_jets(int count, unsigned seed_pt, int *overflow) {
+  for (int i = count; i < 128; i++) rank_words[i] = 0;
+  return bpf_model_jets_from_ranks(rank_words, seed_pt, jet_pt, jet_eta, jet_phi, jet_count,
+                                   overflow, jet_member);
+}
+
+static void test_jets(void) {
+  int overflow;
+
+  // Cone edges around a seed at (0, 700): steps of 91 and 92, dr2 above 8403 and the phi seam
+  rank_words[0] = candidate(200, 0, 700, 1, 0, 256, 1);
+  rank_words[1] = candidate(7, 92, 705, 4, 0, 256, 0);
+  rank_words[2] = candidate(7, 91, 700, 4, 0, 256, 0);
+  rank_words[3] = candidate(7, 300, 702, 4, 0, 256, 0);
+  rank_words[4] = candidate(7, 65, 765 - 1440, 4, 0, 256, 0);
+  rank_words[5] = candidate(7, 0, -648, 5, 0, 256, 0);
+  rank_words[6] = candidate(7, 0, -649, 5, 0, 256, 0);
+  rank_words[7] = 0;
+  rank_words[8] = candidate(6, -91, 609, 5, 0, 256, 0);
+  int jets = run_jets(9, 8, &overflow);
+  check_value("jets cone edges count", (unsigned long long)jets, 1);
+  check("jets deta 92 outside", jet_member[1] == -1);
+  check("jets deta 91 inside", jet_member[2] == 0);
+  check("jets deta 300 outside", jet_member[3] == -1);
+  check("jets dr2 8450 outside", jet_member[4] == -1);
+  check("jets dphi 92 across the seam outside", jet_member[5] == -1);
+  check("jets dphi 91 across the seam inside", jet_member[6] == 0);
+  check("jets null rank", jet_member[7] == -2);
+  check("jets dphi -91 deta -91 outside", jet_member[8] == -1);
+  check("jets cone edges sum", jet_pt[0] == 214 && jet_count[0] == 3 && overflow == 0);
+  check("jets seed axis", jet_eta[0] == 0 && jet_phi[0] == 700);
+
+  // A candidate in two cones joins the older jet
+  rank_words[0] = candidate(200, 0, 0, 1, 0, 256, 1);
+  rank_words[1] = candidate(150, 0, 150, 1, 0, 256, 1);
+  rank_words[2] = candidate(20, 0, 80, 1, 0, 256, 1);
+  rank_words[3] = candidate(20, 0, 70, 1, 0, 256, 1);
+  jets = run_jets(4, 8, &overflow);
+  check("jets two cones", jets == 2 && jet_member[2] == 0 && jet_member[3] == 0);
+  check("jets two cones sums", jet_pt[0] == 240 && jet_pt[1] == 150 && jet_count[1] == 1);
+
+  // Sixteen jets, then a seed outside every cone sets the overflow flag
+  for (int i = 0; i < 17; i++) rank_words[i] = candidate(100, -900 + 110 * i, 0, 1, 0, 256, 1);
+  jets = run_jets(17, 8, &overflow);
+  check("jets seventeenth seed", jets == 16 && overflow == 1 && jet_member[16] == -1);
+  check("jets sixteenth seed", jet_member[15] == 15 && jet_eta[15] == -900 + 110 * 15);
+  rank_words[16] = candidate(7, 0, 500, 4, 0, 256, 0);
+  jets = run_jets(17, 8, &overflow);
+  check("jets seventeenth below the seed pT", jets == 16 && overflow == 0 && jet_member[16] == -1);
+  rank_words[16] = candidate(100, -900, 50, 1, 0, 256, 1);
+  jets = run_jets(17, 8, &overflow);
+  check("jets seventeenth in a cone", overflow == 0 && jet_member[16] == 0 && jet_pt[0] == 200);
+
+  // The constituent sum saturates
+  for (int i = 0; i < 3; i++) rank_words[i] = candidate(30000, 0, 0, 1, 0, 256, 1);
+  jets = run_jets(3, 8, &overflow);
+  check("jets pT saturated", jets == 1 && jet_pt[0] == 65535 && jet_count[0] == 3);
+
+  // JET_PT_MIN drops jets, the rest are sent by pT then creation order
+  static unsigned long long objects[26];
+  static const int pt[6] = {100, 59, 58, 40, 30, 2};
+  for (int i = 0; i < 6; i++) rank_words[i] = candidate(pt[i], -900 + 150 * i, 0, 1, 0, 256, 1);
+  rank_words[6] = candidate(2, -450, 10, 4, 0, 256, 0);
+  rank_words[7] = candidate(1, -450, 20, 4, 0, 256, 0);
+  for (int i = 8; i < 128; i++) rank_words[i] = 0;
+  bpf_model_objects_from_ranks(rank_words, 8, 60, objects);
+  // Jets 100, 59, 58, 43 (40 + 2 + 1) and 30, and at a seed pT of 2 also the 2 at eta -150
+  check_value("objects word 1 at JET_PT_MIN 60", objects[1], 100ull << 44 | 1ull << 39);
+  check_value("objects first jet", objects[2],
+              1ull << 63 | 100ull << 47 | (unsigned long long)(-900 & 0x7FF) << 36 | 1ull << 17);
+  check_value("objects unused jet", objects[3], 0);
+  bpf_model_objects_from_ranks(rank_words, 2, 33, objects);
+  check_value("objects word 1 at JET_PT_MIN 33", objects[1], 260ull << 44 | 4ull << 39);
+  check_value("objects second jet", objects[3],
+              1ull << 63 | 59ull << 47 | (unsigned long long)(-750 & 0x7FF) << 36 | 1ull << 17);
+  check_value("objects third jet", objects[4],
+              1ull << 63 | 58ull << 47 | (unsigned long long)(-600 & 0x7FF) << 36 | 1ull << 17);
+  check_value("objects fourth jet", objects[5],
+              1ull << 63 | 43ull << 47 | (unsigned long long)(-450 & 0x7FF) << 36 | 3ull << 17);
+  rank_words[1] = candidate(58, -750, 0, 1, 0, 256, 1);
+  bpf_model_objects_from_ranks(rank_words, 2, 33, objects);
+  check("objects pT tie by creation order",
+        ((objects[3] >> 36) & 0x7FF) == (unsigned)(-750 & 0x7FF) &&
+        ((objects[4] >> 36) & 0x7FF) == (unsigned)(-600 & 0x7FF));
+  bpf_model_objects_from_ranks(rank_words, 2, 0, objects);
+  check_value("objects all jets sent", (objects[1] >> 39) & 31, 6);
+  check_value("objects HT of all jets", objects[1] >> 44, 100 + 58 + 58 + 43 + 30 + 2);
+  for (int w = 18; w < 26; w++) check_value("objects tau word", objects[w], 0);
+}
+
+// Objects link of a direct event: trailer fields and a lost candidate
+static void test_objects_link(void) {
+  static unsigned long long link2[66];
+  bpf_model_init(0);
+  clear_payload();
+  payload[0 * 16 + 0] = track_word(80, 10, 20, 0, 1, 7);
+  payload[1 * 16 + 0] = track_word(40, 12, 25, 0, 0, 7);
+  tag[0] = 593;
+  tag[1] = 3563;
+  tag[2] = 0xABCDEF;
+  tag[3] = 1;
+  bpf_model_event_direct(payload, 0, tag, words);
+  bpf_model_event_objects(link2);
+  check_value("objects trailer CRC", link2[65] >> 32, bitwise_crc(link2, 65));
+  check_value("objects trailer tag", link2[65] & 0xFFFFFFFFull,
+              1ull << 31 | 593ull << 19 | 3563ull << 7 | (0xABCDEF & 0x7F));
+  int nulls = 1;
+  for (int w = 26; w < 65; w++) nulls &= link2[w] == 0;
+  check("objects null words", nulls);
+  check_value("objects scalar sum", link2[0] & 0xFFFFF, 120);
+  check_value("objects one jet sent", link2[1], 120ull << 44 | 1ull << 39);
+  check_value("objects jet word", link2[2],
+              1ull << 63 | 120ull << 47 | 10ull << 36 | 20ull << 25 | 2ull << 17);
+
+  // A lost rank adds nothing. Both tracks are in region 1.
+  unsigned lost[3] = {0, 1, 0};
+  bpf_model_event_lost(lost, words);
+  bpf_model_event_objects(link2);
+  check_value("objects with rank 0 lost", link2[0] & 0xFFFFF, 40);
+}
+
+// Jet registers over an orbit boundary, small build, bc0 at clock 10 and every link sending good
+// frames. Event A holds 18 photons of pT 100 in separate cones, event B photons of pT 200 and 40.
+// Orbit 0 runs on the reset bank (8, 60). The commit puts (150, 300) in bank 1, which orbit 1
+// uses, and the shadow returns to (8, 60) before the flip. Event B of orbit 0 slot 9 loses output
+// rank 1 to a double-bit error in the output buffer of link 1.
+static int jet_content(unsigned orbit, unsigned slot) {
+  if (orbit == 0) return slot == 6 || slot == 8 ? 1 : slot == 9 ? 2 : 0;
+  return slot == 6 ? 1 : slot == 7 ? 2 : 0;
+}
+
+static void jet_clock(void) {
+  static unsigned long long rows[62];
+  unsigned long long t = bpf_model_clock_count();
+  if (t < 10) {
+    bpf_model_clock(0, 0, 0, 0, 0x3F, link_data);
+    return;
+  }
+  unsigned orbit = (unsigned)((t - 10) / 39204);
+  unsigned phase = (unsigned)((t - 10) % 39204);
+  unsigned slot = phase / 66;
+  unsigned offset = phase % 66;
+  if (offset == 0) {
+    for (int link = 0; link < 6; link++) {
+      memset(rows, 0, sizeof rows);
+      int content = link == 4 ? jet_content(orbit, slot) : 0;
+      if (content == 1) {
+        for (int i = 0; i < 18; i++) {
+          rows[i] = calo_word(100, -750 + 300 * (i % 6), -480 + 480 * (i / 6));
+        }
+      } else if (content == 2) {
+        rows[0] = calo_word(200, 0, 0);
+        rows[1] = calo_word(40, 0, 480);
+      }
+      build_frame(link, 6 * slot, orbit, rows);
+    }
+  }
+  unsigned valid = offset < 64 ? 0x3F : 0;
+  unsigned ctrl = offset == 0 || offset == 63 ? 0x3F : 0;
+  for (int link = 0; link < 6; link++) link_data[link] = offset < 64 ? frames[link][offset] : 0;
+  bpf_model_clock(phase == 0, 0, valid, ctrl, 0x3F, link_data);
+}
+
+static int jet_events;
+
+static void jet_run_to(unsigned long long clock) {
+  static unsigned long long link2[66];
+  unsigned long long word0;
+  while (bpf_model_clock_count() <= clock) {
+    jet_clock();
+    while (bpf_model_event_ready()) {
+      bpf_model_pop_event(&word0, words, tag);
+      bpf_model_event_objects(link2);
+      int content = jet_content(tag[2], tag[0]);
+      if (tag[2] > 1 || tag[0] < 6 || !content) continue;
+      jet_events++;
+      check_value("jet bank epoch", tag[3], tag[2]);
+      check_value("jet bank objects trailer epoch", (link2[65] >> 31) & 1, tag[2]);
+      unsigned long long expected;
+      if (tag[2] == 1) {
+        expected = 0;
+      } else if (content == 1) {
+        expected = 1600ull << 44 | 16ull << 39 | 1ull << 34;
+      } else {
+        expected = 200ull << 44 | 1ull << 39;
+      }
+      check_value(tag[2] ? "jet bank 1 word 1" : "jet bank 0 word 1", link2[1], expected);
+
+      // Orbit 0 slot 9 loses output rank 1 in the output buffer of link 1
+      int lost = tag[2] == 0 && tag[0] == 9;
+      check_value("objects late error bits", (link2[65] >> 29) & 3, lost);
+      check_value("link 1 late error bit", (words[131] >> 30) & 1, lost);
+      if (lost) {
+        check_value("rank lost in the output buffer", words[67], 0);
+        check_value("objects keep the lost rank", link2[0] & 0xFFFFF, 240);
+        check_value("objects trailer CRC with a late error", link2[65] >> 32,
+                    bitwise_crc(link2, 65));
+      }
+    }
+  }
+}
+
+static void test_jet_registers(void) {
+  bpf_model_init(0);
+  jet_events = 0;
+  memset(link_data, 0, sizeof link_data);
+  int pslverr;
+  check("JET_SEED_PT write", bpf_model_apb_write(0x080, 0xABCDE) == 0);
+  check_value("JET_SEED_PT read back", bpf_model_apb_read(0x080, &pslverr), 0xBCDE);
+  bpf_model_apb_write(0x080, 8);
+  unsigned long long deadline = 10 + 66 * 9 + 72;
+  bpf_model_mem_flip(2, 1, 1 << 6 | 0, 5, deadline + 370);
+  bpf_model_mem_flip(2, 1, 1 << 6 | 0, 60, deadline + 370);
+
+  // Slot 6 starts on clock 406, its trailer leaves on clock 942
+  jet_run_to(941);
+  check_value("JET_OVERFLOW before the trailer", bpf_model_apb_read(0x750, &pslverr), 0);
+  jet_run_to(942);
+  check_value("JET_OVERFLOW on the trailer clock", bpf_model_apb_read(0x750, &pslverr), 1);
+  check_value("EVENTS on the trailer clock", bpf_model_apb_read(0x74C, &pslverr), 7);
+  bpf_model_apb_write(0x008, 4);
+  check_value("JET_OVERFLOW cleared", bpf_model_apb_read(0x750, &pslverr), 0);
+  jet_run_to(10 + 66 * 8 + 536);
+  check_value("JET_OVERFLOW after the clear", bpf_model_apb_read(0x750, &pslverr), 1);
+  check_value("EVENTS after the clear", bpf_model_apb_read(0x74C, &pslverr), 2);
+
+  jet_run_to(3000);
+  bpf_model_apb_write(0x080, 150);
+  bpf_model_apb_write(0x084, 300);
+  bpf_model_apb_write(0x008, 1);
+  check("jet registers locked", bpf_model_apb_write(0x084, 7) == 1);
+  jet_run_to(4000);
+  check("jet commit determined", bpf_model_commit_complete() == 0);
+  bpf_model_apb_write(0x080, 8);
+  bpf_model_apb_write(0x084, 60);
+  check_value("JET_SEED_PT shadow after the copy", bpf_model_apb_read(0x080, &pslverr), 8);
+  check_value("JET_PT_MIN shadow after the copy", bpf_model_apb_read(0x084, &pslverr), 60);
+  jet_run_to(10 + 39204 + 66 * 8 + 536);
+  check_value("JET_OVERFLOW with the new bank", bpf_model_apb_read(0x750, &pslverr), 1);
+  check_value("jet bank events", (unsigned long long)jet_events, 5);
+  check("jet registers no ambiguity", bpf_model_ambiguity_count() == 0);
+}
+
 int bpf_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -880,6 +1260,10 @@ int bpf_model_selftest(void) {
   test_late_bc0();
   test_commit_epoch();
   test_registers();
+  test_met();
+  test_jets();
+  test_objects_link();
+  test_jet_registers();
   printf("model_selftest: %d checks, %d failures\n", checks, failures);
   return failures;
 }

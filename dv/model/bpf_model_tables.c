@@ -135,6 +135,8 @@ void bpf_config_reset(bpf_config_t *config) {
     config->pu_invrms[i] = 0x2000;
   }
   for (int i = 0; i < 64; i++) config->res_thr[i] = 16;
+  config->jet_seed_pt = 8;
+  config->jet_pt_min = 60;
 }
 
 unsigned bpf_config_frame_offset(const bpf_config_t *config) {

@@ -38,6 +38,8 @@ REG_NEUTRAL_PT_MIN = 0x02C
 REG_PU_MEDIAN = 0x040
 REG_PU_INVRMS = 0x060
 REG_RES_THR = 0x100
+REG_JET_SEED_PT = 0x080
+REG_JET_PT_MIN = 0x084
 
 # Known model differences, as dicts of field (a prefix of the difference's field), reason and
 # applies (a test of the case). None is known.
@@ -52,6 +54,8 @@ COVER_POINTS = [
     "track removed by z cut", "weight between 0 and 1", "weight 0 with neighbours",
     "weight saturated", "neighbour at dr2 8402", "neutral below NEUTRAL_PT_MIN",
     "region sort pT tie", "global sort pT tie", "lost word placed", "lost word after a null",
+    "jet overflow", "jet below JET_PT_MIN", "rank in two cones", "jet pT tie", "jet pT saturated",
+    "MET saturated", "MET zero with candidates", "scalar sum saturated",
 ]
 COVER = Counter()
 
@@ -95,6 +99,8 @@ class Config:
         self.median = [0x40000] * 8
         self.invrms = [0x2000] * 8
         self.res_thr = [16] * 64
+        self.jet_seed_pt = 8
+        self.jet_pt_min = 60
 
     def registers(self):
         writes = [
@@ -107,12 +113,14 @@ class Config:
         writes += [(REG_PU_MEDIAN + 4 * i, m & 0xFFFFFF) for i, m in enumerate(self.median)]
         writes += [(REG_PU_INVRMS + 4 * i, v) for i, v in enumerate(self.invrms)]
         writes += [(REG_RES_THR + 4 * i, v) for i, v in enumerate(self.res_thr)]
+        writes += [(REG_JET_SEED_PT, self.jet_seed_pt), (REG_JET_PT_MIN, self.jet_pt_min)]
         return writes
 
     def describe(self):
         return (f"QUAL_MIN {self.qual_min} PT_MIN {self.pt_min} VTX_SAT {self.vtx_sat} "
                 f"LINK_LIMIT {self.limit_had}/{self.limit_em}/{self.limit_mu} "
-                f"PU_ZCUT {self.zcut} NEUTRAL_PT_MIN {self.neutral_pt_min}")
+                f"PU_ZCUT {self.zcut} NEUTRAL_PT_MIN {self.neutral_pt_min} "
+                f"JET_SEED_PT {self.jet_seed_pt} JET_PT_MIN {self.jet_pt_min}")
 
 
 def random_config(rng):
@@ -134,6 +142,8 @@ def random_config(rng):
     else:
         config.res_thr = sorted(int(rng.integers(0, 65536) >> int(rng.integers(0, 16)))
                                 for _ in range(64))
+    config.jet_seed_pt = int(rng.choice([0, 1, 8, 20, 100, 65535, int(rng.integers(0, 300))]))
+    config.jet_pt_min = int(rng.choice([0, 1, 60, 200, 65535, int(rng.integers(0, 2000))]))
     return config
 
 
@@ -534,6 +544,134 @@ def frame_words(vertex, error, output_ranks, tag):
     return words
 
 
+# Event objects
+
+QUARTER_WAVE = [int(math.floor(65536 * math.sin(i * math.pi / 720) + 0.5)) for i in range(361)]
+CORDIC_ANGLES = [11796480, 6963869, 3679517, 1867780, 937515, 469214, 234664, 117339, 58671,
+                 29335, 14668, 7334, 3667, 1833, 917, 458]
+MAX_JETS = 16
+
+
+def cosine_sine(phi):
+    quadrant, r = divmod(phi % 1440, 360)
+    near, far = QUARTER_WAVE[r], QUARTER_WAVE[360 - r]
+    return [(far, near), (-near, far), (-far, -near), (near, -far)][quadrant]
+
+
+def missing_et(candidates):
+    """(magnitude, direction, SS) by the fixed-point steps, candidates as (pT, eta, phi)."""
+    sum_x = sum_y = 0
+    for pt, _, phi in candidates:
+        cosine, sine = cosine_sine(phi)
+        sum_x += pt * cosine
+        sum_y += pt * sine
+    scalar = sum(pt for pt, _, _ in candidates)
+    x, y = (-sum_x) >> 8, (-sum_y) >> 8
+    if x == 0 and y == 0:
+        COVER["MET zero with candidates"] += int(bool(candidates))
+        return 0, 0, scalar
+    offset = 0
+    if x < 0:
+        x, y, offset = -x, -y, 720
+    z = 0
+    for i, angle in enumerate(CORDIC_ANGLES):
+        if y >= 0:
+            x, y, z = x + (y >> i), y - (x >> i), z + angle
+        else:
+            x, y, z = x - (y >> i), y + (x >> i), z - angle
+    magnitude = 65535 if x >= 1 << 25 else min((x * 39797 + (1 << 23)) >> 24, 65535)
+    COVER["MET saturated"] += int(magnitude == 65535)
+    return magnitude, wrap(((z + (1 << 15)) >> 16) + offset), scalar
+
+
+def in_cone(candidate, seed):
+    deta = candidate[1] - seed[1]
+    dphi = wrap(candidate[2] - seed[2])
+    return abs(deta) <= 91 and abs(dphi) <= 91 and deta * deta + dphi * dphi <= 8403
+
+
+def find_jets(candidates, seed_pt):
+    """Jets in creation order as dicts, and the overflow flag. None marks a null rank."""
+    jets = []
+    overflow = False
+    for candidate in candidates:
+        if candidate is None:
+            continue
+        cones = [jet for jet in jets if in_cone(candidate, jet["seed"])]
+        COVER["rank in two cones"] += int(len(cones) > 1)
+        if cones:
+            jet = cones[0]
+        elif candidate[0] >= seed_pt and len(jets) < MAX_JETS:
+            jet = {"seed": candidate, "pt": 0, "count": 0, "order": len(jets)}
+            jets.append(jet)
+        else:
+            overflow |= candidate[0] >= seed_pt
+            continue
+        COVER["jet pT saturated"] += int(jet["pt"] + candidate[0] > 65535)
+        jet["pt"] = min(jet["pt"] + candidate[0], 65535)
+        jet["count"] += 1
+    COVER["jet overflow"] += int(overflow)
+    return jets, overflow
+
+
+def iterative_jets(candidates, seed_pt):
+    """Jets of the iterative algorithm: the highest remaining candidate seeds a jet and claims
+    every remaining candidate in its cone, up to 16 jets."""
+    remaining = [(rank, c) for rank, c in enumerate(candidates) if c is not None]
+    jets = []
+    while remaining and len(jets) < MAX_JETS:
+        _, seed = max(remaining, key=lambda entry: (entry[1][0], -entry[0]))
+        if seed[0] < seed_pt:
+            break
+        claimed = [c for _, c in remaining if in_cone(c, seed)]
+        remaining = [(rank, c) for rank, c in remaining if not in_cone(c, seed)]
+        jets.append({"seed": seed, "pt": min(sum(c[0] for c in claimed), 65535),
+                     "count": len(claimed)})
+    overflow = len(jets) == MAX_JETS and any(c[0] >= seed_pt for _, c in remaining)
+    return jets, overflow
+
+
+JET_ALGORITHMS = Counter()
+
+
+def compare_jet_algorithms(candidates, seed_pt, jets, overflow):
+    iterative, iterative_overflow = iterative_jets(candidates, seed_pt)
+    one_pass = [{"seed": j["seed"], "pt": j["pt"], "count": j["count"]} for j in jets]
+    JET_ALGORITHMS["compared"] += 1
+    JET_ALGORITHMS["with jets"] += int(bool(jets))
+    if one_pass != iterative or overflow != iterative_overflow:
+        JET_ALGORITHMS["differ"] += 1
+
+
+def objects_frame(output_ranks, config, tag, late=(0, 0)):
+    """The 66 words of the objects link."""
+    candidates = []
+    for word in output_ranks:
+        if word >> 63:
+            candidates.append((word >> 47 & 0xFFFF, signed(word >> 36, 11), signed(word >> 25, 11)))
+        else:
+            candidates.append(None)
+    valid = [c for c in candidates if c is not None]
+    magnitude, direction, scalar = missing_et(valid)
+    COVER["scalar sum saturated"] += int(scalar > 1048575)
+    jets, overflow = find_jets(candidates, config.jet_seed_pt)
+    compare_jet_algorithms(candidates, config.jet_seed_pt, jets, overflow)
+    sent = sorted((jet for jet in jets if jet["pt"] >= config.jet_pt_min),
+                  key=lambda jet: (-jet["pt"], jet["order"]))
+    COVER["jet below JET_PT_MIN"] += len(jets) - len(sent)
+    COVER["jet pT tie"] += sum(a["pt"] == b["pt"] for a, b in zip(sent, sent[1:]))
+    words = [0] * FRAME_WORDS
+    words[0] = magnitude << 48 | (direction & 0x7FF) << 37 | min(scalar, 1048575)
+    words[1] = (sum(jet["pt"] for jet in sent) << 44 | len(sent) << 39 | int(overflow) << 34)
+    for j, jet in enumerate(sent):
+        _, eta, phi = jet["seed"]
+        words[2 + j] = (1 << 63 | jet["pt"] << 47 | (eta & 0x7FF) << 36 | (phi & 0x7FF) << 25
+                        | jet["count"] << 17)
+    words[65] = (crc32(words[:65]) << 32 | (tag[3] & 1) << 31 | late[0] << 30 | late[1] << 29
+                 | (tag[0] & 0x3FF) << 19 | (tag[1] & 0xFFF) << 7 | (tag[2] & 0x7F))
+    return words
+
+
 def spec_event(large, config, payload, error, tag):
     objects = objects_of(payload, large)
     regions = regionize(large, objects)
@@ -555,6 +693,7 @@ def spec_event(large, config, payload, error, tag):
         "ranked": ranked,
         "clusters": clusters,
         "words": frame_words(vertex, error | overflow, output_ranks, tag),
+        "object_words": objects_frame(output_ranks, config, tag),
     }
 
 
@@ -576,6 +715,7 @@ def build_library(build_dir, model_dir):
         "bpf_model_apb_write": (ctypes.c_int, [ctypes.c_uint, ctypes.c_uint]),
         "bpf_model_event_direct": (None, [U64P, ctypes.c_ulonglong, U32P, U64P]),
         "bpf_model_event_lost": (None, [U32P, U64P]),
+        "bpf_model_event_objects": (None, [U64P]),
         "bpf_model_event_region": (None, [ctypes.c_int, U32P, U32P]),
         "bpf_model_event_ranked": (ctypes.c_int, [ctypes.c_int]),
         "bpf_model_event_cluster": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, UINTP, UINTP,
@@ -584,6 +724,14 @@ def build_library(build_dir, model_dir):
         "bpf_model_event_object_count": (ctypes.c_int, []),
         "bpf_model_event_object": (None, [ctypes.c_int, INTP, INTP, ULLP, INTP, INTP]),
         "bpf_model_table": (ctypes.c_uint, [ctypes.c_int, ctypes.c_int]),
+        "bpf_model_clock": (None, [ctypes.c_int, ctypes.c_int, ctypes.c_uint, ctypes.c_uint,
+                                   ctypes.c_uint, U64P]),
+        "bpf_model_event_ready": (ctypes.c_int, []),
+        "bpf_model_pop_event": (ctypes.c_int, [ULLP, U64P, U32P]),
+        "bpf_model_mem_flip": (ctypes.c_int, [ctypes.c_int, ctypes.c_int, ctypes.c_int,
+                                              ctypes.c_int, ctypes.c_ulonglong]),
+        "bpf_model_apb_read": (ctypes.c_uint, [ctypes.c_uint, INTP]),
+        "bpf_model_commit_complete": (ctypes.c_int, []),
         "bpf_model_ambiguity_count": (ctypes.c_int, []),
         "bpf_gen_init": (None, [ctypes.c_int, ctypes.c_int]),
         "bpf_gen_set": (None, [ctypes.c_char_p, ctypes.c_int]),
@@ -599,8 +747,10 @@ def build_library(build_dir, model_dir):
 def model_event(lib, large, payload, error, tag):
     words = np.zeros(2 * FRAME_WORDS, dtype=np.uint64)
     lib.bpf_model_event_direct(payload, error, np.array(tag, dtype=np.uint32), words)
+    object_words = np.zeros(FRAME_WORDS, dtype=np.uint64)
+    lib.bpf_model_event_objects(object_words)
     result = {"words": [int(w) for w in words], "objects": [], "regions": [], "ranked": [],
-              "clusters": []}
+              "clusters": [], "object_words": [int(w) for w in object_words]}
     row, link, region, slot = (ctypes.c_int() for _ in range(4))
     word = ctypes.c_ulonglong()
     for i in range(lib.bpf_model_event_object_count()):
@@ -634,7 +784,9 @@ def model_event(lib, large, payload, error, tag):
 def model_lost(lib, large, lost):
     words = np.zeros(2 * FRAME_WORDS, dtype=np.uint64)
     lib.bpf_model_event_lost(np.array(lost[:REGIONS[large]], dtype=np.uint32), words)
-    return [int(w) for w in words]
+    object_words = np.zeros(FRAME_WORDS, dtype=np.uint64)
+    lib.bpf_model_event_objects(object_words)
+    return [int(w) for w in words], [int(w) for w in object_words]
 
 
 def apply_config(lib, config):
@@ -688,6 +840,16 @@ def compare(large, spec, model):
     for index, (expected, got) in enumerate(zip(spec["words"], model["words"])):
         if expected != got:
             differences.append((word_field(index), f"0x{expected:016x}", f"0x{got:016x}"))
+    differences += compare_objects("", spec["object_words"], model["object_words"])
+    return differences
+
+
+def compare_objects(prefix, expected_words, model_words):
+    differences = []
+    for index, (expected, got) in enumerate(zip(expected_words, model_words)):
+        if expected != got:
+            differences.append((f"{prefix}objects word {index}", f"0x{expected:016x}",
+                                f"0x{got:016x}"))
     return differences
 
 
@@ -785,6 +947,35 @@ def edge_event(rng, large, full_region=None):
     return payload
 
 
+# Directed events of photons as (pT, eta, phi). With no tracks there is no vertex, so every
+# photon keeps weight 256 and becomes a candidate of its own pT.
+DIRECTED = {
+    "back to back": [(100, 0, 100), (100, 0, -620)],
+    "four at right angles": [(50, 0, 0), (50, 300, 360), (50, -300, -720), (50, 600, -360)],
+    "back to back on the seam": [(300, 40, 719), (300, -40, -1), (7, 0, 719), (7, 0, -1)],
+    "one at phi -720": [(200, 0, -720)],
+    "one at phi 719": [(200, 0, 719), (1, 10, 0)],
+    "eighteen seeds": [(100 - i, -750 + 300 * (i % 6), [-480, 0, 480][i // 6]) for i in range(18)],
+    "cone edges": [(200, 0, 700), (7, 92, 705), (7, 91, 700), (7, 300, 702), (7, 65, -675),
+                   (7, 0, -648), (7, 0, -649), (6, -91, 609)],
+    "rank in two cones": [(200, 0, 0), (150, 0, 150), (20, 0, 80), (20, 0, 70)],
+    "jets at JET_PT_MIN": [(60, -600, 0), (60, 0, 0), (59, 600, 0), (61, 0, 400),
+                           (60, 0, -400)],
+    "jet pT saturated": [(30000, 0, 0), (30000, 5, 5), (30000, -5, 0), (6, 0, 3)],
+}
+
+
+def directed_event(large, name):
+    payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+    links = KIND_LINKS[large]["em"]
+    for index, (pt, eta, phi) in enumerate(DIRECTED[name]):
+        link = links[index % len(links)]
+        row = index // len(links)
+        payload[row * MAX_LINKS + link] = (1 << 63 | pt << 47 | (eta & 0x7FF) << 36
+                                           | (phi & 0x7FF) << 25)
+    return payload
+
+
 def random_lost(rng, ranked_counts):
     lost = []
     for count in ranked_counts:
@@ -833,9 +1024,14 @@ def run_build(lib, large, seed, events, report):
 
         # Source: the project's generator in turn with own edge events, empties and full regions
         choice = event % 4
+        directed = list(DIRECTED)
         if event % 50 == 0:
             source = "empty"
             payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+        elif 1 <= event <= len(directed) or event % 25 == 1:
+            name = directed[event - 1 if event <= len(directed) else (event // 25) % len(directed)]
+            source = f"directed event {name}"
+            payload = directed_event(large, name)
         elif choice in (0, 1):
             mode = (event // 2) % GEN_MODES
             source = f"generator mode {mode}"
@@ -862,8 +1058,11 @@ def run_build(lib, large, seed, events, report):
 
         if rng.random() < 0.4:
             lost = random_lost(rng, [len(r) for r in spec["ranked"]])
-            differences += compare_lost(global_sort(spec["ranked"], lost),
-                                        model_lost(lib, large, lost))
+            lost_ranks = global_sort(spec["ranked"], lost)
+            lost_words, lost_objects = model_lost(lib, large, lost)
+            differences += compare_lost(lost_ranks, lost_words)
+            differences += compare_objects("lost ranks, ", objects_frame(lost_ranks, config, tag),
+                                           lost_objects)
             stats["lost"] += 1
 
         stats["events"] += 1
@@ -883,6 +1082,196 @@ def run_build(lib, large, seed, events, report):
             stats["failed"] += 1
             report.append(("fail", case, differences, known))
     return stats
+
+
+# Clocked run
+
+ORBIT_CLOCKS = 39204
+FIRST_BC0 = 10
+REG_CTRL = 0x008
+REG_EVENTS = 0x74C
+REG_JET_OVERFLOW = 0x750
+
+
+def slot_start(orbit, slot):
+    return FIRST_BC0 + ORBIT_CLOCKS * orbit + 66 * slot
+
+
+def link_frame(link, crossing, orbit, rows):
+    header = 0xBC5A << 48 | crossing << 36 | orbit << 12 | link << 8
+    body = [header] + [int(w) for w in rows]
+    return body + [0xE7A5 << 48 | crc32(body)]
+
+
+def clocked_run(lib, large, seed):
+    """Frames through the model's front end over an orbit boundary. Output buffer double-bit
+    errors, a commit of new jet thresholds, CTRL.CLEAR and the EVENTS and JET_OVERFLOW counters
+    are checked against the spec side. Returns (events compared, failures)."""
+    rng = np.random.default_rng([seed, large, 7])
+    links = 16 if large else 6
+    lib.bpf_model_init(large)
+    lib.bpf_gen_init(large, seed + 11)
+    lib.bpf_gen_set(b"reserved_noise", 0)
+    lib.bpf_gen_set(b"null_noise", 0)
+    banks = [Config(), Config()]
+    banks[1].jet_seed_pt = 30
+    banks[1].jet_pt_min = 20
+    failures = []
+
+    # Slots with content: generator events, and directed ones for the jet overflow flag
+    content = {}
+    for orbit, slots in ((0, range(6, 30)), (1, range(0, 24))):
+        for slot in slots:
+            if slot % 8 == 3:
+                payload = directed_event(large, "eighteen seeds")
+            else:
+                payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+                lib.bpf_gen_event(int(slot % GEN_MODES), payload)
+            content[(orbit, slot)] = payload
+
+    # Double-bit errors in the output buffers, two bits of one word
+    late = {}
+    for (orbit, slot) in content:
+        if rng.random() < 0.5:
+            continue
+        touched = [0, 0]
+        for link in (0, 1):
+            if rng.random() < 0.6:
+                pair = int(rng.integers(0, 64))
+                bits = rng.choice(72, size=2, replace=False)
+                sequence = 594 * orbit + slot
+                clock = slot_start(orbit, slot) + 72 + int(rng.integers(360, 397))
+                for bit in bits:
+                    lib.bpf_model_mem_flip(2, link, (sequence & 1) << 6 | pair, int(bit), clock)
+                touched[link] = pair + 1
+        late[(orbit, slot)] = touched
+
+    # Commit early in orbit 0, a shadow write after the copy must not reach orbit 1
+    commit_clock = slot_start(0, 40)
+    complete_clock = commit_clock + 1000
+    clear_clock = slot_start(0, 20) + 20
+    last_clock = slot_start(1, 40)
+    reads = {clear_clock, last_clock - 1}
+
+    expected = {}
+    counter_reads = 0
+    frames = {}
+    compared = 0
+    up = (1 << links) - 1
+    data = np.zeros(MAX_LINKS, dtype=np.uint64)
+    word0 = ctypes.c_ulonglong()
+    words = np.zeros(2 * FRAME_WORDS, dtype=np.uint64)
+    tag = np.zeros(4, dtype=np.uint32)
+    object_words = np.zeros(FRAME_WORDS, dtype=np.uint64)
+    for clock in range(last_clock):
+        if clock == commit_clock:
+            lib.bpf_model_apb_write(REG_JET_SEED_PT, banks[1].jet_seed_pt)
+            lib.bpf_model_apb_write(REG_JET_PT_MIN, banks[1].jet_pt_min)
+            lib.bpf_model_apb_write(REG_CTRL, 1)
+        if clock == complete_clock:
+            if lib.bpf_model_commit_complete():
+                failures.append("commit completion not determined")
+            lib.bpf_model_apb_write(REG_JET_SEED_PT, 1)
+            lib.bpf_model_apb_write(REG_JET_PT_MIN, 0)
+        if clock == clear_clock:
+            lib.bpf_model_apb_write(REG_CTRL, 4)
+
+        # Frames of every slot on every link
+        relative = clock - FIRST_BC0
+        bc0 = int(relative >= 0 and relative % ORBIT_CLOCKS == 0)
+        valid = ctrl = 0
+        if relative >= 0:
+            orbit, phase = divmod(relative, ORBIT_CLOCKS)
+            slot, offset = divmod(phase, 66)
+            if offset == 0:
+                payload = content.get((orbit, slot))
+                frames = {}
+                for link in range(links):
+                    rows = ([0] * ROWS if payload is None
+                            else payload[link::MAX_LINKS][:ROWS])
+                    frames[link] = link_frame(link, 6 * slot % 3564, orbit, rows)
+                if payload is not None:
+                    config = banks[orbit]
+                    event_tag = [slot, 6 * slot % 3564, orbit, orbit]
+                    spec = spec_event(large, config, payload, 0, event_tag)
+                    ranks = [spec["words"][(r % 2) * FRAME_WORDS + 1 + r // 2] for r in range(128)]
+                    touched = late.get((orbit, slot), [0, 0])
+                    lost_words = list(spec["words"])
+                    for link in (0, 1):
+                        if touched[link]:
+                            lost_words[link * FRAME_WORDS + touched[link]] = 0
+                    expected[(orbit, slot)] = {
+                        "words": lost_words,
+                        "late": [int(bool(t)) for t in touched],
+                        "objects": objects_frame(ranks, config, event_tag,
+                                                 [int(bool(t)) for t in touched]),
+                        "overflow": spec["object_words"][1] >> 34 & 1,
+                        "trailer": slot_start(orbit, slot) + 471 + 65,
+                    }
+                    if expected[(orbit, slot)]["overflow"]:
+                        trailer = expected[(orbit, slot)]["trailer"]
+                        reads |= {trailer - 1, trailer}
+            if offset < 64:
+                valid = up
+                ctrl = up if offset in (0, 63) else 0
+                for link in range(links):
+                    data[link] = frames[link][offset]
+        lib.bpf_model_clock(bc0, 0, valid, ctrl, up, data)
+
+        while lib.bpf_model_event_ready():
+            lib.bpf_model_pop_event(ctypes.byref(word0), words, tag)
+            lib.bpf_model_event_objects(object_words)
+            slot, crossing, orbit, epoch = (int(t) for t in tag)
+            if (orbit, slot) not in expected:
+                continue
+            want = expected[(orbit, slot)]
+            name = f"clocked {'large' if large else 'small'} orbit {orbit} slot {slot}"
+            if crossing != 6 * slot % 3564 or epoch != orbit:
+                failures.append(f"{name}: tag {list(map(int, tag))}")
+            got = [int(w) for w in object_words]
+            for index, (a, b) in enumerate(zip(want["objects"], got)):
+                if a != b:
+                    failures.append(f"{name}: objects word {index} spec 0x{a:016x} "
+                                    f"model 0x{b:016x}")
+            for link in (0, 1):
+                first = link * FRAME_WORDS
+                for index in range(first + (link == 1), first + FRAME_WORDS - 1):
+                    a, b = want["words"][index], int(words[index])
+                    if a != b:
+                        failures.append(f"{name}: {word_field(index)} spec 0x{a:016x} "
+                                        f"model 0x{b:016x}")
+                trailer = int(words[first + FRAME_WORDS - 1])
+                if trailer >> 30 & 1 != want["late"][link] or trailer >> 31 & 1 != orbit:
+                    failures.append(f"{name}: link {link} trailer 0x{trailer:016x}")
+            compared += 1
+
+        # Counters on the trailer clock, from the clear on. Every slot sends an event.
+        if clock in reads:
+            first = clear_clock if clock >= clear_clock else 0
+            counted = [e for e in expected.values() if first <= e["trailer"] <= clock]
+            sent = sum(1 for orbit in (0, 1) for slot in range(594)
+                       if first <= slot_start(orbit, slot) + 536 <= clock)
+            pslverr = ctypes.c_int()
+            registers = [(REG_JET_OVERFLOW, sum(e["overflow"] for e in counted)),
+                         (REG_EVENTS, sent)]
+            for address, value in registers:
+                got = lib.bpf_model_apb_read(address, ctypes.byref(pslverr))
+                if got != value or pslverr.value:
+                    failures.append(f"register 0x{address:03x} reads {got} after clock {clock}, "
+                                    f"spec {value}")
+            counter_reads += 1
+
+    if compared != len(content):
+        failures.append(f"clocked run compared {compared} of {len(content)} events")
+    if not any(e["overflow"] for e in expected.values()):
+        failures.append("clocked run had no event with the jet overflow flag")
+    if not any(any(t) for t in late.values()):
+        failures.append("clocked run had no output buffer error")
+    if counter_reads < 4:
+        failures.append(f"clocked run read the counters {counter_reads} times")
+    if lib.bpf_model_ambiguity_count():
+        failures.append("clocked run left the specification")
+    return compared, failures
 
 
 def check_tables(lib):
@@ -930,6 +1319,23 @@ def main():
               f"{stats['known']} with known differences only")
         if stats["events"] == 0 or stats["objects"] == 0 or stats["candidates"] == 0:
             failures.append(f"{build}: nothing was compared")
+
+    print(f"jets, one pass against iterative: {JET_ALGORITHMS['compared']} frames compared "
+          f"({JET_ALGORITHMS['with jets']} with jets), {JET_ALGORITHMS['differ']} differ")
+    if JET_ALGORITHMS["differ"]:
+        failures.append(f"one-pass jets differ from the iterative jets in "
+                        f"{JET_ALGORITHMS['differ']} frames")
+    if JET_ALGORITHMS["with jets"] == 0:
+        failures.append("no frame with jets was compared against the iterative algorithm")
+
+    for large in (0, 1):
+        compared, clocked_failures = clocked_run(lib, large, options.seed)
+        print(f"clocked {'large' if large else 'small'}: {compared} events compared, "
+              f"{len(clocked_failures)} differences")
+        for failure in clocked_failures[:options.show]:
+            print(f"  {failure}")
+        if clocked_failures:
+            failures.append(f"clocked {'large' if large else 'small'} run differs from the spec")
 
     shown = 0
     for kind, case, differences, known in report:

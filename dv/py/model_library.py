@@ -5,8 +5,8 @@ import subprocess
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
-MODEL_SOURCES = ["bpf_model_tables.c", "bpf_model_event.c", "bpf_model_front.c",
-                 "bpf_model_selftest.c"]
+MODEL_SOURCES = ["bpf_model_tables.c", "bpf_model_event.c", "bpf_model_objects.c",
+                 "bpf_model_front.c", "bpf_model_selftest.c"]
 
 
 def compile_model(build_dir, name, extra_sources=(), model_dir=ROOT / "dv" / "model"):
