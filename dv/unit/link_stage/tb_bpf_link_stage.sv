@@ -911,10 +911,12 @@ module tb_bpf_link_stage
       end
       offset = region_maker::random_value(1, 5 * SLOT_CLOCKS);
       repeat (offset) @(negedge clk);
-      rst_n = 1'b0;
+      // Both reset edges are placed a quarter clock after a falling edge. On the falling edge
+      // itself the checker could see the new reset with the outputs of the old one.
+      #0.5 rst_n = 1'b0;
       repeat (region_maker::random_value(1, 8)) @(negedge clk);
       if (linked_valid !== 1'b0) report("linked_valid during reset");
-      rst_n = 1'b1;
+      #0.5 rst_n = 1'b1;
       any_link = 1'b0;
       repeat (2) @(negedge clk);
       for (int i = 0; i < 3; i++) begin
