@@ -96,6 +96,15 @@
 #define BPF_PU_INVRMS_VALUE_SHIFT       0u
 #define BPF_PU_INVRMS_VALUE_MASK        0x0000FFFFu
 
+#define BPF_JET_SEED_PT                 0x080u
+#define BPF_JET_SEED_PT_RESET           8u
+#define BPF_JET_SEED_PT_PT_SHIFT        0u
+#define BPF_JET_SEED_PT_PT_MASK         0x0000FFFFu
+#define BPF_JET_PT_MIN                  0x084u
+#define BPF_JET_PT_MIN_RESET            60u
+#define BPF_JET_PT_MIN_PT_SHIFT         0u
+#define BPF_JET_PT_MIN_PT_MASK          0x0000FFFFu
+
 /* Per resolution bin, i = 0 to 63 */
 #define BPF_RES_BINS                    64u
 #define BPF_RES_THR(i)                  (0x100u + 4u * (unsigned)(i))
@@ -153,6 +162,7 @@
 #define BPF_RESYNCS                     0x744u
 #define BPF_BC0_ERRORS                  0x748u
 #define BPF_EVENTS                      0x74Cu
+#define BPF_JET_OVERFLOW                0x750u
 
 #define BPF_COUNTER_RESET               0x00000000u
 #define BPF_COUNTER_MAX                 0xFFFFFFFFu

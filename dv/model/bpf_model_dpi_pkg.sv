@@ -93,9 +93,7 @@ package bpf_model_dpi_pkg;
     output int region,
     output int slot
   );
-  import "DPI-C" function void bpf_model_event_objects(
-    output longint unsigned words[66]
-  );
+  import "DPI-C" function void bpf_model_event_objects(output longint unsigned words[66]);
   import "DPI-C" function void bpf_model_event_direct(
     input longint unsigned payload[992],
     input longint unsigned error,

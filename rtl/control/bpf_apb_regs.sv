@@ -172,6 +172,8 @@ module bpf_apb_regs
         end
         REG_PU_ZCUT: local_rdata[Z0_W-1:0] = shadow_q.pu_zcut;
         REG_NEUTRAL_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.neutral_pt_min;
+        REG_JET_SEED_PT: local_rdata[PT_W-1:0] = shadow_q.jet_seed_pt;
+        REG_JET_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.jet_pt_min;
         default: begin
           local_mapped = 1'b0;
           shadow_reg   = 1'b0;
@@ -267,6 +269,8 @@ module bpf_apb_regs
           end
           REG_PU_ZCUT: shadow_q.pu_zcut <= pwdata_i[Z0_W-1:0];
           REG_NEUTRAL_PT_MIN: shadow_q.neutral_pt_min <= pwdata_i[PT_W-1:0];
+          REG_JET_SEED_PT: shadow_q.jet_seed_pt <= pwdata_i[PT_W-1:0];
+          REG_JET_PT_MIN: shadow_q.jet_pt_min <= pwdata_i[PT_W-1:0];
           default: ;
         endcase
       end

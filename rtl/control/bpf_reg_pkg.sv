@@ -25,6 +25,8 @@ package bpf_reg_pkg;
   localparam bpf_addr_t REG_NEUTRAL_PT_MIN = 12'h02C;
   localparam bpf_addr_t REG_PU_MEDIAN = 12'h040;
   localparam bpf_addr_t REG_PU_INVRMS = 12'h060;
+  localparam bpf_addr_t REG_JET_SEED_PT = 12'h080;
+  localparam bpf_addr_t REG_JET_PT_MIN = 12'h084;
   localparam bpf_addr_t REG_RES_THR = 12'h100;
   localparam bpf_addr_t REG_PU_MEDIAN_END = 12'h060;
   localparam bpf_addr_t REG_PU_INVRMS_END = 12'h080;
@@ -38,6 +40,7 @@ package bpf_reg_pkg;
   localparam bpf_addr_t REG_REGION_COUNT = 12'h600;
   localparam bpf_addr_t REG_ECC_COUNT = 12'h720;
   localparam bpf_addr_t REG_TB_COUNT = 12'h740;
+  localparam bpf_addr_t REG_JET_OVERFLOW = 12'h750;
   localparam bpf_addr_t REG_LINK_COUNT_END = 12'h600;
   localparam bpf_addr_t REG_REGION_COUNT_END = 12'h720;
   localparam bpf_addr_t REG_ECC_COUNT_END = 12'h738;
@@ -85,7 +88,7 @@ package bpf_reg_pkg;
         (word >= REG_LINK_COUNT && word < REG_LINK_COUNT_END) ||
         (word >= REG_REGION_COUNT && word < REG_REGION_COUNT_END) ||
         (word >= REG_ECC_COUNT && word < REG_ECC_COUNT_END) ||
-        (word >= REG_TB_COUNT && word < REG_TB_COUNT_END);
+        (word >= REG_TB_COUNT && word < REG_TB_COUNT_END) || (word == REG_JET_OVERFLOW);
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

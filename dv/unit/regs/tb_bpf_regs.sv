@@ -122,6 +122,9 @@ module tb_bpf_regs;
       .sorter_corrected_i    ('0),
       .ob_corrected_i        ('0),
       .ob_uncorrectable_i    ('0),
+      .jet_overflow_valid_i  (1'b0),
+      .jet_overflow_i        (1'b0),
+      .jet_overflow_tag_i    ('0),
       .event_sent_i          (event_sent),
       .clear_i               (clear),
       .epoch_i               (epoch),
@@ -289,14 +292,14 @@ module tb_bpf_regs;
     if (a >= 'h400) begin
       if (a == 'h400 || a == 'h404) return KIND_CORE;
       if (a >= 'h500 && a < 'h738) return KIND_CORE;
-      if (a >= 'h740 && a < 'h750) return KIND_CORE;
+      if (a >= 'h740 && a <= 'h750) return KIND_CORE;
       return KIND_UNMAPPED;
     end
     if (a == 'h000 || a == 'h004) return KIND_RO;
     if (a == 'h008) return KIND_CTRL;
     if (a == 'h00C) return KIND_STATUS;
     if (a >= 'h010 && a <= 'h02C) return KIND_SHADOW;
-    if (a >= 'h040 && a < 'h080) return KIND_SHADOW;
+    if (a >= 'h040 && a <= 'h084) return KIND_SHADOW;
     if (a >= 'h100 && a < 'h200) return KIND_SHADOW;
     return KIND_UNMAPPED;
   endfunction
@@ -315,6 +318,8 @@ module tb_bpf_regs;
       'h024:   return 32'h00FF_FFFF;
       'h028:   return 32'h0000_03FF;
       'h02C:   return 32'h0000_FFFF;
+      'h080:   return 32'h0000_FFFF;
+      'h084:   return 32'h0000_FFFF;
       default: return '0;
     endcase
   endfunction
@@ -333,6 +338,8 @@ module tb_bpf_regs;
       'h024:   return 32'h0014_141E;
       'h028:   return 32'd20;
       'h02C:   return 32'd4;
+      'h080:   return 32'd8;
+      'h084:   return 32'd60;
       default: return '0;
     endcase
   endfunction
@@ -370,6 +377,8 @@ module tb_bpf_regs;
     c.limit_mu = m_reg['h024/4][23:16];
     c.pu_zcut = m_reg['h028/4][9:0];
     c.neutral_pt_min = m_reg['h02C/4][15:0];
+    c.jet_seed_pt = m_reg['h080/4][15:0];
+    c.jet_pt_min = m_reg['h084/4][15:0];
     for (int i = 0; i < 8; i++) begin
       c.pu_median[i] = m_reg[('h040+4*i)/4][23:0];
       c.pu_invrms[i] = m_reg[('h060+4*i)/4][15:0];
@@ -536,7 +545,7 @@ module tb_bpf_regs;
     int unsigned start_waits;
     static
     bpf_addr_t
-    unmapped_core[7] = '{12'h408, 12'h4FC, 12'h738, 12'h73C, 12'h750, 12'h800, 12'hFFC};
+    unmapped_core[7] = '{12'h408, 12'h4FC, 12'h738, 12'h73C, 12'h754, 12'h800, 12'hFFC};
     static
     bpf_addr_t
     not_writable[13] = '{
@@ -544,7 +553,7 @@ module tb_bpf_regs;
         12'h004,
         12'h030,
         12'h03C,
-        12'h080,
+        12'h088,
         12'h0FC,
         12'h200,
         12'h3FC,
