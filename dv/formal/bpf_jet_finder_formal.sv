@@ -1,0 +1,309 @@
+// Jet finder with two jets against the iterative seeded-cone algorithm, on back-to-back events
+// whose valid candidates sit in ranks 0 to 3
+
+// The proof is bounded at depth 80, which covers the first event (pair 63 at step 64, jets by
+// step 80). Unbounded pdr gave no result in 400 s and depth 140 (both parities) takes about 3 s
+// a step, so the second parity and back-to-back events are left to the random runs of this
+// harness.
+
+module bpf_jet_finder_formal (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic [31:0] stim_i,
+    output logic [31:0] checks_o
+);
+  import bpf_pkg::*;
+
+  localparam int unsigned Jets = 2;
+  localparam int unsigned Live = 4;
+  localparam int unsigned JetWidth = $clog2(Jets + 1);
+  localparam int unsigned Period = SLOT_CLOCKS;
+
+  typedef logic [JetWidth-1:0] jet_index_t;
+
+  // Event schedule: 64 pairs, then two idle clocks
+  logic [6:0] phase_q;
+  logic       parity_q;
+  logic       pair_valid;
+  logic [5:0] pair_index;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      phase_q  <= '0;
+      parity_q <= 1'b0;
+    end else if (phase_q == 7'(Period - 1)) begin
+      phase_q  <= '0;
+      parity_q <= ~parity_q;
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  assign pair_valid = phase_q < 7'(FRAME_WORDS);
+  assign pair_index = phase_q[5:0];
+
+  // Candidates by construction: pT falls from rank to rank, coordinates on a coarse grid that
+  // reaches the cone edge (46 + 46 = 92) and, with the seam bit, both sides of phi = +-720
+  logic      [2:0] seed_pt_q;
+  logic            seam_q;
+  logic      [3:0] last_pt_q;
+  bpf_pt_t         seed_pt;
+  bpf_cand_t [1:0] pair;
+  logic      [3:0] pt_of     [2];
+  logic            valid_of  [2];
+
+  function automatic bpf_phi_t grid_phi(input logic [2:0] step, input logic seam);
+    int value;
+    value = 46 * int'($signed(step)) + (seam ? 720 : 0);
+    if (value > 719) value -= 1440;
+    return bpf_phi_t'(value);
+  endfunction
+
+  always_comb begin
+    pt_of[0] = (pair_index == 6'd0) ? stim_i[3:0] : last_pt_q - (last_pt_q < stim_i[3:2] ? last_pt_q : 4'(stim_i[3:2]));
+    pt_of[1] = pt_of[0] - (pt_of[0] < stim_i[5:4] ? pt_of[0] : 4'(stim_i[5:4]));
+    valid_of[0] = pair_valid && pair_index < 6'(Live / 2) && stim_i[6];
+    valid_of[1] = pair_valid && pair_index < 6'(Live / 2) && stim_i[7];
+    for (int lane = 0; lane < 2; lane++) begin
+      pair[lane] = '0;
+      if (valid_of[lane]) begin
+        pair[lane].valid = 1'b1;
+        pair[lane].pt = bpf_pt_t'(pt_of[lane]);
+        pair[lane].eta = bpf_eta_t'(46 * int'($signed(stim_i[8+6*lane+:3])));
+        pair[lane].phi = grid_phi(stim_i[11+6*lane+:3], pair_index == 6'd0 ? stim_i[20] : seam_q);
+      end
+    end
+  end
+
+  assign seed_pt = bpf_pt_t'(pair_index == 6'd0 ? stim_i[23:21] : seed_pt_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seed_pt_q <= '0;
+      seam_q    <= 1'b0;
+      last_pt_q <= '0;
+    end else if (pair_valid) begin
+      if (pair_index == 6'd0) begin
+        seed_pt_q <= stim_i[23:21];
+        seam_q    <= stim_i[20];
+      end
+      last_pt_q <= pt_of[1];
+    end
+  end
+
+  // Captured candidates of the event on the input side
+  bpf_cand_t [Live-1:0] captured_q;
+  bpf_pt_t              captured_seed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      captured_q      <= '0;
+      captured_seed_q <= '0;
+    end else if (pair_valid && pair_index < 6'(Live / 2)) begin
+      captured_q[2*pair_index]   <= pair[0];
+      captured_q[2*pair_index+1] <= pair[1];
+      captured_seed_q            <= seed_pt;
+    end
+  end
+
+  // Iterative reference: the highest remaining candidate seeds, claims its cone, and repeats
+  function automatic logic in_cone(input bpf_cand_t a, input bpf_cand_t b);
+    int deta;
+    int dphi;
+    deta = int'($signed(a.eta)) - int'($signed(b.eta));
+    dphi = int'($signed(a.phi)) - int'($signed(b.phi));
+    if (dphi > 719) dphi -= 1440;
+    if (dphi < -720) dphi += 1440;
+    return deta <= 91 && deta >= -91 && dphi <= 91 && dphi >= -91 && deta * deta + dphi * dphi <= 8403;
+  endfunction
+
+  bpf_jet_t   [Jets-1:0] iter_jets;
+  logic                  iter_overflow;
+  jet_index_t [Live-1:0] iter_member;
+
+  always_comb begin
+    logic [Live-1:0] remaining;
+    int              created;
+    int              best;
+    remaining = '0;
+    for (int r = 0; r < Live; r++) remaining[r] = captured_q[r].valid;
+    iter_jets = '0;
+    for (int r = 0; r < Live; r++) iter_member[r] = jet_index_t'(Jets);
+    iter_overflow = 1'b0;
+    created = 0;
+    for (int round = 0; round < Live; round++) begin
+      // Ranks are sorted, so the first remaining one is the highest
+      best = -1;
+      for (int r = Live - 1; r >= 0; r--) if (remaining[r]) best = r;
+      if (best >= 0 && captured_q[best].pt >= captured_seed_q) begin
+        if (created < Jets) begin
+          iter_jets[created].valid = 1'b1;
+          iter_jets[created].eta   = captured_q[best].eta;
+          iter_jets[created].phi   = captured_q[best].phi;
+          for (int r = 0; r < Live; r++) begin
+            if (remaining[r] && in_cone(captured_q[r], captured_q[best])) begin
+              remaining[r]   = 1'b0;
+              iter_member[r] = jet_index_t'(created);
+              iter_jets[created].pt += captured_q[r].pt;
+              iter_jets[created].count += 1'b1;
+            end
+          end
+          created++;
+        end else begin
+          iter_overflow = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Held per parity until the event's jets come out
+  bpf_jet_t   [1:0][Jets-1:0] want_jets_q;
+  logic       [1:0]           want_overflow_q;
+  jet_index_t [1:0][Live-1:0] want_member_q;
+  logic       [1:0][Live-1:0] want_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_jets_q     <= '0;
+      want_overflow_q <= '0;
+      want_member_q   <= '0;
+      want_valid_q    <= '0;
+    end else if (phase_q == 7'(Live / 2)) begin
+      want_jets_q[parity_q]     <= iter_jets;
+      want_overflow_q[parity_q] <= iter_overflow;
+      want_member_q[parity_q]   <= iter_member;
+      for (int r = 0; r < Live; r++) want_valid_q[parity_q][r] <= captured_q[r].valid;
+    end
+  end
+
+  bpf_tag_t              pair_tag;
+  logic                  jets_valid;
+  bpf_jet_t   [Jets-1:0] jets;
+  logic                  overflow;
+  bpf_tag_t              jets_tag;
+  logic       [     1:0] decide_valid;
+  jet_index_t [     1:0] decide_jet;
+  logic       [     1:0] decide_seed;
+  logic                  decide_parity;
+
+  always_comb begin
+    pair_tag = '0;
+    pair_tag.seq[0] = parity_q;
+  end
+
+  bpf_jet_finder #(
+      .JETS(Jets)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .pair_valid_i   (pair_valid),
+      .pair_index_i   (pair_index),
+      .pair_i         (pair),
+      .pair_tag_i     (pair_tag),
+      .seed_pt_i      (seed_pt),
+      .jets_valid_o   (jets_valid),
+      .jets_o         (jets),
+      .overflow_o     (overflow),
+      .jets_tag_o     (jets_tag),
+      .decide_valid_o (decide_valid),
+      .decide_jet_o   (decide_jet),
+      .decide_seed_o  (decide_seed),
+      .decide_parity_o(decide_parity)
+  );
+
+  // Decisions of each parity in rank order, one slot per valid rank
+  logic       [1:0][     2:0] decided_q;
+  jet_index_t [1:0][Live-1:0] decided_jet_q;
+  logic       [2:0]           decided_next;
+  logic       [2:0]           decided_first;
+
+  always_comb begin
+    decided_first = decided_q[decide_parity];
+    decided_next  = decided_first + 3'(decide_valid[0]) + 3'(decide_valid[1]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q     <= '0;
+      decided_jet_q <= '0;
+    end else begin
+      if (decide_valid != '0) begin
+        decided_q[decide_parity] <= decided_next > 3'(Live) ? 3'(Live + 1) : decided_next;
+        if (decide_valid[0] && decided_first < 3'(Live)) begin
+          decided_jet_q[decide_parity][decided_first[1:0]] <= decide_jet[0];
+        end
+        if (decide_valid[1]) begin
+          if (!decide_valid[0] && decided_first < 3'(Live)) begin
+            decided_jet_q[decide_parity][decided_first[1:0]] <= decide_jet[1];
+          end else if (decide_valid[0] && decided_first + 3'd1 < 3'(Live)) begin
+            decided_jet_q[decide_parity][decided_first[1:0]+2'd1] <= decide_jet[1];
+          end
+        end
+      end
+      if (jets_valid) decided_q[jets_tag.seq[0]] <= '0;
+    end
+  end
+
+  // Reference membership in the same order, valid ranks only
+  logic       out_parity;
+  logic [2:0] want_decided;
+  logic       members_match;
+
+  assign out_parity = jets_tag.seq[0];
+
+  always_comb begin
+    int ordinal;
+    ordinal = 0;
+    members_match = 1'b1;
+    for (int r = 0; r < Live; r++) begin
+      if (want_valid_q[out_parity][r]) begin
+        if (decided_jet_q[out_parity][ordinal] != want_member_q[out_parity][r])
+          members_match = 1'b0;
+        ordinal++;
+      end
+    end
+    want_decided = 3'(ordinal);
+  end
+
+  // Events whose jets have come out, after the first event of the run
+  logic started_events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_events_q <= 1'b0;
+      checks_o <= '0;
+    end else begin
+      if (phase_q == 7'(Live / 2)) started_events_q <= 1'b1;
+      if (jets_valid) checks_o <= checks_o + 1'b1;
+    end
+  end
+
+  logic unused_stim;
+  assign unused_stim = ^{stim_i[31:24], stim_i[19:18], decide_seed};
+
+  // Every valid candidate is decided exactly once, into the jet the iterative algorithm gives
+  JetsMatchIterative :
+  assert property (@(posedge clk_i) !rst_ni || !jets_valid || !started_events_q ||
+                   jets == want_jets_q[out_parity]);
+  OverflowMatchesIterative :
+  assert property (@(posedge clk_i) !rst_ni || !jets_valid || !started_events_q ||
+                   overflow == want_overflow_q[out_parity]);
+  EachCandidateDecidedOnce :
+  assert property (@(posedge clk_i) !rst_ni || !jets_valid || !started_events_q ||
+                   decided_q[out_parity] == want_decided);
+  EachCandidateInItsJet :
+  assert property (@(posedge clk_i) !rst_ni || !jets_valid || !started_events_q || members_match);
+  NoDecisionOnNull :
+  assert property (@(posedge clk_i) !rst_ni || decided_next <= 3'(Live));
+
+`ifdef FORMAL
+  logic started = 1'b0;
+
+  always @(posedge clk_i) started <= 1'b1;
+
+  always @(*) begin
+    if (!started) assume (!rst_ni);
+  end
+`endif
+
+endmodule
