@@ -1,4 +1,5 @@
 rtl/bpf_pkg.sv
+rtl/objects/bpf_trig_table_pkg.sv
 rtl/common/bpf_secded_pkg.sv
 rtl/common/bpf_ram_1r1w.sv
 rtl/common/bpf_secded_enc.sv
@@ -43,4 +44,10 @@ rtl/vertex/bpf_vertex_histogram.sv
 rtl/vertex/bpf_vertex_window_max.sv
 rtl/vertex/bpf_vertex_divider.sv
 rtl/vertex/bpf_vertex_finder.sv
+rtl/objects/bpf_object_cordic.sv
+rtl/objects/bpf_object_met.sv
+rtl/objects/bpf_jet_cone.sv
+rtl/objects/bpf_jet_finder.sv
+rtl/objects/bpf_jet_sorter.sv
+rtl/objects/bpf_object_stage.sv
 rtl/bpf_top.sv

@@ -378,7 +378,7 @@ package bpf_pkg;
     logic [7:0]  orbit;
   } bpf_out_trailer_t;
 
-  localparam int unsigned OUT_LINKS = 2;
+  localparam int unsigned OUT_LINKS = 3;
   localparam int unsigned OUT_WORDS = 66;
 
   // Event objects

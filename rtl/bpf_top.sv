@@ -263,6 +263,29 @@ module bpf_top
       .report_corrected_o     (sorter_corrected)
   );
 
+  // Event objects
+  bpf_word_t [OBJ_LIVE_WORDS-1:0] obj_bank;
+  bpf_tag_t obj_bank_tag;
+  logic jet_overflow_valid;
+  logic jet_overflow;
+  bpf_tag_t jet_overflow_tag;
+
+  bpf_object_stage u_object_stage (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_n),
+      .cfg_i               (cfg),
+      .sched_i             (sched),
+      .merge_valid_i       (merge_valid),
+      .merge_index_i       (merge_index),
+      .merge_data_i        (merge_data),
+      .merge_tag_i         (merge_tag),
+      .bank_o              (obj_bank),
+      .bank_tag_o          (obj_bank_tag),
+      .jet_overflow_valid_o(jet_overflow_valid),
+      .jet_overflow_o      (jet_overflow),
+      .jet_overflow_tag_o  (jet_overflow_tag)
+  );
+
   // Output framer
   bpf_error_word_t err_word;
   logic err_word_valid;
@@ -285,6 +308,8 @@ module bpf_top
       .err_word_i        (err_word),
       .err_word_valid_i  (err_word_valid),
       .err_word_tag_i    (err_word_tag),
+      .obj_bank_i        (obj_bank),
+      .obj_bank_tag_i    (obj_bank_tag),
       .out_data_o        (out_data_o),
       .out_valid_o       (out_valid_o),
       .out_ctrl_o        (out_ctrl_o),
@@ -322,6 +347,9 @@ module bpf_top
       .ob_corrected_i        (ob_corrected),
       .ob_uncorrectable_i    (ob_uncorrectable),
       .event_sent_i          (event_sent),
+      .jet_overflow_valid_i  (jet_overflow_valid),
+      .jet_overflow_i        (jet_overflow),
+      .jet_overflow_tag_i    (jet_overflow_tag),
       .clear_i               (clear),
       .epoch_i               (epoch),
       .abort_apb_i           (abort_apb),

@@ -1,31 +1,34 @@
-// Output framer: buffers the merged pairs and sends each event as 66 words on both output links.
-// Link 0 takes the even ranks and link 1 the odd ranks into its own output buffer, in the bank of
-// the event's sequence parity. The vertex and error words are fixed at the frame strobe, and from
-// the out strobe the buffers are read so that word 0 leaves OUT_LEAD clocks later, followed by
-// the 64 candidates and the trailer with the CRC of the words actually sent.
+// Output framer: buffers the merged pairs and sends each event as 66 words on the three output
+// links. Link 0 takes the even ranks and link 1 the odd ranks into its own output buffer, in the
+// bank of the event's sequence parity. The vertex and error words are fixed at the frame strobe,
+// and from the out strobe the buffers are read so that word 0 leaves OUT_LEAD clocks later,
+// followed by the 64 candidates and the trailer with the CRC of the words actually sent. Link 2
+// sends the object stage's bank on the same clocks, null words after it, and its own trailer.
 
 `include "bpf_assert.svh"
 
 module bpf_output_framer (
-    input  logic                           clk_i,
-    input  logic                           rst_ni,
-    input  bpf_pkg::bpf_sched_t            sched_i,
-    input  logic                           merge_valid_i,
-    input  logic                     [5:0] merge_index_i,
-    input  bpf_pkg::bpf_cand_t       [1:0] merge_data_i,
-    input  bpf_pkg::bpf_tag_t              merge_tag_i,
-    input  bpf_pkg::bpf_vertex_t           vertex_i,
-    input  logic                           vertex_valid_i,
-    input  bpf_pkg::bpf_tag_t              vertex_tag_i,
-    input  bpf_pkg::bpf_error_word_t       err_word_i,
-    input  logic                           err_word_valid_i,
-    input  bpf_pkg::bpf_tag_t              err_word_tag_i,
-    output bpf_pkg::bpf_word_t       [1:0] out_data_o,
-    output logic                     [1:0] out_valid_o,
-    output logic                     [1:0] out_ctrl_o,
-    output logic                     [1:0] ob_corrected_o,
-    output logic                     [1:0] ob_uncorrectable_o,
-    output logic                           event_sent_o
+    input  logic                                                   clk_i,
+    input  logic                                                   rst_ni,
+    input  bpf_pkg::bpf_sched_t                                    sched_i,
+    input  logic                                                   merge_valid_i,
+    input  logic                     [                        5:0] merge_index_i,
+    input  bpf_pkg::bpf_cand_t       [                        1:0] merge_data_i,
+    input  bpf_pkg::bpf_tag_t                                      merge_tag_i,
+    input  bpf_pkg::bpf_vertex_t                                   vertex_i,
+    input  logic                                                   vertex_valid_i,
+    input  bpf_pkg::bpf_tag_t                                      vertex_tag_i,
+    input  bpf_pkg::bpf_error_word_t                               err_word_i,
+    input  logic                                                   err_word_valid_i,
+    input  bpf_pkg::bpf_tag_t                                      err_word_tag_i,
+    input  bpf_pkg::bpf_word_t       [bpf_pkg::OBJ_LIVE_WORDS-1:0] obj_bank_i,
+    input  bpf_pkg::bpf_tag_t                                      obj_bank_tag_i,
+    output bpf_pkg::bpf_word_t       [     bpf_pkg::OUT_LINKS-1:0] out_data_o,
+    output logic                     [     bpf_pkg::OUT_LINKS-1:0] out_valid_o,
+    output logic                     [     bpf_pkg::OUT_LINKS-1:0] out_ctrl_o,
+    output logic                     [                        1:0] ob_corrected_o,
+    output logic                     [                        1:0] ob_uncorrectable_o,
+    output logic                                                   event_sent_o
 );
 
   import bpf_pkg::*;
@@ -33,6 +36,7 @@ module bpf_output_framer (
   localparam int unsigned Pairs = GLOBAL_TOP / 2;
   localparam int unsigned LastWord = OUT_WORDS - 1;
   localparam int unsigned VertexSlots = 4;
+  localparam int unsigned ObjIndexW = $clog2(OBJ_LIVE_WORDS);
 
   typedef logic [6:0] word_index_t;
 
@@ -158,7 +162,7 @@ module bpf_output_framer (
   logic      [1:0] buffer_uncorrectable;
   logic      [1:0] buffer_corrected;
 
-  for (genvar link = 0; link < OUT_LINKS; link++) begin : g_link
+  for (genvar link = 0; link < CAND_LINKS; link++) begin : g_link
     bpf_output_buffer u_buffer (
         .clk_i             (clk_i),
         .rst_ni            (rst_ni),
@@ -175,16 +179,18 @@ module bpf_output_framer (
   end
 
   // Word sequence: word 0, the 64 candidates as they come out of the buffers, the trailer
-  logic                         sending_q;
-  word_index_t                  word_q;
-  bpf_word_t        [1:0]       out_data_q;
-  logic                         out_valid_q;
-  logic             [1:0]       out_ctrl_q;
-  logic             [1:0][31:0] crc_q;
-  logic             [1:0][31:0] crc_next;
-  logic             [1:0]       late_q;
-  logic                         event_sent_q;
-  bpf_out_trailer_t [1:0]       trailer;
+  logic                               sending_q;
+  word_index_t                        word_q;
+  bpf_word_t   [ OUT_LINKS-1:0]       out_data_q;
+  logic                               out_valid_q;
+  logic        [ OUT_LINKS-1:0]       out_ctrl_q;
+  logic        [ OUT_LINKS-1:0][31:0] crc_q;
+  logic        [ OUT_LINKS-1:0][31:0] crc_next;
+  logic        [CAND_LINKS-1:0]       late_q;
+  logic                               event_sent_q;
+  bpf_word_t   [ OUT_LINKS-1:0]       first_word;
+  bpf_word_t   [ OUT_LINKS-1:0]       body_word;
+  bpf_word_t   [ OUT_LINKS-1:0]       trailer_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,6 +205,62 @@ module bpf_output_framer (
     end
   end
 
+  // Candidate links
+  for (genvar link = 0; link < CAND_LINKS; link++) begin : g_cand_words
+    bpf_out_trailer_t trailer;
+
+    always_comb begin
+      trailer            = '0;
+      trailer.crc        = ~crc_next[link];
+      trailer.epoch      = out_tag_q.epoch;
+      trailer.late_error = late_q[link];
+      trailer.slot       = out_tag_q.slot;
+      trailer.bx         = out_tag_q.bx;
+      trailer.orbit      = out_tag_q.orbit[7:0];
+    end
+
+    // A word with a double-bit error goes out as a null word
+    assign first_word[link]   = (link == 0) ? vertex_word_q : error_word_q;
+    assign body_word[link]    = buffer_uncorrectable[link] ? '0 : buffer_data[link];
+    assign trailer_word[link] = trailer;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        late_q[link] <= 1'b0;
+      end else if (sending_q && word_q == '0) begin
+        late_q[link] <= 1'b0;
+      end else if (sending_q && word_q != word_index_t'(LastWord)) begin
+        late_q[link] <= late_q[link] || buffer_uncorrectable[link];
+      end
+    end
+  end
+
+  // Objects link
+  bpf_word_t        [2**ObjIndexW-1:0] obj_words;
+  bpf_obj_trailer_t                    obj_trailer;
+
+  always_comb begin
+    obj_words                     = '0;
+    obj_words[OBJ_LIVE_WORDS-1:0] = obj_bank_i;
+  end
+
+  always_comb begin
+    obj_trailer             = '0;
+    obj_trailer.crc         = ~crc_next[OBJ_LINK];
+    obj_trailer.epoch       = out_tag_q.epoch;
+    obj_trailer.late_error0 = late_q[0];
+    obj_trailer.late_error1 = late_q[1];
+    obj_trailer.slot        = out_tag_q.slot;
+    obj_trailer.bx          = out_tag_q.bx;
+    obj_trailer.orbit       = out_tag_q.orbit[6:0];
+  end
+
+  assign first_word[OBJ_LINK] = obj_words[0];
+  assign body_word[OBJ_LINK] = (word_q < word_index_t'(OBJ_LIVE_WORDS)) ?
+      obj_words[word_q[ObjIndexW-1:0]] : '0;
+  assign trailer_word[OBJ_LINK] = obj_trailer;
+
+  // Frame and CRC of every link
   for (genvar link = 0; link < OUT_LINKS; link++) begin : g_frame
     bpf_crc32_64 u_crc (
         .crc_i (crc_q[link]),
@@ -206,39 +268,25 @@ module bpf_output_framer (
         .crc_o (crc_next[link])
     );
 
-    always_comb begin
-      trailer[link]            = '0;
-      trailer[link].crc        = ~crc_next[link];
-      trailer[link].epoch      = out_tag_q.epoch;
-      trailer[link].late_error = late_q[link];
-      trailer[link].slot       = out_tag_q.slot;
-      trailer[link].bx         = out_tag_q.bx;
-      trailer[link].orbit      = out_tag_q.orbit[7:0];
-    end
-
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         out_data_q[link] <= '0;
         out_ctrl_q[link] <= 1'b0;
         crc_q[link]      <= '1;
-        late_q[link]     <= 1'b0;
       end else if (!sending_q) begin
         out_data_q[link] <= '0;
         out_ctrl_q[link] <= 1'b0;
       end else if (word_q == '0) begin
-        out_data_q[link] <= (link == 0) ? vertex_word_q : error_word_q;
+        out_data_q[link] <= first_word[link];
         out_ctrl_q[link] <= 1'b1;
         crc_q[link]      <= '1;
-        late_q[link]     <= 1'b0;
       end else if (word_q == word_index_t'(LastWord)) begin
-        out_data_q[link] <= trailer[link];
+        out_data_q[link] <= trailer_word[link];
         out_ctrl_q[link] <= 1'b1;
       end else begin
-        // A word with a double-bit error goes out as a null word
-        out_data_q[link] <= buffer_uncorrectable[link] ? '0 : buffer_data[link];
+        out_data_q[link] <= body_word[link];
         out_ctrl_q[link] <= 1'b0;
         crc_q[link]      <= crc_next[link];
-        late_q[link]     <= late_q[link] || buffer_uncorrectable[link];
       end
     end
   end
@@ -254,7 +302,7 @@ module bpf_output_framer (
   end
 
   assign out_data_o   = out_data_q;
-  assign out_valid_o  = {2{out_valid_q}};
+  assign out_valid_o  = {OUT_LINKS{out_valid_q}};
   assign out_ctrl_o   = out_ctrl_q;
   assign event_sent_o = event_sent_q;
 
@@ -317,11 +365,14 @@ module bpf_output_framer (
   `BPF_ASSERT(CandidateOnTime,
               sending_q && word_q != '0 && word_q != word_index_t'(LastWord) |-> &buffer_valid,
               clk_i, rst_ni)
+  `BPF_ASSERT(ObjectBankTag,
+              sending_q && word_q < word_index_t'(OBJ_LIVE_WORDS) |-> obj_bank_tag_i == out_tag_q,
+              clk_i, rst_ni)
   `BPF_ASSERT_KNOWN(OutValidKnown, out_valid_q, clk_i, rst_ni)
   `BPF_ASSERT(OutDataKnown, out_valid_q |-> !$isunknown(out_data_q), clk_i, rst_ni)
 
-  // Only the frame and out strobes are used here
+  // Only the frame and out strobes are used here, and the bank tag only in assertions
   logic unused_sched;
-  assign unused_sched = ^{sched_i, err_word_i[WORD_W-1-:3], out_tag_q.seq};
+  assign unused_sched = ^{sched_i, err_word_i[WORD_W-1-:3], out_tag_q.seq, obj_bank_tag_i};
 
 endmodule

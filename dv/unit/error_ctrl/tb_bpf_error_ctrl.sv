@@ -43,6 +43,9 @@ module tb_bpf_error_ctrl;
   logic [1:0] ob_corrected;
   logic [1:0] ob_uncorrectable;
   logic event_sent;
+  logic jet_overflow_valid;
+  logic jet_overflow;
+  bpf_tag_t jet_overflow_tag;
   logic clear;
   logic epoch;
   logic abort_apb;
@@ -82,6 +85,9 @@ module tb_bpf_error_ctrl;
       .ob_corrected_i        (ob_corrected),
       .ob_uncorrectable_i    (ob_uncorrectable),
       .event_sent_i          (event_sent),
+      .jet_overflow_valid_i  (jet_overflow_valid),
+      .jet_overflow_i        (jet_overflow),
+      .jet_overflow_tag_i    (jet_overflow_tag),
       .clear_i               (clear),
       .epoch_i               (epoch),
       .abort_apb_i           (abort_apb),
@@ -101,6 +107,8 @@ module tb_bpf_error_ctrl;
   int unsigned words_checked = 0;
   int unsigned reads_checked = 0;
   int unsigned saturated_seen = 0;
+  int unsigned jet_reads = 0;
+  int unsigned jet_sent = 0;
 
   task automatic check(input string what, input logic condition);
     checks++;
@@ -120,6 +128,7 @@ module tb_bpf_error_ctrl;
   longint unsigned m_ecc[6];
   longint unsigned m_tb[4];
   logic [63:0] m_word[8];
+  longint unsigned m_jet;
 
   function automatic longint unsigned add_sat(longint unsigned value, longint unsigned increment);
     return (value + increment > CountMax) ? CountMax : value + increment;
@@ -137,6 +146,7 @@ module tb_bpf_error_ctrl;
     foreach (m_ecc[i]) m_ecc[i] = 0;
     foreach (m_tb[i]) m_tb[i] = 0;
     foreach (m_word[i]) m_word[i] = '0;
+    m_jet = 0;
   endtask
 
   // Expected register value, by address, from the register table
@@ -160,6 +170,7 @@ module tb_bpf_error_ctrl;
     end
     if (addr >= 12'h720 && addr < 12'h738) return m_ecc[(int'(addr)-'h720)/4];
     if (addr >= 12'h740 && addr < 12'h750) return m_tb[(int'(addr)-'h740)/4];
+    if (addr == 12'h750) return m_jet;
     return 0;
   endfunction
 
@@ -176,11 +187,22 @@ module tb_bpf_error_ctrl;
     bpf_region_report_t [MAX_REGIONS-1:0] region;
     logic sorter_unc;
     logic [CB_CORRECTED_W-1:0] sorter_corr;
+    longint unsigned bank_at;
+    longint unsigned out_at;
+    longint unsigned sent_at;
+    logic jet_flag;
   } event_t;
 
   event_t events[$];
   int unsigned next_seq = 0;
   int unsigned next_slot = 0;
+
+  // Object phases follow the real spacing: out strobes at least a slot apart, the trailer 67
+  // clocks after the out strobe, and the object bank written in the 40 clocks before the strobe
+  logic objects_phase = 1'b0;
+  int unsigned overflow_chance = 0;
+  localparam int unsigned OutAfterFrame = T_OUT - T_FRAME;
+  localparam int unsigned SentAfterOut = OUT_LEAD + OUT_WORDS - 1;
 
   function automatic logic [9:0] small_count(int unsigned chance);
     if ($urandom_range(99) >= chance) return '0;
@@ -196,6 +218,10 @@ module tb_bpf_error_ctrl;
       e.region_at = e.start + 2 * period + 1 + 64'($urandom_range(period - 1));
       e.sorter_at = e.start + 4 * period + 1 + 64'($urandom_range(period - 1));
       e.frame_at = e.start + 6 * period;
+      e.out_at = e.frame_at + OutAfterFrame;
+      e.sent_at = e.out_at + SentAfterOut;
+      e.bank_at = e.out_at - 64'($urandom_range(1, 40));
+      e.jet_flag = ($urandom_range(99) < overflow_chance);
       e.tag = '{
           seq: 3'(next_seq),
           epoch: 1'($urandom_range(1)),
@@ -260,6 +286,9 @@ module tb_bpf_error_ctrl;
     ob_corrected = '0;
     ob_uncorrectable = '0;
     event_sent = 1'b0;
+    jet_overflow_valid = 1'b0;
+    jet_overflow = 1'b0;
+    jet_overflow_tag = '0;
     clear = 1'b0;
     rd_req = 1'b0;
     rd_addr = '0;
@@ -296,10 +325,29 @@ module tb_bpf_error_ctrl;
         sched.frame = '{pulse: 1'b1, tag: events[i].tag};
       end
     end
+    if (objects_phase) begin
+      jet_overflow = 1'($urandom_range(1));
+      jet_overflow_tag = {$urandom, $urandom};
+      foreach (events[i]) begin
+        if (events[i].bank_at == cycle) begin
+          jet_overflow_valid = 1'b1;
+          jet_overflow = events[i].jet_flag;
+          jet_overflow_tag = events[i].tag;
+        end
+        if (events[i].out_at == cycle) begin
+          sched.out = '{pulse: 1'b1, tag: events[i].tag};
+        end
+      end
+    end
     skip_pulse = chance(pulse_chance);
     resync_pulse = chance(pulse_chance);
     bc0_error_pulse = chance(pulse_chance);
     event_sent = chance(pulse_chance);
+    if (objects_phase) begin
+      foreach (events[i]) begin
+        if (events[i].sent_at == cycle) event_sent = 1'b1;
+      end
+    end
     for (int l = 0; l < NumLinks; l++) eb_scrub[l] = chance(pulse_chance / 2);
     for (int r = 0; r < NumRegions; r++) begin
       for (int bank = 0; bank < 2; bank++) cb_scrub[r][bank] = chance(pulse_chance / 2);
@@ -313,6 +361,7 @@ module tb_bpf_error_ctrl;
     if (!read_request && read_gap == 0 && chance(read_chance)) begin
       rd_req  = 1'b1;
       rd_addr = bpf_addr_t'('h500 + 4 * $urandom_range(('h738 - 'h500) / 4 - 1));
+      if (objects_phase && chance(50)) rd_addr = chance(50) ? 12'h750 : 12'h74C;
     end
   endtask
 
@@ -388,6 +437,14 @@ module tb_bpf_error_ctrl;
     m_tb[1] = add_sat(m_tb[1], 64'(resync_pulse));
     m_tb[2] = add_sat(m_tb[2], 64'(bc0_error_pulse));
     m_tb[3] = add_sat(m_tb[3], 64'(event_sent));
+    if (objects_phase && event_sent) begin
+      foreach (events[i]) begin
+        if (events[i].sent_at == cycle) begin
+          jet_sent++;
+          m_jet = add_sat(m_jet, 64'(events[i].jet_flag));
+        end
+      end
+    end
   endtask
 
   task automatic model_reset_counters();
@@ -395,6 +452,7 @@ module tb_bpf_error_ctrl;
     foreach (m_region[r, k, x]) m_region[r][k][x] = 0;
     foreach (m_ecc[i]) m_ecc[i] = 0;
     foreach (m_tb[i]) m_tb[i] = 0;
+    m_jet = 0;
   endtask
 
   // Reads in flight: the value must lie between the model at the request and at the ack
@@ -429,9 +487,32 @@ module tb_bpf_error_ctrl;
       high = model_read(r.addr);
       reads_checked++;
       if (rd_data == 32'hFFFF_FFFF) saturated_seen++;
+      if (r.addr == 12'h750) jet_reads++;
       check($sformatf("read %h = %h, expected %h to %h", r.addr, rd_data, r.low, high),
             64'(rd_data) >= r.low && 64'(rd_data) <= high);
     end
+  endtask
+
+  // JET_OVERFLOW counts an event on the same clock as EVENTS does
+  logic [31:0] last_jet_count = '0;
+  logic [31:0] last_event_count = '0;
+
+  task automatic check_jet_with_events();
+    logic [31:0] jet_count;
+    logic [31:0] event_count;
+    jet_count   = dut.jet_count_q;
+    event_count = dut.tb_count_q[TB_EVENTS];
+    if (jet_count == last_jet_count + 1) begin
+      check($sformatf(
+            "JET_OVERFLOW %0d to %0d while EVENTS %0d to %0d",
+            last_jet_count,
+            jet_count,
+            last_event_count,
+            event_count
+            ), event_count == last_event_count + 1 || last_event_count == 32'hFFFF_FFFF);
+    end
+    last_jet_count   = jet_count;
+    last_event_count = event_count;
   endtask
 
   // One clock: drive at the falling edge, model and check at the rising edge
@@ -449,6 +530,7 @@ module tb_bpf_error_ctrl;
     cycle++;
     #1;
     if (rst_n) check_outputs();
+    if (rst_n) check_jet_with_events();
     drive_idle();
     clear_request = 1'b0;
     read_request  = 1'b0;
@@ -469,7 +551,7 @@ module tb_bpf_error_ctrl;
   task automatic read_all();
     read_register(12'h400);
     read_register(12'h404);
-    for (int a = 'h500; a < 'h750; a += 4) begin
+    for (int a = 'h500; a <= 'h750; a += 4) begin
       if (a >= 'h738 && a < 'h740) continue;
       read_register(bpf_addr_t'(a));
     end
@@ -500,6 +582,18 @@ module tb_bpf_error_ctrl;
     repeat (2) step();
   endtask
 
+  task automatic objects_traffic(input int count, input int unsigned period,
+                                 input int unsigned overflows);
+    longint unsigned first = cycle + 3;
+    events.delete();
+    objects_phase   = 1'b1;
+    overflow_chance = overflows;
+    plan_events(count, period, first, 50);
+    run(first + 64'(count - 1) * period + 6 * period + OutAfterFrame + SentAfterOut + 3);
+    repeat (4) step();
+    objects_phase = 1'b0;
+  endtask
+
   // Sim-only preload of every counter of the DUT and of the model
   task automatic preload(input longint unsigned base);
     @(negedge clk);
@@ -525,6 +619,8 @@ module tb_bpf_error_ctrl;
       m_tb[i] = base - longint'($urandom_range(3));
       dut.tb_count_q[i] = 32'(m_tb[i]);
     end
+    m_jet = base - longint'($urandom_range(3));
+    dut.jet_count_q = 32'(m_jet);
   endtask
 
   initial begin
@@ -597,9 +693,39 @@ module tb_bpf_error_ctrl;
     traffic(20, 11, 80, 30);
     read_all();
 
-    $display("%0d checks, %0d errors, %0d error words, %0d reads", checks, errors, words_checked,
-             reads_checked);
-    if (errors == 0 && words_checked > 100 && reads_checked > 500) begin
+    // Jet overflow counts, at the real slot spacing, with reads and clears during traffic. A
+    // core reset first leaves no object flag behind from the random event_sent pulses above.
+    reset_core();
+    read_chance = 30;
+    objects_traffic(30, SLOT_CLOCKS, 50);
+    read_all();
+    objects_traffic(20, SLOT_CLOCKS + 9, 80);
+    read_all();
+    check($sformatf("JET_OVERFLOW %0d after %0d events sent", m_jet, jet_sent),
+          m_jet > 10 && m_jet < 50 && jet_sent == 50);
+    read_chance  = 0;
+    clear_chance = 2;
+    objects_traffic(30, SLOT_CLOCKS, 70);
+    clear_chance = 0;
+    read_all();
+    read_chance = 30;
+    saturated_seen = 0;
+    preload(CountMax - 2);
+    objects_traffic(12, SLOT_CLOCKS, 100);
+    read_chance = 0;
+    read_register(12'h750);
+    check($sformatf("JET_OVERFLOW saturates, %0d", m_jet), m_jet == CountMax);
+    read_all();
+    check($sformatf("saturated reads seen %0d", saturated_seen), saturated_seen > 20);
+    clear_request = 1'b1;
+    step();
+    repeat (4) step();
+    read_register(12'h750);
+    check("JET_OVERFLOW cleared", m_jet == 0);
+
+    $display("%0d checks, %0d errors, %0d error words, %0d reads, %0d of JET_OVERFLOW", checks,
+             errors, words_checked, reads_checked, jet_reads);
+    if (errors == 0 && words_checked > 100 && reads_checked > 500 && jet_reads > 20) begin
       $display("PASS bpf_error_ctrl");
     end else begin
       $display("FAIL bpf_error_ctrl");

@@ -16,6 +16,12 @@ module tb_bpf_output_framer;
   localparam int unsigned Depth = 128;
   localparam int unsigned CodeWidth = 72;
   localparam int unsigned Watchdog = 2000000;
+  localparam int unsigned Links = OUT_LINKS;
+  localparam int unsigned BankWords = OBJ_LIVE_WORDS;
+  // The object bank is written between the end of the previous event's read and word 0
+  localparam int unsigned BankEarliest = T_OUT + BankWords + 1 - SLOT_CLOCKS;
+  localparam int unsigned BankLatest = T_OUT + 1;
+  localparam int unsigned BankFree = T_OUT + BankWords + 1;
 
   class event_c;
     int unsigned        w;
@@ -25,7 +31,9 @@ module tb_bpf_output_framer;
     logic        [63:0] error_word;
     logic        [63:0] ranks       [GLOBAL_TOP];
     logic        [ 1:0] doubled     [     Pairs];
-    logic        [63:0] expected    [         2] [Words];
+    logic        [63:0] objects     [ BankWords];
+    int unsigned        bank_write;
+    logic        [63:0] expected    [     Links] [Words];
   endclass
 
   logic                            clk = 1'b0;
@@ -43,9 +51,11 @@ module tb_bpf_output_framer;
   bpf_error_word_t                 err_word;
   logic                            err_word_valid;
   bpf_tag_t                        err_word_tag;
-  bpf_word_t       [          1:0] out_data;
-  logic            [          1:0] out_valid;
-  logic            [          1:0] out_ctrl;
+  bpf_word_t       [BankWords-1:0] obj_bank;
+  bpf_tag_t                        obj_bank_tag;
+  bpf_word_t       [    Links-1:0] out_data;
+  logic            [    Links-1:0] out_valid;
+  logic            [    Links-1:0] out_ctrl;
   logic            [          1:0] ob_corrected;
   logic            [          1:0] ob_uncorrectable;
   logic                            event_sent;
@@ -97,6 +107,8 @@ module tb_bpf_output_framer;
       .err_word_i        (err_word),
       .err_word_valid_i  (err_word_valid),
       .err_word_tag_i    (err_word_tag),
+      .obj_bank_i        (obj_bank),
+      .obj_bank_tag_i    (obj_bank_tag),
       .out_data_o        (out_data),
       .out_valid_o       (out_valid),
       .out_ctrl_o        (out_ctrl),
@@ -114,6 +126,8 @@ module tb_bpf_output_framer;
 
   // Output frame rules
   function automatic void build_expected(input event_c e);
+    logic [1:0] lates;
+
     for (int link = 0; link < 2; link++) begin
       logic late;
 
@@ -136,7 +150,20 @@ module tb_bpf_output_framer;
       e.expected[link][Words-1] = {
         crc_bitwise_value(), e.tag.epoch, late, e.tag.slot, e.tag.bx, e.tag.orbit[7:0]
       };
+      lates[link] = late;
     end
+
+    // Objects link: the bank, null words, then the trailer with both late error bits
+    for (int word = 0; word < Words - 1; word++) begin
+      e.expected[OBJ_LINK][word] = (word < BankWords) ? e.objects[word] : 64'd0;
+    end
+    crc_bitwise_reset();
+    for (int word = 0; word < Words - 1; word++) begin
+      crc_bitwise_push(e.expected[OBJ_LINK][word]);
+    end
+    e.expected[OBJ_LINK][Words-1] = {
+      crc_bitwise_value(), e.tag.epoch, lates[0], lates[1], e.tag.slot, e.tag.bx, e.tag.orbit[6:0]
+    };
   endfunction
 
   function automatic event_c new_event(input int unsigned w, input int unsigned sequence_number);
@@ -167,6 +194,10 @@ module tb_bpf_output_framer;
     for (int pair = 0; pair < Pairs; pair++) begin
       e.doubled[pair] = 2'b00;
     end
+    for (int word = 0; word < BankWords; word++) begin
+      e.objects[word] = ($urandom % 4 == 0) ? 64'd0 : {$urandom, $urandom};
+    end
+    e.bank_write = $urandom_range(BankEarliest, BankLatest);
     return e;
   endfunction
 
@@ -300,6 +331,18 @@ module tb_bpf_output_framer;
           sched.out.tag   = e.tag;
         end
 
+        // Object bank: scribbled once the framer has read it, and written for the next event
+        if (relative == BankFree) begin
+          obj_bank     = {BankWords{$urandom, $urandom}};
+          obj_bank_tag = {$urandom, $urandom};
+        end
+        if (relative == int'(e.bank_write)) begin
+          for (int word = 0; word < BankWords; word++) begin
+            obj_bank[word] = e.objects[word];
+          end
+          obj_bank_tag = e.tag;
+        end
+
         // Flips between the buffer write and the send of this event
         if (faults && relative == FlipTime) begin
           int unsigned count;
@@ -352,12 +395,12 @@ module tb_bpf_output_framer;
       sent_pulses += event_sent;
       checks++;
       if (sending == null) begin
-        if (out_valid !== 2'b00 || out_ctrl !== 2'b00 || out_data !== '0 || event_sent !== 1'b0)
-        begin
+        if (out_valid !== '0 || out_ctrl !== '0 || out_data !== '0 || event_sent !== 1'b0) begin
           fail($sformatf(
-               "output not idle: valid %b ctrl %b data %h %h",
+               "output not idle: valid %b ctrl %b data %h %h %h",
                out_valid,
                out_ctrl,
+               out_data[2],
                out_data[1],
                out_data[0]
                ));
@@ -366,13 +409,13 @@ module tb_bpf_output_framer;
         if (word == 0) begin
           build_expected(sending);
         end
-        if (out_valid !== 2'b11) begin
+        if (out_valid !== '1) begin
           fail($sformatf("word %0d of slot %0d not valid", word, sending.tag.slot));
         end
-        if (out_ctrl !== ((word == 0 || word == Words - 1) ? 2'b11 : 2'b00)) begin
+        if (out_ctrl !== ((word == 0 || word == Words - 1) ? '1 : '0)) begin
           fail($sformatf("word %0d ctrl %b", word, out_ctrl));
         end
-        for (int link = 0; link < 2; link++) begin
+        for (int link = 0; link < Links; link++) begin
           checks++;
           if (out_data[link] !== sending.expected[link][word]) begin
             fail($sformatf(
@@ -383,7 +426,7 @@ module tb_bpf_output_framer;
                  sending.expected[link][word]
                  ));
           end
-          if (word >= 1 && word <= Pairs && sending.doubled[word-1][link]) begin
+          if (link < 2 && word >= 1 && word <= Pairs && sending.doubled[word-1][link]) begin
             expected_uncorrectable++;
           end
         end
@@ -436,6 +479,8 @@ module tb_bpf_output_framer;
     end
 
     sched = '0;
+    obj_bank = '0;
+    obj_bank_tag = '0;
     for (int link = 0; link < 2; link++) begin
       for (int addr = 0; addr < Depth; addr++) begin
         known[link][addr] = 1'b0;
