@@ -83,7 +83,13 @@ def render():
         "",
         "  // Q[i] = round(65536 x sin(i x pi / 720))",
     ]
-    lines += sv_table("QUARTER_WAVE", TRIG_W, "TRIG_W", quarter_wave())
+    # The table is split at 256 because the flow rejects any single array above 8,192 bits, and
+    # a ROM of 361 entries is indexed as 512
+    wave = quarter_wave()
+    lines += ["  localparam int unsigned QUARTER_WAVE_SPLIT = 256;", ""]
+    lines += sv_table("QUARTER_WAVE_LOW", TRIG_W, "TRIG_W", wave[:256])
+    lines += [""]
+    lines += sv_table("QUARTER_WAVE_HIGH", TRIG_W, "TRIG_W", wave[256:])
     lines += ["", "  // A[i] = round(atan(2^-i) x 2^16 x 720 / pi)"]
     lines += sv_table("CORDIC_ANGLE", ANGLE_W, "ANGLE_W", cordic_angles())
     lines += ["", "  // verilog_format: on", "", "endpackage", ""]

@@ -104,12 +104,19 @@ module bpf_object_met
   logic    [1:0] cos_neg_q;
   logic    [1:0] sin_neg_q;
 
+  function automatic trig_t quarter_wave(step_t step);
+    if (step >= step_t'(QUARTER_WAVE_SPLIT)) begin
+      return QUARTER_WAVE_HIGH[7'(step-step_t'(QUARTER_WAVE_SPLIT))];
+    end
+    return QUARTER_WAVE_LOW[8'(step)];
+  endfunction
+
   for (genvar half = 0; half < 2; half++) begin : g_table
     trig_t near;
     trig_t far;
 
-    assign near = QUARTER_WAVE[step_q[half]];
-    assign far  = QUARTER_WAVE[far_step_q[half]];
+    assign near = quarter_wave(step_q[half]);
+    assign far  = quarter_wave(far_step_q[half]);
 
     always_ff @(posedge clk_i) begin
       table_pt_q[half] <= decode_pt_q[half];
