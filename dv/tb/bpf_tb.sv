@@ -33,9 +33,9 @@ module bpf_tb;
   logic [NL-1:0]       link_up;
   logic                bc0;
   logic                ocr;
-  logic [   1:0][63:0] out_data;
-  logic [   1:0]       out_valid;
-  logic [   1:0]       out_ctrl;
+  logic [   2:0][63:0] out_data;
+  logic [   2:0]       out_valid;
+  logic [   2:0]       out_ctrl;
   logic                pclk;
   logic                presetn;
   logic                psel;
@@ -178,6 +178,8 @@ module bpf_tb;
   longint out_start[2];
   bit out_done[2];
   int idle_errors = 0;
+  int objects_link_errors = 0;
+  longint objects_link_words = 0;
 
   // Invariant checks on the model side information
   int side_errors = 0;
@@ -585,6 +587,7 @@ module bpf_tb;
         fail($sformatf("model: slot %0d word 0 at %0d, deadline %0d", e.slot, e.word0, e.deadline));
       end
       side_checks(e);
+      objects_popped(e);
       cover_model_event(e);
       sb.add(e);
     end
@@ -599,7 +602,7 @@ module bpf_tb;
   endfunction
 
   function automatic void check_idle_and_timing(longint now);
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < 3; l++) begin
       int valid;
       int ctrl;
       longint unsigned data;
@@ -612,6 +615,7 @@ module bpf_tb;
       // The simulator applies an asynchronous reset on its edge, so a reset net that starts low from
       // the random initial state clears its flops only at the first clock edge
       if (model_base < 0) begin
+        if (l == 2) objects_reset_clock(now);
         if (out_valid[l] && now > 0) begin
           idle_errors++;
           if (idle_errors <= 5)
@@ -620,6 +624,10 @@ module bpf_tb;
         continue;
       end
       bpf_model_output(l, valid, ctrl, data);
+      if (l == 2) begin
+        check_objects_link(now, valid, ctrl, data);
+        continue;
+      end
       if (int'(out_valid[l]) != valid || (valid != 0 && int'(out_ctrl[l]) != ctrl)) begin
         idle_errors++;
         if (idle_errors <= 5) begin
@@ -634,6 +642,32 @@ module bpf_tb;
                ));
         end
       end
+    end
+  endfunction
+
+  // Objects link, word by word against the model on every clock
+  function automatic void check_objects_link(longint now, int valid, int ctrl,
+                                             longint unsigned data);
+    longint unsigned seen;
+    bit ok;
+    seen = out_valid[2] ? out_data[2] : 64'd0;
+    if (!valid) data = 0;
+    if (valid) objects_link_words++;
+    ok = int'(out_valid[2]) == valid && (valid == 0 || int'(out_ctrl[2]) == ctrl) && seen == data;
+    objects_clock(now, valid, data, ok);
+    if (ok) return;
+    objects_link_errors++;
+    if (objects_link_errors <= 20) begin
+      fail($sformatf(
+           "clock %0d: link 2 valid %0d ctrl %0d data %016h, model valid %0d ctrl %0d data %016h",
+           now,
+           out_valid[2],
+           out_ctrl[2],
+           seen,
+           valid,
+           ctrl,
+           data
+           ));
     end
   endfunction
 
@@ -1100,6 +1134,7 @@ module bpf_tb;
   `include "bpf_tb_rules.svh"
   `include "bpf_tb_spec_ports.svh"
   `include "bpf_tb_readings.svh"
+  `include "bpf_tb_objects.svh"
 
   always @(posedge pclk) cover_apb_step();
 

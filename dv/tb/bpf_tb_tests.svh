@@ -914,6 +914,7 @@ task automatic run_test();
         if (!found) probe_run_test(test_name, found);
         if (!found) rules_run_test(test_name, found);
         if (!found) large_error_run_test(test_name, found);
+        if (!found) objects_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end

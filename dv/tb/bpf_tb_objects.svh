@@ -1,0 +1,1086 @@
+// Objects link tests of the top-level testbench, included in bpf_tb
+
+localparam int unsigned REG_JET_SEED_PT = 'h080;
+localparam int unsigned REG_JET_PT_MIN = 'h084;
+localparam int unsigned REG_JET_OVERFLOW = 'h750;
+
+// Output ranks a full event fills, 32 per region
+localparam int OBJ_FULL_RANKS = LARGE ? 128 : 96;
+
+// Cases of the objects tests, each counted once link 2 of its event matched the model
+typedef enum int {
+  OC_PHI_M720,
+  OC_PHI_M719,
+  OC_PHI_M361,
+  OC_PHI_M360,
+  OC_PHI_M359,
+  OC_PHI_M1,
+  OC_PHI_0,
+  OC_PHI_1,
+  OC_PHI_359,
+  OC_PHI_360,
+  OC_PHI_361,
+  OC_PHI_719,
+  OC_MET_ZERO,
+  OC_EMPTY,
+  OC_FULL_MAX_PT,
+  OC_SUM_SATURATED,
+  OC_MET_SATURATED,
+  OC_JET_SATURATED,
+  OC_JET_SEAM,
+  OC_DETA_92,
+  OC_DETA_300,
+  OC_DPHI_92_SEAM,
+  OC_DETA_91_IN,
+  OC_DPHI_91_SEAM_IN,
+  OC_TWO_CONES,
+  OC_PAIR_SEED_MEMBER,
+  OC_SEEDS_CONSECUTIVE,
+  OC_MEMBER_NEXT_PAIR,
+  OC_EQUAL_PT_JETS,
+  OC_BELOW_SEED,
+  OC_JETS_16,
+  OC_JET_OVERFLOW,
+  OC_PT_MIN_EXACT,
+  OC_PT_MIN_BELOW,
+  OC_LAST_IN_NEXT_CONE,
+  OC_SEED_OVERLAP,
+  OC_JETS_SENT,
+  OC_MANY_JETS,
+  OC_NULL_MID,
+  OC_LATE_LINK0,
+  OC_LATE_LINK1,
+  OC_OBJECTS_BEFORE_BUFFER,
+  OC_BANK_MATTERS,
+  OC_EPOCH_FLIP,
+  OC_SKIPPED,
+  OC_RESET_CUT,
+  OC_RESET_IDLE,
+  OC_AFTER_RESET,
+  OC_OVERFLOW_READ,
+  OC_OVERFLOW_CLEARED,
+  OC_CASES
+} obj_case_e;
+
+localparam int OBJ_PHI_CASES[12] = '{-720, -719, -361, -360, -359, -1, 0, 1, 359, 360, 361, 719};
+
+// Jets of one event by the rules of the interface
+class obj_jets;
+  int created;
+  bit overflow;
+  int unsigned pt[16];
+  longint unsigned raw_pt[16];
+  int eta[16];
+  int phi[16];
+  int count[16];
+  int seed_rank[16];
+  int member[128];
+  int sent;
+  int order[16];
+  int unsigned ht;
+endclass
+
+class obj_record;
+  longint word0;
+  longint start;
+  int slot;
+  int crossing;
+  int orbit;
+  int epoch;
+  int index;
+  word_t ranks[128];
+  word_t expected[66];
+  word_t seen[66];
+  word_t error;
+  bit late[2];
+  int clocks;
+  int bad;
+  bit matched;
+  bit [OC_CASES-1:0] cases;
+  obj_jets jets;
+endclass
+
+// Configuration banks of the jet thresholds, by epoch
+int unsigned obj_seed_bank[2] = '{8, 8};
+int unsigned obj_min_bank[2] = '{60, 60};
+int unsigned obj_shadow_seed = 8;
+int unsigned obj_shadow_min = 60;
+
+obj_record obj_open[$];
+obj_record obj_done[$];
+obj_record obj_previous;
+int obj_hits[OC_CASES];
+obj_case_e obj_required[$];
+int obj_model_errors = 0;
+int obj_model_checked = 0;
+int obj_overflow_count = 0;
+int obj_reset_clocks = 0;
+bit obj_last_valid = 0;
+bit obj_last_ctrl = 0;
+
+// Fields
+
+function automatic int obj_eta(word_t word);
+  logic signed [10:0] value;
+  value = word[46:36];
+  return int'(value);
+endfunction
+
+function automatic int obj_phi(word_t word);
+  logic signed [10:0] value;
+  value = word[35:25];
+  return int'(value);
+endfunction
+
+function automatic int obj_wrap(int delta);
+  while (delta >= 720) delta -= 1440;
+  while (delta < -720) delta += 1440;
+  return delta;
+endfunction
+
+function automatic int obj_abs(int value);
+  return value < 0 ? -value : value;
+endfunction
+
+// Candidate a in the cone of seed b
+function automatic bit obj_in_cone(int eta_a, int phi_a, int eta_b, int phi_b);
+  int deta;
+  int dphi;
+  deta = eta_a - eta_b;
+  dphi = obj_wrap(phi_a - phi_b);
+  return obj_abs(deta) <= 91 && obj_abs(dphi) <= 91 && deta * deta + dphi * dphi <= 8403;
+endfunction
+
+// One pass over the ranks, then the jets sent in pT order
+function automatic obj_jets obj_find_jets(const ref word_t ranks[128], input int unsigned seed_pt,
+                                          input int unsigned pt_min);
+  obj_jets jets;
+  jets = new();
+  jets.created = 0;
+  jets.overflow = 0;
+  for (int r = 0; r < 128; r++) begin
+    int pt;
+    int eta;
+    int phi;
+    int joined;
+    jets.member[r] = -2;
+    if (!ranks[r][63]) continue;
+    pt = int'(ranks[r][62:47]);
+    eta = obj_eta(ranks[r]);
+    phi = obj_phi(ranks[r]);
+    joined = -1;
+    for (int j = 0; j < jets.created && joined < 0; j++) begin
+      if (obj_in_cone(eta, phi, jets.eta[j], jets.phi[j])) joined = j;
+    end
+    if (joined < 0 && pt >= int'(seed_pt) && jets.created < 16) begin
+      joined = jets.created++;
+      jets.eta[joined] = eta;
+      jets.phi[joined] = phi;
+      jets.raw_pt[joined] = 0;
+      jets.count[joined] = 0;
+      jets.seed_rank[joined] = r;
+    end
+    jets.member[r] = joined;
+    if (joined < 0) begin
+      if (pt >= int'(seed_pt)) jets.overflow = 1;
+      continue;
+    end
+    jets.raw_pt[joined] += longint'(pt);
+    jets.count[joined]++;
+  end
+
+  jets.sent = 0;
+  jets.ht   = 0;
+  for (int j = 0; j < jets.created; j++) begin
+    jets.pt[j] = jets.raw_pt[j] > 65535 ? 65535 : int'(jets.raw_pt[j]);
+    if (jets.pt[j] < pt_min) continue;
+    jets.order[jets.sent++] = j;
+    jets.ht += jets.pt[j];
+  end
+
+  // Insertion sort keeps creation order on equal pT
+  for (int i = 1; i < jets.sent; i++) begin
+    int moving;
+    int k;
+    moving = jets.order[i];
+    k = i - 1;
+    while (k >= 0 && jets.pt[jets.order[k]] < jets.pt[moving]) begin
+      jets.order[k+1] = jets.order[k];
+      k--;
+    end
+    jets.order[k+1] = moving;
+  end
+  return jets;
+endfunction
+
+function automatic word_t obj_word1(obj_jets jets);
+  word_t word;
+  word = '0;
+  word[63:44] = 20'(jets.ht);
+  word[43:39] = 5'(jets.sent);
+  word[34] = jets.overflow;
+  return word;
+endfunction
+
+function automatic word_t obj_jet_word(obj_jets jets, int position);
+  word_t word;
+  int j;
+  word = '0;
+  if (position >= jets.sent) return word;
+  j = jets.order[position];
+  word[63] = 1'b1;
+  word[62:47] = 16'(jets.pt[j]);
+  word[46:36] = 11'(jets.eta[j]);
+  word[35:25] = 11'(jets.phi[j]);
+  word[24:17] = 8'(jets.count[j]);
+  return word;
+endfunction
+
+function automatic longint unsigned obj_scalar_sum(const ref word_t ranks[128]);
+  longint unsigned sum;
+  sum = 0;
+  for (int r = 0; r < 128; r++) if (ranks[r][63]) sum += ranks[r][62:47];
+  return sum;
+endfunction
+
+function automatic int obj_valid_ranks(const ref word_t ranks[128]);
+  int count;
+  count = 0;
+  for (int r = 0; r < 128; r++) count += int'(ranks[r][63]);
+  return count;
+endfunction
+
+// Jets, sums and frame of the model's objects against our own reading of the rules. The jet
+// words and the scalar sum are exact, the missing transverse energy is held to its stated
+// bounds around the double-precision vector sum.
+function automatic void obj_check_model(obj_record rec);
+  word_t want;
+  longint unsigned sum;
+  real x;
+  real y;
+  real length;
+  real bound;
+  int met;
+  word_t trailer;
+  frame_t flat;
+
+  obj_model_checked++;
+  trailer = rec.expected[65];
+  foreach (flat[i]) flat[i] = rec.expected[i];
+  if (trailer[63:32] != frame_crc(flat, 65)) obj_model_fail(rec, 65, "trailer CRC");
+  if (trailer[31] != 1'(rec.epoch) || trailer[30] != rec.late[0] || trailer[29] != rec.late[1] ||
+      int'(trailer[28:19]) != rec.slot || int'(trailer[18:7]) != rec.crossing ||
+      int'(trailer[6:0]) != (rec.orbit & 127)) begin
+    obj_model_fail(rec, 65, "trailer tag");
+  end
+  for (int w = 18; w < 65; w++) if (rec.expected[w] != 0) obj_model_fail(rec, w, "reserved word");
+  if (rec.expected[0][36:20] != 0 || (rec.expected[1][38:0] & ~(39'd1 << 34)) != 0)
+    obj_model_fail(rec, 0, "reserved bits");
+
+  // Ranks lost in the output buffer still count, so only the frame is checked then
+  if (rec.late[0] || rec.late[1]) return;
+
+  sum = obj_scalar_sum(rec.ranks);
+  if (rec.expected[0][19:0] != (sum > 1048575 ? 20'hFFFFF : 20'(sum)))
+    obj_model_fail(rec, 0, "scalar sum");
+  want = obj_word1(rec.jets);
+  if (rec.expected[1] != want) obj_model_fail(rec, 1, $sformatf("expected %016h", want));
+  for (int p = 0; p < 16; p++) begin
+    want = obj_jet_word(rec.jets, p);
+    if (rec.expected[2+p] != want) obj_model_fail(rec, 2 + p, $sformatf("expected %016h", want));
+  end
+
+  x = 0.0;
+  y = 0.0;
+  for (int r = 0; r < 128; r++) begin
+    real angle;
+    if (!rec.ranks[r][63]) continue;
+    angle = real'(obj_phi(rec.ranks[r])) * 3.14159265358979323846 / 720.0;
+    x -= real'(rec.ranks[r][62:47]) * $cos(angle);
+    y -= real'(rec.ranks[r][62:47]) * $sin(angle);
+  end
+  length = $sqrt(x * x + y * y);
+  bound = 2.0 + real'(sum) / 65536.0;
+  met = int'(rec.expected[0][63:48]);
+  if (length + bound < 65535.0) begin
+    if (real'(met) > length + bound || real'(met) < length - bound) begin
+      obj_model_fail(rec, 0, $sformatf("missing ET %0d, vector length %.2f", met, length));
+    end
+  end else if (length - bound > 65535.0 && met != 65535) begin
+    obj_model_fail(rec, 0, $sformatf("missing ET %0d, vector length %.2f", met, length));
+  end
+  if (length >= 32.0 && length >= real'(sum) / 64.0) begin
+    logic signed [10:0] direction;
+    real angle;
+    real delta;
+    direction = rec.expected[0][47:37];
+    angle = $atan2(y, x) * 720.0 / 3.14159265358979323846;
+    delta = real'(int'(direction)) - angle;
+    while (delta >= 720.0) delta -= 1440.0;
+    while (delta < -720.0) delta += 1440.0;
+    if (delta > 1.0 || delta < -1.0) begin
+      obj_model_fail(rec, 0, $sformatf("direction %0d, vector angle %.2f", int'(direction), angle));
+    end
+  end
+endfunction
+
+function automatic void obj_model_fail(obj_record rec, int word, string what);
+  obj_model_errors++;
+  if (obj_model_errors <= 20) begin
+    fail($sformatf(
+         "model objects of slot %0d, word %0d %016h: %s", rec.slot, word, rec.expected[word], what
+         ));
+  end
+endfunction
+
+// Cases from the model's ranks and objects of the event
+
+function automatic void obj_set(obj_record rec, obj_case_e which);
+  rec.cases[which] = 1'b1;
+endfunction
+
+function automatic void obj_classify(obj_record rec, obj_record previous);
+  obj_jets jets;
+  int count;
+  longint unsigned sum;
+  int unsigned seed_pt;
+  int unsigned pt_min;
+  jets = rec.jets;
+  count = obj_valid_ranks(rec.ranks);
+  sum = obj_scalar_sum(rec.ranks);
+  seed_pt = obj_seed_bank[rec.epoch];
+  pt_min = obj_min_bank[rec.epoch];
+
+  if (count == 1) begin
+    for (int i = 0; i < 12; i++) begin
+      if (obj_phi(rec.ranks[0]) == OBJ_PHI_CASES[i])
+        obj_set(rec, obj_case_e'(int'(OC_PHI_M720) + i));
+    end
+  end
+  if (count >= 2 && rec.expected[0][63:48] == 0 && sum > 0) obj_set(rec, OC_MET_ZERO);
+  if (count == 0) obj_set(rec, OC_EMPTY);
+  if (count == OBJ_FULL_RANKS) begin
+    bit all_max;
+    all_max = 1;
+    for (int r = 0; r < 128; r++)
+    if (rec.ranks[r][63] && rec.ranks[r][62:47] != 16'hFFFF) all_max = 0;
+    if (all_max) obj_set(rec, OC_FULL_MAX_PT);
+  end
+  if (sum > 1048575) obj_set(rec, OC_SUM_SATURATED);
+  if (rec.expected[0][63:48] == 16'hFFFF) obj_set(rec, OC_MET_SATURATED);
+  for (int j = 0; j < jets.created; j++) if (jets.raw_pt[j] > 65535) obj_set(rec, OC_JET_SATURATED);
+  if (jets.sent > 0) obj_set(rec, OC_JETS_SENT);
+  if (jets.created >= 8) obj_set(rec, OC_MANY_JETS);
+  if (jets.created == 16 && !jets.overflow) obj_set(rec, OC_JETS_16);
+  if (jets.overflow) obj_set(rec, OC_JET_OVERFLOW);
+  for (int j = 0; j < jets.created; j++) begin
+    if (jets.pt[j] == pt_min) obj_set(rec, OC_PT_MIN_EXACT);
+    if (pt_min > 0 && jets.pt[j] == pt_min - 1) obj_set(rec, OC_PT_MIN_BELOW);
+  end
+  for (int a = 0; a < jets.sent; a++) begin
+    for (int b = a + 1; b < jets.sent; b++) begin
+      if (jets.pt[jets.order[a]] == jets.pt[jets.order[b]]) obj_set(rec, OC_EQUAL_PT_JETS);
+    end
+  end
+
+  // Pairs of candidates, in events small enough to look at every pair
+  if (count <= 24) begin
+    for (int a = 0; a < 128; a++) begin
+      if (!rec.ranks[a][63]) continue;
+      for (int b = a + 1; b < 128; b++) begin
+        int deta;
+        int dphi;
+        int raw;
+        bit same;
+        bit apart;
+        if (!rec.ranks[b][63]) continue;
+        deta  = obj_abs(obj_eta(rec.ranks[a]) - obj_eta(rec.ranks[b]));
+        raw   = obj_abs(obj_phi(rec.ranks[a]) - obj_phi(rec.ranks[b]));
+        dphi  = obj_abs(obj_wrap(obj_phi(rec.ranks[a]) - obj_phi(rec.ranks[b])));
+        same  = jets.member[a] >= 0 && jets.member[a] == jets.member[b];
+        apart = jets.member[a] >= 0 && jets.member[b] >= 0 && jets.member[a] != jets.member[b];
+        if (same && raw > 720) obj_set(rec, OC_JET_SEAM);
+        if (apart && deta == 92 && dphi <= 10) obj_set(rec, OC_DETA_92);
+        if (apart && deta == 300 && dphi <= 10) obj_set(rec, OC_DETA_300);
+        if (apart && deta == 0 && dphi == 92 && raw > 720) obj_set(rec, OC_DPHI_92_SEAM);
+        if (same && deta == 91 && dphi <= 10) obj_set(rec, OC_DETA_91_IN);
+        if (same && deta == 0 && dphi == 91 && raw > 720) obj_set(rec, OC_DPHI_91_SEAM_IN);
+      end
+    end
+  end
+
+  for (int r = 0; r < 128; r++) begin
+    int j;
+    j = jets.member[r];
+    if (j == -2) continue;
+    if (j == -1 && rec.ranks[r][62:47] < seed_pt) obj_set(rec, OC_BELOW_SEED);
+    if (j < 0) continue;
+    for (int other = 0; other < jets.created; other++) begin
+      if (other != j && jets.seed_rank[other] < r && obj_in_cone(
+              obj_eta(rec.ranks[r]), obj_phi(rec.ranks[r]), jets.eta[other], jets.phi[other]
+          ))
+        obj_set(rec, OC_TWO_CONES);
+    end
+    if (jets.seed_rank[j] == r) continue;
+    if (r % 2 == 1 && jets.seed_rank[j] == r - 1) obj_set(rec, OC_PAIR_SEED_MEMBER);
+    if (r / 2 == jets.seed_rank[j] / 2 + 1) obj_set(rec, OC_MEMBER_NEXT_PAIR);
+  end
+  for (int a = 0; a < jets.created; a++) begin
+    for (int b = 0; b < jets.created; b++) begin
+      if (jets.seed_rank[b] / 2 == jets.seed_rank[a] / 2 + 1) obj_set(rec, OC_SEEDS_CONSECUTIVE);
+    end
+  end
+
+  // Nulls in mid-stream and the output buffer
+  for (int r = 0; r < 127; r++) begin
+    if (rec.ranks[r][63]) continue;
+    for (int later = r + 1; later < 128; later++)
+    if (rec.ranks[later][63]) obj_set(rec, OC_NULL_MID);
+  end
+  if (rec.late[0]) obj_set(rec, OC_LATE_LINK0);
+  if (rec.late[1]) obj_set(rec, OC_LATE_LINK1);
+  if ((rec.late[0] || rec.late[1]) && (rec.expected[1] != obj_word1(
+          jets
+      ) || rec.expected[0][19:0] != (sum > 1048575 ? 20'hFFFFF : 20'(sum))))
+    obj_set(rec, OC_OBJECTS_BEFORE_BUFFER);
+  if (rec.error[ERR_SKIPPED]) obj_set(rec, OC_SKIPPED);
+
+  // The same ranks under the other bank's thresholds
+  if (obj_seed_bank[0] != obj_seed_bank[1] || obj_min_bank[0] != obj_min_bank[1]) begin
+    obj_jets other;
+    other = obj_find_jets(rec.ranks, obj_seed_bank[1-rec.epoch], obj_min_bank[1-rec.epoch]);
+    if (obj_word1(other) != obj_word1(jets)) obj_set(rec, OC_BANK_MATTERS);
+    for (int p = 0; p < 16; p++) begin
+      if (obj_jet_word(other, p) != obj_jet_word(jets, p)) obj_set(rec, OC_BANK_MATTERS);
+    end
+  end
+
+  // The event before, one slot earlier
+  if (previous != null && previous.start + SLOT_CLOCKS == rec.start) begin
+    int last;
+    if (previous.epoch != rec.epoch) obj_set(rec, OC_EPOCH_FLIP);
+    last = -1;
+    for (int r = 0; r < 128; r++) if (previous.ranks[r][63]) last = r;
+    if (last == OBJ_FULL_RANKS - 1) begin
+      for (int j = 0; j < jets.created; j++) begin
+        if (obj_in_cone(
+                obj_eta(
+                    previous.ranks[last]
+                ),
+                obj_phi(
+                    previous.ranks[last]
+                ),
+                jets.eta[j],
+                jets.phi[j]
+            ))
+          obj_set(rec, OC_LAST_IN_NEXT_CONE);
+      end
+    end
+    for (int j = 0; j < jets.created; j++) begin
+      for (int k = 0; k < previous.jets.created; k++) begin
+        if (jets.eta[j] == previous.jets.eta[k] && jets.phi[j] == previous.jets.phi[k])
+          obj_set(rec, OC_SEED_OVERLAP);
+      end
+    end
+  end
+endfunction
+
+// Model side: a record per event as it is popped
+
+function automatic void objects_popped(expected_event e);
+  obj_record rec;
+  longint unsigned words[66];
+  rec = new();
+  rec.word0 = e.word0;
+  rec.start = e.start;
+  rec.slot = e.slot;
+  rec.crossing = e.crossing;
+  rec.orbit = e.orbit;
+  rec.epoch = e.epoch;
+  rec.index = src_by_start.exists(e.start) ? src_by_start[e.start].index : -1;
+  bpf_model_event_objects(words);
+  foreach (words[i]) rec.expected[i] = words[i];
+  for (int r = 0; r < 128; r++) rec.ranks[r] = e.words[r%2][1+r/2];
+  rec.error = e.words[1][0];
+  rec.late[0] = e.words[0][65][30];
+  rec.late[1] = e.words[1][65][30];
+  rec.clocks = 0;
+  rec.bad = 0;
+  rec.matched = 0;
+  rec.cases = '0;
+  rec.jets = obj_find_jets(rec.ranks, obj_seed_bank[rec.epoch], obj_min_bank[rec.epoch]);
+  obj_check_model(rec);
+  obj_classify(rec, obj_previous);
+  obj_previous = rec;
+  obj_open.push_back(rec);
+endfunction
+
+// Clock by clock, after the comparison of link 2 in check_objects_link
+function automatic void objects_clock(longint now, int valid, longint unsigned data, bit ok);
+  obj_last_valid = out_valid[2];
+  obj_last_ctrl  = out_ctrl[2];
+  while (obj_open.size() > 0 && obj_open[0].word0 + OUT_WORDS - 1 < now) begin
+    // Lost to a core reset before its trailer
+    void'(obj_open.pop_front());
+  end
+  if (obj_open.size() == 0 || obj_open[0].word0 > now) return;
+  begin
+    obj_record rec;
+    int position;
+    rec = obj_open[0];
+    position = int'(now - rec.word0);
+    if (valid == 0 || data != rec.expected[position]) begin
+      obj_model_fail(rec, position, $sformatf("model output %0d %016h on the clock", valid, data));
+    end
+    rec.seen[position] = out_valid[2] ? out_data[2] : 64'd0;
+    rec.clocks++;
+    if (!ok) rec.bad++;
+    if (position != OUT_WORDS - 1) return;
+    void'(obj_open.pop_front());
+    rec.matched = rec.clocks == OUT_WORDS && rec.bad == 0;
+    if (rec.expected[1][34]) obj_overflow_count++;
+    if (rec.matched) begin
+      for (int c = 0; c < OC_CASES; c++) obj_hits[c] += int'(rec.cases[c]);
+    end
+    obj_done.push_back(rec);
+  end
+endfunction
+
+// Clocks in core reset, from the idle check. Events in flight are lost.
+function automatic void objects_reset_clock(longint now);
+  obj_open.delete();
+  obj_previous = null;
+  if (now == 0) return;
+  if (obj_last_valid && !obj_last_ctrl && reset_from.size() > 1) obj_hits[OC_RESET_CUT]++;
+  if (!out_valid[2]) obj_reset_clocks++;
+  obj_last_valid = 0;
+  obj_last_ctrl  = 0;
+endfunction
+
+// Configuration
+
+task automatic obj_program(input int unsigned seed_pt, input int unsigned pt_min);
+  if (seed_pt != obj_shadow_seed) apb_write(REG_JET_SEED_PT, seed_pt);
+  if (pt_min != obj_shadow_min) apb_write(REG_JET_PT_MIN, pt_min);
+  obj_shadow_seed = seed_pt;
+  obj_shadow_min  = pt_min;
+  apb_check(REG_JET_SEED_PT);
+  apb_check(REG_JET_PT_MIN);
+endtask
+
+// Commit; the copy lands in the bank that is not in force
+task automatic obj_commit();
+  int unsigned status;
+  int error;
+  commit_config();
+  status = bpf_model_apb_read(REG_CORE_STATUS, error);
+  obj_seed_bank[1-status[0]] = obj_shadow_seed;
+  obj_min_bank[1-status[0]] = obj_shadow_min;
+endtask
+
+function automatic void obj_banks_reset();
+  obj_seed_bank = '{8, 8};
+  obj_min_bank  = '{60, 60};
+endfunction
+
+// The standard start with the jet thresholds in the first commit
+task automatic obj_start(input tb_config cfg, input int orbits, input int unsigned seed_pt,
+                         input int unsigned pt_min);
+  power_on();
+  apb_check(REG_ID);
+  apb_check(REG_JET_OVERFLOW);
+  shadow_now = new();
+  program_config(cfg, 0);
+  obj_program(seed_pt, pt_min);
+  obj_commit();
+  src_frame_offset = effective_offset(cfg.frame_offset);
+  src_bx_offset = effective_bx(cfg.bx_offset);
+  first_bc0 = cycle + bc0_lead;
+  plan_orbits(first_bc0, orbits);
+  apb_check(REG_CORE_STATUS);
+endtask
+
+function automatic void obj_require(obj_case_e which);
+  obj_required.push_back(which);
+endfunction
+
+function automatic obj_record obj_record_of(int index);
+  foreach (obj_done[i]) if (obj_done[i].index == index) return obj_done[i];
+  return null;
+endfunction
+
+// Closing checks: JET_OVERFLOW once settled, the cases and the late bits of the trailers
+task automatic obj_finish();
+  int unsigned value;
+  bit error;
+  int missing;
+  quiet_after = cycle;
+  wait_clocks(10 * SLOT_CLOCKS);
+  apb_read(REG_JET_OVERFLOW, value, error);
+  if (error || value != obj_overflow_count) begin
+    fail($sformatf(
+         "JET_OVERFLOW reads %0d (PSLVERR %0d), %0d events with the flag sent",
+         value,
+         error,
+         obj_overflow_count
+         ));
+  end
+
+  // Late error bits of link 2 repeat those of links 0 and 1 at the ports
+  foreach (obj_done[i]) begin
+    if (!obj_done[i].matched) continue;
+    foreach (sb.seen[k]) begin
+      if (sb.seen[k].word0 != obj_done[i].word0) continue;
+      if (obj_done[i].seen[65][30] != sb.seen[k].words[0][65][30] ||
+          obj_done[i].seen[65][29] != sb.seen[k].words[1][65][30]) begin
+        fail($sformatf(
+             "slot %0d: link 2 late bits %0d %0d, trailers of links 0 and 1 carry %0d %0d",
+             obj_done[i].slot,
+             obj_done[i].seen[65][30],
+             obj_done[i].seen[65][29],
+             sb.seen[k].words[0][65][30],
+             sb.seen[k].words[1][65][30]
+             ));
+      end
+    end
+  end
+
+  if (objects_link_words == 0) fail("no word on link 2");
+  if (obj_model_checked == 0) fail("no objects of the model checked");
+  missing = 0;
+  foreach (obj_required[i]) begin
+    obj_case_e which;
+    which = obj_required[i];
+    if (obj_hits[which] == 0) begin
+      fail($sformatf("case %s not reached", which.name()));
+      missing++;
+    end
+  end
+  for (int c = 0; c < OC_CASES; c++) begin
+    obj_case_e which;
+    which = obj_case_e'(c);
+    if (obj_hits[c] > 0) $display("objects case %s: %0d", which.name(), obj_hits[c]);
+  end
+  $display("objects: %0d events checked against the rules, %0d of %0d required cases missing",
+           obj_model_checked, missing, obj_required.size());
+endtask
+
+// Directed events
+
+function automatic void obj_had(int index, int pt, int eta, int phi);
+  add_directed(index, KIND_HAD, cluster_word(pt, eta, phi));
+endfunction
+
+function automatic void obj_em(int index, int pt, int eta, int phi);
+  add_directed(index, KIND_EM, cluster_word(pt, eta, phi));
+endfunction
+
+// Position i (0 to 31) of group g of a full event. Groups are whole regions away from every
+// other region's extended area: eta -15 to 15 in sectors 0, 1 and 2 and, on the large build,
+// eta 255 to 285 in sector 1. Sectors 0 and 2 sit near phi -360 and 360.
+function automatic void obj_grid(int group, int i, output int eta, output int phi);
+  int sector;
+  sector = group == 3 ? 1 : group;
+  eta = (group == 3 ? 255 : -15) + 10 * (i / 8);
+  if (sector == 1) phi = -140 + 40 * (i % 8);
+  else if (sector == 0) phi = -380 + 5 * (i % 8);
+  else phi = 345 + 5 * (i % 8);
+endfunction
+
+// A full event, 24 hadronic and 8 EM clusters per region. pT is `pt` everywhere, or falls by
+// 10 per object from `pt` when `falling` is set.
+function automatic void obj_full_event(int index, int pt, bit falling);
+  for (int group = 0; group < OBJ_FULL_RANKS / 32; group++) begin
+    for (int i = 0; i < 32; i++) begin
+      int eta;
+      int phi;
+      int value;
+      obj_grid(group, i, eta, phi);
+      value = falling ? pt - 10 * (32 * group + i) : pt;
+      if (i < 24) obj_had(index, value, eta, phi);
+      else obj_em(index, value, eta, phi);
+    end
+  end
+endfunction
+
+// Seventeen clusters, each outside the cones of the others, in falling pT
+function automatic void obj_isolated(int index, int count);
+  for (int i = 0; i < count; i++) begin
+    int eta;
+    int phi;
+    eta = i < 9 ? -100 : 100;
+    phi = i < 9 ? -720 + 160 * i : -640 + 160 * (i - 9);
+    obj_had(index, 1000 - 20 * i, eta, phi);
+  end
+endfunction
+
+// Cases of the directed test, one event each from slot `first` on; returns the slot after them
+function automatic int obj_directed_plan(int first);
+  int index;
+  int eta;
+  int phi;
+  index = first;
+
+  // Single candidates at the quadrant edges
+  for (int i = 0; i < 12; i++) obj_had(index++, 200, 0, OBJ_PHI_CASES[i]);
+
+  // Balanced candidates, then nothing
+  obj_had(index, 400, 0, 0);
+  obj_had(index, 400, 0, -720);
+  obj_had(index, 400, 0, 360);
+  obj_had(index, 400, 0, -360);
+  index++;
+  mode_plan[index++] = GEN_EMPTY;
+
+  // Every rank at the largest pT, then every rank in falling pT, then seeds on the positions of
+  // the first event's seeds and on its last rank
+  obj_full_event(index++, 65535, 0);
+  obj_full_event(index++, 3000, 1);
+  obj_grid(0, 0, eta, phi);
+  obj_had(index, 2000, eta, phi);
+  obj_grid(OBJ_FULL_RANKS / 32 - 1, 31, eta, phi);
+  obj_had(index, 1900, eta, phi);
+  obj_had(index, 150, eta + 20, phi);
+  index++;
+
+  // A jet over the seam
+  obj_had(index, 300, 0, 700);
+  obj_had(index, 100, 0, -700);
+  index++;
+
+  // Distances just outside and just inside the cone
+  obj_had(index, 300, -46, 0);
+  obj_had(index, 200, 46, 3);
+  index++;
+  obj_had(index, 300, -150, 0);
+  obj_had(index, 200, 150, 3);
+  index++;
+  obj_had(index, 300, 0, 700);
+  obj_had(index, 200, 0, -648);
+  index++;
+  obj_had(index, 300, -45, 0);
+  obj_had(index, 200, 46, 10);
+  index++;
+  obj_had(index, 300, 0, 700);
+  obj_had(index, 200, 0, -649);
+  index++;
+
+  // A candidate in two cones joins the older jet
+  obj_had(index, 500, 0, 0);
+  obj_had(index, 400, 0, 120);
+  obj_had(index, 100, 0, 60);
+  index++;
+
+  // Seeds and members over the first pairs of ranks
+  obj_had(index, 600, 0, 0);
+  obj_had(index, 590, 0, 30);
+  obj_had(index, 580, 0, 300);
+  obj_had(index, 570, 0, -300);
+  obj_had(index, 560, 0, 330);
+  obj_had(index, 550, 200, 0);
+  obj_had(index, 540, 200, 20);
+  obj_had(index, 530, 0, 20);
+  index++;
+
+  // Equal pT
+  obj_had(index, 300, 0, 0);
+  obj_had(index, 300, 0, 300);
+  obj_had(index, 300, 0, -300);
+  obj_had(index, 200, 100, 0);
+  obj_had(index, 200, -100, 0);
+  index++;
+
+  // Below the seed threshold, alone and in a cone
+  obj_had(index, 100, 0, 0);
+  obj_em(index, 6, 0, 20);
+  obj_em(index, 5, 0, 400);
+  obj_em(index, 7, 0, -400);
+  index++;
+
+  // Sixteen jets, then a seventeenth seed
+  obj_isolated(index++, 16);
+  obj_isolated(index++, 17);
+
+  // A jet at exactly JET_PT_MIN and one below
+  obj_had(index++, 60, 0, 100);
+  obj_had(index++, 59, 0, 100);
+  return index;
+endfunction
+
+function automatic void obj_require_directed();
+  for (int c = OC_PHI_M720; c <= OC_SEED_OVERLAP; c++) obj_require(obj_case_e'(c));
+endfunction
+
+// Tests
+
+task automatic test_obj_directed();
+  tb_config cfg;
+  int last;
+  cfg  = new();
+  last = obj_directed_plan(8);
+  for (int i = last; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  obj_start(cfg, 1, 8, 60);
+  min_events = 30;
+  obj_require_directed();
+  finish_checks_at(slot_end(last + 2));
+  obj_finish();
+endtask
+
+task automatic test_obj_random();
+  tb_config cfg;
+  int unsigned seed_pt;
+  int unsigned pt_min;
+  cfg = new();
+  seed_pt = $urandom_range(120, 0);
+  pt_min = $urandom_range(400, 0);
+  for (int i = 0; i < 48; i++) begin
+    jets_plan[i] = 2 + i % 15;
+    case (i % 8)
+      0: mode_plan[i] = GEN_EMPTY;
+      1: occupancy_plan[i] = 0;
+      2: occupancy_plan[i] = 50;
+      3: occupancy_plan[i] = 200;
+      4: mode_plan[i] = GEN_BUSY_REGIONS;
+      5: mode_plan[i] = GEN_TIES;
+      6: mode_plan[i] = GEN_EDGES;
+      default: occupancy_plan[i] = 1400;
+    endcase
+  end
+  for (int i = 48; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  $display("random thresholds: JET_SEED_PT %0d JET_PT_MIN %0d", seed_pt, pt_min);
+  obj_start(cfg, 1, seed_pt, pt_min);
+  min_events = 40;
+  obj_require(OC_EMPTY);
+  obj_require(OC_JETS_SENT);
+  obj_require(OC_MANY_JETS);
+  finish_checks_at(slot_end(48));
+  obj_finish();
+endtask
+
+// JET_OVERFLOW during traffic, once settled, cleared and counting again
+task automatic test_obj_overflow_counter();
+  tb_config cfg;
+  int unsigned value;
+  bit error;
+  int overflowing[5] = '{10, 11, 14, 40, 41};
+  cfg = new();
+  foreach (overflowing[i]) obj_isolated(overflowing[i], 17);
+  for (int i = 15; i < 40; i++) mode_plan[i] = GEN_EMPTY;
+  for (int i = 42; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  obj_start(cfg, 1, 8, 60);
+  min_events = 35;
+  obj_require(OC_JET_OVERFLOW);
+  obj_require(OC_OVERFLOW_READ);
+  obj_require(OC_OVERFLOW_CLEARED);
+
+  wait_clock(planned_start(11) + DESKEW + LATENCY + 20);
+  apb_check(REG_JET_OVERFLOW);
+
+  // Settled after the trailer of slot 14
+  wait_clock(planned_start(15) + DESKEW + LATENCY + 20);
+  apb_read(REG_JET_OVERFLOW, value, error);
+  if (error || value != obj_overflow_count || value < 3) begin
+    fail($sformatf(
+         "JET_OVERFLOW reads %0d, %0d events with the flag sent", value, obj_overflow_count));
+  end else obj_hits[OC_OVERFLOW_READ]++;
+
+  apb_write(REG_CTRL, CTRL_CLEAR);
+  obj_overflow_count = 0;
+  wait_clocks(100);
+  apb_read(REG_JET_OVERFLOW, value, error);
+  if (error || value != 0) fail($sformatf("JET_OVERFLOW reads %0d after the clear", value));
+  else obj_hits[OC_OVERFLOW_CLEARED]++;
+  if (cycle > planned_start(40) + DESKEW + LATENCY) fail("clear not done before slot 40 is sent");
+
+  finish_checks_at(slot_end(44));
+  obj_finish();
+  if (obj_overflow_count < 2)
+    fail($sformatf("%0d overflow events after the clear", obj_overflow_count));
+endtask
+
+// A double-bit error on a candidate rank with another region's rank above it in the output
+task automatic test_obj_cand_null();
+  tb_config cfg;
+  int empty[$];
+  int first;
+  int second;
+  cfg = new();
+  mode_plan[16] = GEN_BUSY_REGIONS;
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, 0, -1, first, 280});
+  mem_flip(mem_flip_t'{16, MEM_CANDIDATE, 0, -1, second, 280});
+  for (int i = 40; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  obj_start(cfg, 1, 8, 60);
+  min_events = 30;
+  obj_require(OC_NULL_MID);
+  finish_checks_at(slot_end(32));
+  mem_check_counters('{0, 0, 0, 1, 0, 0});
+  mem_check_flags('{16}, empty, empty);
+  obj_finish();
+endtask
+
+// Double-bit errors in the output buffer of link 0, of link 1 and of both in one event
+task automatic test_obj_outbuf_flip();
+  tb_config cfg;
+  int empty[$];
+  int first;
+  int second;
+  cfg = new();
+  mode_plan[16] = GEN_BUSY_REGIONS;
+  mode_plan[20] = GEN_BUSY_REGIONS;
+  mode_plan[24] = GEN_BUSY_REGIONS;
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{16, MEM_OUTPUT, 0, 5, first, 360});
+  mem_flip(mem_flip_t'{16, MEM_OUTPUT, 0, 5, second, 360});
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 9, first, 380});
+  mem_flip(mem_flip_t'{20, MEM_OUTPUT, 1, 9, second, 380});
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{24, MEM_OUTPUT, 0, 3, first, 370});
+  mem_flip(mem_flip_t'{24, MEM_OUTPUT, 0, 3, second, 370});
+  mem_random_pair(first, second);
+  mem_flip(mem_flip_t'{24, MEM_OUTPUT, 1, 7, first, 370});
+  mem_flip(mem_flip_t'{24, MEM_OUTPUT, 1, 7, second, 370});
+  for (int i = 40; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  obj_start(cfg, 1, 8, 60);
+  min_events = 30;
+  obj_require(OC_LATE_LINK0);
+  obj_require(OC_LATE_LINK1);
+  obj_require(OC_OBJECTS_BEFORE_BUFFER);
+  finish_checks_at(slot_end(32));
+  mem_check_counters('{0, 0, 0, 0, 0, 4});
+  mem_check_flags(empty, '{16, 24}, '{20, 24});
+  obj_finish();
+endtask
+
+// Events whose jets differ between the two threshold settings
+function automatic void obj_swap_event(int index);
+  obj_had(index, 300, 0, 0);
+  obj_had(index, 150, 0, 400);
+  obj_had(index, 100, 0, 430);
+  obj_had(index, 45, 0, -400);
+endfunction
+
+// JET_SEED_PT and JET_PT_MIN trade values at the orbit start between two directed events
+task automatic test_obj_threshold_swap();
+  tb_config  cfg;
+  longint    flip;
+  obj_record last_old;
+  obj_record first_new;
+  cfg = new();
+  default_mode = GEN_EMPTY;
+  for (int i = 0; i < 12; i++) mode_plan[i] = GEN_PHYSICS;
+  for (int i = 588; i < 600; i++) obj_swap_event(i);
+  obj_start(cfg, 2, 40, 200);
+  flip = orbit_plan[1].start;
+  min_events = 500;
+  obj_require(OC_EPOCH_FLIP);
+  obj_require(OC_BANK_MATTERS);
+
+  wait_clock(first_bc0 + 1500);
+  obj_program(200, 40);
+  obj_commit();
+  if (cycle > flip - 1000) fail("commit completed too close to the orbit start");
+  finish_checks_at(slot_end(SLOTS_PER_ORBIT + 8));
+
+  last_old  = obj_record_of(SLOTS_PER_ORBIT - 1);
+  first_new = obj_record_of(SLOTS_PER_ORBIT);
+  if (last_old == null || first_new == null) begin
+    fail("no objects of the two slots around the flip");
+  end else begin
+    if (!last_old.matched || !first_new.matched) fail("link 2 differs around the flip");
+    if (last_old.epoch == first_new.epoch) fail("the epoch does not change at the orbit start");
+    if (!last_old.cases[OC_BANK_MATTERS] || !first_new.cases[OC_BANK_MATTERS])
+      fail("the thresholds make no difference to the events around the flip");
+    if (!first_new.cases[OC_EPOCH_FLIP]) fail("the first event of the new epoch is not counted");
+  end
+  obj_finish();
+endtask
+
+// A core reset while link 2 sends an event, with traffic before and after
+task automatic test_obj_core_reset();
+  tb_config cfg;
+  longint reset_start;
+  longint restart;
+  int frames_before;
+  int frames_after;
+  cfg = new();
+  cfg.qual_count = 3;
+  obj_full_event(19, 3000, 1);
+  obj_isolated(20, 17);
+  void'(obj_directed_plan(21));
+  obj_start(cfg, 1, 8, 60);
+  min_events = 40;
+  obj_require(OC_RESET_CUT);
+  obj_require(OC_RESET_IDLE);
+  obj_require(OC_AFTER_RESET);
+
+  // Word 30 of slot 20's objects frame
+  reset_start = planned_start(20) + DESKEW - 1 + LATENCY + 30;
+  reset_from.push_back(reset_start);
+  reset_to.push_back(reset_start + 400);
+  wait_clock(reset_start - 5);
+  obj_reset_clocks = 0;
+  wait_clock(reset_start + 2);
+  obj_banks_reset();
+  frames_before = obj_done.size();
+  wait_clock(reset_start + 460);
+  if (obj_reset_clocks >= 390) obj_hits[OC_RESET_IDLE]++;
+  else fail($sformatf("link 2 idle on %0d clocks of a 400-clock reset", obj_reset_clocks));
+
+  // Software commits again, then the next bc0 starts the timebase
+  obj_commit();
+  restart = cycle + 300;
+  restart_orbits(restart, 1);
+  first_bc0 = restart;
+  finish_checks_at(slot_end(40));
+  frames_after = 0;
+  foreach (obj_done[i]) begin
+    if (obj_done[i].start > restart && obj_done[i].matched) frames_after++;
+  end
+  obj_hits[OC_AFTER_RESET] += frames_after;
+  if (frames_before < 10)
+    fail($sformatf("only %0d objects frames before the core reset", frames_before));
+  if (frames_after < 20)
+    fail($sformatf("only %0d matching objects frames after the core reset", frames_after));
+  obj_finish();
+endtask
+
+// A late bc0 realigns the timebase and skips a slot
+task automatic test_obj_skipped_slot();
+  tb_config cfg;
+  longint resync_at;
+  int skipped;
+  cfg = new();
+  default_mode = GEN_EMPTY;
+  for (int i = 0; i < 12; i++) mode_plan[i] = GEN_PHYSICS;
+  for (int i = 586; i < 606; i++) mode_plan[i] = GEN_BUSY_REGIONS;
+  obj_isolated(SLOTS_PER_ORBIT + 1, 17);
+  obj_isolated(SLOTS_PER_ORBIT + 2, 16);
+  obj_start(cfg, 3, 8, 60);
+  shift_orbits(1, 3);
+  resync_at = orbit_plan[1].start;
+  if (expected_skips(resync_at) != 1) fail("the late bc0 skips no slot");
+  min_events = 500;
+  obj_require(OC_SKIPPED);
+  finish_checks_at(resync_at + 2400);
+  skipped = 0;
+  foreach (sb.seen[i]) skipped += sb.seen[i].error_word() [ERR_SKIPPED];
+  if (skipped != 1) fail($sformatf("%0d events carry the skipped bit", skipped));
+  obj_finish();
+endtask
+
+task automatic objects_run_test(input string name, output bit known);
+  known = 1;
+  case (name)
+    "tb_obj_directed", "tb_obj_directed_large": test_obj_directed();
+    "tb_obj_random", "tb_obj_random_large": test_obj_random();
+    "tb_obj_overflow_counter": test_obj_overflow_counter();
+    "tb_obj_cand_null": test_obj_cand_null();
+    "tb_obj_outbuf_flip", "tb_obj_outbuf_flip_large": test_obj_outbuf_flip();
+    "tb_obj_threshold_swap": test_obj_threshold_swap();
+    "tb_obj_core_reset": test_obj_core_reset();
+    "tb_obj_skipped_slot": test_obj_skipped_slot();
+    default: known = 0;
+  endcase
+endtask
