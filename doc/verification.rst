@@ -1168,6 +1168,120 @@ seeds 2001 to 2040, 3,120 runs, with the initial state drawn from the same seed.
 finished passed, and the six that hit the time-out while the machine was out of memory passed
 when run again (Known issues). None of these runs is a test line.
 
+Objects link at the top level
+=============================
+
+Every top-level test compares link 2 with the model on every clock, valid, ctrl and data, next
+to the event comparison of links 0 and 1. The tests below are aimed at the objects link. For
+each event the testbench also keeps the model's 66 objects words and checks them against our own
+reading of the Event objects section, worked out from the event's output ranks on links 0 and 1
+and the jet thresholds of the event's epoch. The jets, ``HT``, the jet count, the overflow flag
+and the scalar sum must match exactly. The missing transverse energy must lie within 2 units plus
+``SS / 65536`` of the double-precision vector sum, and its direction within one phi unit wherever
+the specification bounds it. The trailer must carry the event's epoch, slot, crossing, orbit and
+the late error bits of the model's links 0 and 1, with a CRC computed in the testbench. Words 18
+to 64 and the reserved bits must be zero. When an output buffer error has nulled a rank, only the
+frame is checked, because the objects still count the lost rank.
+
+A case of the list below counts for an event only when all 66 words of its objects frame matched
+the model on time. The case is found from the model's output ranks and objects of that event, so
+an input that misses its case does not count. Each test fails when one of its cases is not
+reached. Every test also reads ``JET_OVERFLOW`` once only empty events are in flight and expects
+the number of events sent with the overflow flag. Each case is also a test plan cover point named
+after it (``OC_JET_OVERFLOW`` gives ``cp_obj_jet_overflow``), hit at the end of a test that
+counted the case, and ``make coverage`` fails when one of these 50 points is never hit.
+
+========================== ===========================================================================
+test                       case and checks
+========================== ===========================================================================
+tb_obj_directed            One directed event per case from slot 8 on, built from hadronic and EM
+                           clusters without tracks, so that each passes as a neutral candidate of
+                           unchanged pT. All directed cases below must be reached.
+tb_obj_directed_large      The same events on the large build, where the full events fill 128
+                           ranks.
+tb_obj_random              48 generated events that cycle through empty events, 0, 5, 20 and 140
+                           pile-up vertices, busy regions, ties and edges, with ``JET_SEED_PT``
+                           from 0 to 120 and ``JET_PT_MIN`` from 0 to 400 drawn from the seed. An
+                           empty event, an event with a jet sent and one with 8 jets or more must
+                           be reached.
+tb_obj_random_large        The same on the large build.
+tb_obj_overflow_counter    17 seeds in slots 10, 11, 14, 40 and 41. ``JET_OVERFLOW`` is read while
+                           the first events leave (between the model's values), then exactly once
+                           slot 14 has left, then cleared by ``CTRL.CLEAR`` and read as 0 before
+                           slot 40, and read again at the end.
+tb_obj_cand_null           Two bits of a rank in the middle of the busiest region's ranks of slot
+                           16, as in ``tb_mem_middle``. The output must hold a null rank with a
+                           candidate after it.
+tb_obj_outbuf_flip         Two bits in one output buffer word of link 0 in slot 16, of link 1 in
+                           slot 20 and of both in slot 24. ``OB_UNCORRECTABLE`` must read 4, and
+                           bits 30 and 29 of every link 2 trailer at the ports must equal bit 30 of
+                           the trailers of links 0 and 1.
+tb_obj_outbuf_flip_large   The same on the large build.
+tb_obj_threshold_swap      ``JET_SEED_PT`` 40 and ``JET_PT_MIN`` 200, then 200 and 40 committed
+                           1,500 clocks after the first bc0. Slots 588 to 599 hold the same four
+                           clusters, whose jets differ between the two settings. The last event of
+                           orbit 0 and the first of orbit 1 must both match, with different
+                           epochs.
+tb_obj_core_reset          A 400-clock core reset starting at word 30 of the objects frame of slot
+                           20 (17 seeds), after a full event in slot 19. Link 2 must be idle on at
+                           least 390 of those clocks, and at least 20 objects frames must match
+                           after the new commit and the new first bc0.
+tb_obj_skipped_slot        A bc0 three clocks late at the start of orbit 1 skips a slot. Exactly one
+                           event carries the skipped bit, and busy-region events and jet overflow
+                           events around it must match.
+========================== ===========================================================================
+
+========================== =========================================================================
+case                       reached when
+========================== =========================================================================
+OC_PHI_<phi>               the only candidate of the event has that phi, for -720, -719, -361,
+                           -360, -359, -1, 0, 1, 359, 360, 361 and 719 (12 cases)
+OC_MET_ZERO                two or more candidates with a zero missing transverse energy
+OC_EMPTY                   no candidate
+OC_FULL_MAX_PT             every rank that the build can fill (96 small, 128 large) at pT 65535
+OC_SUM_SATURATED           the scalar sum above 1,048,575
+OC_MET_SATURATED           the missing transverse energy at 65535
+OC_JET_SATURATED           a jet whose constituents add up above 65535
+OC_JET_SEAM                two constituents of one jet on both sides of the phi seam
+OC_DETA_92                 two seeds 92 apart in eta with ``|dphi| <= 10``
+OC_DETA_300                two seeds 300 apart in eta with ``|dphi| <= 10``
+OC_DPHI_92_SEAM            two seeds 92 apart in phi across the seam, equal eta
+OC_DETA_91_IN              a member 91 from its seed in eta with ``|dphi| <= 10``
+OC_DPHI_91_SEAM_IN         a member 91 from its seed in phi across the seam
+OC_TWO_CONES               a member also in the cone of a later jet seeded before it
+OC_PAIR_SEED_MEMBER        a seed at an even rank and its member at the next rank
+OC_SEEDS_CONSECUTIVE       seeds in two consecutive rank pairs
+OC_MEMBER_NEXT_PAIR        a member in the rank pair after its seed's pair
+OC_EQUAL_PT_JETS           two jets sent with equal pT
+OC_BELOW_SEED              an unclustered candidate below ``JET_SEED_PT``
+OC_JETS_16                 16 jets and no overflow
+OC_JET_OVERFLOW            the jet overflow flag
+OC_PT_MIN_EXACT            a jet at exactly ``JET_PT_MIN``
+OC_PT_MIN_BELOW            a jet one unit below ``JET_PT_MIN``
+OC_LAST_IN_NEXT_CONE       the last rank of a full event in the cone of a seed of the next slot
+OC_SEED_OVERLAP            a seed at the position of a seed of the event in the slot before
+OC_JETS_SENT               at least one jet sent
+OC_MANY_JETS               8 jets or more
+OC_NULL_MID                a null rank with a candidate at a later rank
+OC_LATE_LINK0              the late error bit of link 0
+OC_LATE_LINK1              the late error bit of link 1
+OC_OBJECTS_BEFORE_BUFFER   a late error whose lost rank changes the objects, so they were taken
+                           before the output buffer
+OC_BANK_MATTERS            the other bank's thresholds would give other jets
+OC_EPOCH_FLIP              an epoch differing from the event in the slot before
+OC_SKIPPED                 the skipped bit in the error word
+OC_RESET_CUT               link 2 valid without ctrl on the clock before a core reset
+OC_RESET_IDLE              link 2 idle over the core reset
+OC_AFTER_RESET             matched objects frames after the core reset
+OC_OVERFLOW_READ           ``JET_OVERFLOW`` read equal to the events sent with the flag
+OC_OVERFLOW_CLEARED        ``JET_OVERFLOW`` read as 0 after ``CTRL.CLEAR``
+========================== =========================================================================
+
+``make test TEST_FILTER='tb_obj_*'`` passed all 11 tests, with no difference on any link and every
+required case reached. The random tests drew ``JET_SEED_PT`` 30 and ``JET_PT_MIN`` 302 (small)
+and 114 and 91 (large). The longest runs are ``tb_obj_skipped_slot`` and
+``tb_obj_threshold_swap``, which cross an orbit start and took 24 and 26 s of simulation.
+
 Formal proofs
 =============
 

@@ -64,6 +64,60 @@ typedef enum int {
 
 localparam int OBJ_PHI_CASES[12] = '{-720, -719, -361, -360, -359, -1, 0, 1, 359, 360, 361, 719};
 
+// Test plan cover points of the objects link, one per case, hit by a test that counted the case
+function automatic void cover_object_points(bit [OC_CASES-1:0] hits);
+  cp_obj_phi_m720 : cover (hits[OC_PHI_M720]);
+  cp_obj_phi_m719 : cover (hits[OC_PHI_M719]);
+  cp_obj_phi_m361 : cover (hits[OC_PHI_M361]);
+  cp_obj_phi_m360 : cover (hits[OC_PHI_M360]);
+  cp_obj_phi_m359 : cover (hits[OC_PHI_M359]);
+  cp_obj_phi_m1 : cover (hits[OC_PHI_M1]);
+  cp_obj_phi_0 : cover (hits[OC_PHI_0]);
+  cp_obj_phi_1 : cover (hits[OC_PHI_1]);
+  cp_obj_phi_359 : cover (hits[OC_PHI_359]);
+  cp_obj_phi_360 : cover (hits[OC_PHI_360]);
+  cp_obj_phi_361 : cover (hits[OC_PHI_361]);
+  cp_obj_phi_719 : cover (hits[OC_PHI_719]);
+  cp_obj_met_zero : cover (hits[OC_MET_ZERO]);
+  cp_obj_empty : cover (hits[OC_EMPTY]);
+  cp_obj_full_max_pt : cover (hits[OC_FULL_MAX_PT]);
+  cp_obj_sum_saturated : cover (hits[OC_SUM_SATURATED]);
+  cp_obj_met_saturated : cover (hits[OC_MET_SATURATED]);
+  cp_obj_jet_saturated : cover (hits[OC_JET_SATURATED]);
+  cp_obj_jet_seam : cover (hits[OC_JET_SEAM]);
+  cp_obj_deta_92 : cover (hits[OC_DETA_92]);
+  cp_obj_deta_300 : cover (hits[OC_DETA_300]);
+  cp_obj_dphi_92_seam : cover (hits[OC_DPHI_92_SEAM]);
+  cp_obj_deta_91_in : cover (hits[OC_DETA_91_IN]);
+  cp_obj_dphi_91_seam_in : cover (hits[OC_DPHI_91_SEAM_IN]);
+  cp_obj_two_cones : cover (hits[OC_TWO_CONES]);
+  cp_obj_pair_seed_member : cover (hits[OC_PAIR_SEED_MEMBER]);
+  cp_obj_seeds_consecutive : cover (hits[OC_SEEDS_CONSECUTIVE]);
+  cp_obj_member_next_pair : cover (hits[OC_MEMBER_NEXT_PAIR]);
+  cp_obj_equal_pt_jets : cover (hits[OC_EQUAL_PT_JETS]);
+  cp_obj_below_seed : cover (hits[OC_BELOW_SEED]);
+  cp_obj_jets_16 : cover (hits[OC_JETS_16]);
+  cp_obj_jet_overflow : cover (hits[OC_JET_OVERFLOW]);
+  cp_obj_pt_min_exact : cover (hits[OC_PT_MIN_EXACT]);
+  cp_obj_pt_min_below : cover (hits[OC_PT_MIN_BELOW]);
+  cp_obj_last_in_next_cone : cover (hits[OC_LAST_IN_NEXT_CONE]);
+  cp_obj_seed_overlap : cover (hits[OC_SEED_OVERLAP]);
+  cp_obj_jets_sent : cover (hits[OC_JETS_SENT]);
+  cp_obj_many_jets : cover (hits[OC_MANY_JETS]);
+  cp_obj_null_mid : cover (hits[OC_NULL_MID]);
+  cp_obj_late_link0 : cover (hits[OC_LATE_LINK0]);
+  cp_obj_late_link1 : cover (hits[OC_LATE_LINK1]);
+  cp_obj_objects_before_buffer : cover (hits[OC_OBJECTS_BEFORE_BUFFER]);
+  cp_obj_bank_matters : cover (hits[OC_BANK_MATTERS]);
+  cp_obj_epoch_flip : cover (hits[OC_EPOCH_FLIP]);
+  cp_obj_skipped : cover (hits[OC_SKIPPED]);
+  cp_obj_reset_cut : cover (hits[OC_RESET_CUT]);
+  cp_obj_reset_idle : cover (hits[OC_RESET_IDLE]);
+  cp_obj_after_reset : cover (hits[OC_AFTER_RESET]);
+  cp_obj_overflow_read : cover (hits[OC_OVERFLOW_READ]);
+  cp_obj_overflow_cleared : cover (hits[OC_OVERFLOW_CLEARED]);
+endfunction
+
 // Jets of one event by the rules of the interface
 class obj_jets;
   int created;
@@ -614,6 +668,7 @@ task automatic obj_finish();
   int unsigned value;
   bit error;
   int missing;
+  bit [OC_CASES-1:0] reached;
   quiet_after = cycle;
   wait_clocks(10 * SLOT_CLOCKS);
   apb_read(REG_JET_OVERFLOW, value, error);
@@ -660,7 +715,9 @@ task automatic obj_finish();
     obj_case_e which;
     which = obj_case_e'(c);
     if (obj_hits[c] > 0) $display("objects case %s: %0d", which.name(), obj_hits[c]);
+    reached[c] = obj_hits[c] > 0;
   end
+  cover_object_points(reached);
   $display("objects: %0d events checked against the rules, %0d of %0d required cases missing",
            obj_model_checked, missing, obj_required.size());
 endtask
