@@ -22,7 +22,11 @@ the interface specification, which decides wherever the two seem to differ.
                                                                      |
    error controller <-- reports from every unit      global sorter <-+
           |                                                  |
-          +--------------------- error word --> output framer +--> 2 output links
+          |                                                  +--> event objects
+          |                                                  |          |
+          +--------------------- error word --> output framer +<--------+
+                                                              |
+                                                              +--> 3 output links
 
 Schedule
 ========
@@ -42,13 +46,19 @@ vertex         W + 140    vertex held for the engines                  until W +
 pu             W + 150    pile-up weighting                            handoff at W + 215
 sort           W + 215    region sort                                  candidate buffer by W + 255
 merge          W + 285    global merge, two ranks per clock            output buffer by W + 360
+\              W + 296    event objects, from pair 0 of the merge      objects bank by W + 387
 frame          W + 360    error word and vertex word fixed             
-out            W + 397    output buffer reads                          word 0 at W + 399
+out            W + 397    output buffer and objects bank reads         word 0 at W + 399
 ============== ========== ============================================ =========================
 
 ``W + 399`` is ``W(k) - 1 + L`` with ``L = 400``. Because slots never start less than 66 clocks
 apart, every stage sees at most one new event per 66 clocks, and a stage's result is overwritten
 no sooner than 66 clocks after it was complete. The constants are ``T_*`` in ``bpf_pkg``.
+
+The objects stage has no strobe of its own. It takes the pairs as the global sorter sends them,
+from ``W + 296`` to ``W + 359``, and writes its bank 28 clocks after the last pair (Event
+objects). In the small build the merge tree is two levels shorter, and the pairs and the bank
+come 4 clocks earlier.
 
 Event tag
 =========
@@ -239,10 +249,206 @@ as 64 pairs on consecutive clocks.
 Output framer (``bpf_output_framer``)
 -------------------------------------
 
-The framer writes the merged pairs into the output buffer, one ``bpf_ecc_ram`` per output link,
-two events deep, latches the vertex word and error word of the event at ``W + 360``, and
+The framer writes the merged pairs into the output buffer, one ``bpf_ecc_ram`` for each of links
+0 and 1, two events deep, latches the vertex word and error word of the event at ``W + 360``, and
 from ``W + 397`` reads the event out so that word 0 leaves at ``W + 399``. The CRC is computed
 on the outgoing words, one word per clock, and placed in the trailer.
+
+Event objects (``bpf_object_stage``)
+------------------------------------
+
+The objects stage sits beside the output framer on the pair stream of the global sorter and sees
+the ranks before they reach the output buffer. One stream register feeds the energy sums
+(``bpf_object_met``) and the jet finder (``bpf_jet_finder``). The jet sorter (``bpf_jet_sorter``)
+orders the jets of the finder, and both results go into one frame bank, which the framer sends on
+link 2. The stage needs no strobe, because the stream carries the pair index and the tag. The
+strobes reach it only for its assertions.
+
+==================== ====== ===================================================================
+port                 dir    function
+==================== ====== ===================================================================
+``merge_*_i``        in     pair stream of the global sorter, the same one the framer takes
+cfg_i                in     both configuration banks, for ``JET_SEED_PT`` and ``JET_PT_MIN``
+sched_i              in     merge and out strobes, used by assertions only
+bank_o               out    frame words 0 to 25 of link 2, the tau words zero
+bank_tag_o           out    tag of the event in the bank
+jet_overflow_valid_o out    one-clock pulse on the bank write
+jet_overflow_o       out    jet overflow flag of the event, valid with the pulse
+jet_overflow_tag_o   out    tag of the event, valid with the pulse
+==================== ====== ===================================================================
+
+Each step has a fixed latency. The clocks below are those of the large build, in which pair 63 is
+on the merge stream at ``W + 359``.
+
+====================== ======================================== ===================
+step                   latency                                  clock (large build)
+====================== ======================================== ===================
+stream register        1 clock                                  ``W + 360``
+energy sums and CORDIC 26 clocks after the stream register      ``W + 386``
+jet finder             8 clocks after the stream register       ``W + 368``
+jet sorter             11 clocks after the finder               ``W + 379``
+bank write             1 clock after the later result           ``W + 387``
+====================== ======================================== ===================
+
+Energy sums
+~~~~~~~~~~~
+
+The energy sums unit handles both candidates of a pair in a pipeline of six clocks. The first clock
+turns phi into a quadrant and two table steps. The quarter turn ``floor(phi / 360)`` runs from -3
+to 2 over the whole 11-bit phi field, and its low two bits are the quadrant. We form ``r`` and
+``360 - r`` for every quarter turn at once and let compares against the turn boundaries pick one,
+which avoids a division. A null rank enters with pT 0 and adds nothing from there on. The second
+clock reads the quarter-wave table at both steps. The table (``bpf_trig_table_pkg``, written by
+``scripts/gen_trig_table.py``) is a constant of 361 words of 17 bits, and each of the four reads
+per clock becomes a block of logic. It is split into words 0 to 255 and 256 to 360, because the
+synthesis flow stops on any single array above 8,192 bits and a table of 361 words is indexed as
+one of 512. The low bit of the quadrant
+decides which read is the cosine and which the sine, and the quadrant gives both signs.
+
+The third clock multiplies pT by the cosine and the sine. Only ``Q[360] = 65536`` needs bit 16,
+and its low bits are zero. That entry is therefore taken as a shift, and the four multipliers stay
+16 by 16 bits. The fourth clock applies the signs to the 32-bit products, the fifth adds the two
+candidates of the pair (34 bits), and the sixth adds the pair into the 41-bit accumulators ``SX``
+and ``SY`` and the 23-bit scalar sum. Pair 0 loads the accumulators instead of adding to them, and
+they need no clear. The totals stay in place for one clock after the last pair. On that clock the
+CORDIC takes them and the scalar sum is saturated to 20 bits, and a pair 0 of the next event
+straight behind the last pair would do no harm. The scalar sum and the tag then wait for the
+CORDIC, and OneEventInFlight checks that no second event reaches its pair 63 before they leave.
+
+The CORDIC (``bpf_object_cordic``) has 20 register stages, one per step. Each iteration has a stage
+to itself, and its shifts by ``i`` are fixed wiring rather than a barrel shifter. The first stage
+does the scaling and the pre-rotation together. ``x = (-SX) >> 8`` is negative when ``SX > 0``,
+and negating it then gives ``(SX + 255) >> 8``. Both cases are therefore one adder that takes
+``SX`` or ``~SX`` and a small constant, and ``y`` is formed the same way. ``x`` and ``y`` are 35
+bits wide and ``z`` is 28 bits. The zero vector is found on the scaled values beside the first
+iteration and carried to the end. The 16 iterations follow, then two stages for the gain
+correction. In the first, ``x`` is split at bit 16 and both parts are multiplied by 39797. In the
+second, the products are added with the rounding constant and shifted. The high part needs only 9
+bits, because any ``x`` at or above ``2^25`` saturates. The direction is rounded in the first of
+these stages and offset by 720 in the second when the vector was turned. The last stage saturates
+the magnitude, wraps the direction into -720 to 719 and forces both to zero for the zero vector.
+Assertions on the sums and on ``x`` and ``z`` after the last iteration check the ranges that these
+widths rely on (SumXRange, SumYRange, FinalX, FinalZ).
+
+Jet finder
+~~~~~~~~~~
+
+The finder makes the single pass of the interface rules at two candidates per clock. A
+candidate's decision depends on all seeds created before it, but a cone test (``bpf_jet_cone``)
+takes four clocks: the differences, the magnitudes with the cone edge, the squares, and the sum
+with its compare. We therefore test a candidate as it enters the four-stage cone pipeline against
+all the seeds that can exist when it is decided:
+
+* the seed table of its event as it stands on that clock, 16 slots that hold the jets in creation
+  order,
+* both candidates in each of the four stages ahead of it, which are decided on the entry clock and
+  the three clocks after it,
+* for the second candidate of a pair, the first one.
+
+When the candidate reaches the end of the pipeline, its hits are ready, and the decisions of the
+candidates that were ahead of it sit in a four-entry history of seed flags and jet indices. One
+clock of priority logic then decides both candidates of the pair. A candidate joins the oldest jet
+whose cone holds it. That is the lowest table slot with a hit, else the oldest in-flight seed with
+a hit, else, for the second candidate, the jet that the first one has just created. A candidate
+that joins nothing and passes ``JET_SEED_PT`` creates the next jet, or sets the overflow flag when
+16 exist. For the second candidate, a jet created by the first on the same clock counts toward the
+16. New seeds are written into the table at the end of that clock. On the next clock each jet adds
+the pT of the candidates that joined it and counts them, with pT saturated at 65535. When both
+candidates of a pair join one jet, it adds their sum, formed when they entered, and one adder per
+jet is enough. The finder registers ``JET_SEED_PT`` from the bank of the event's epoch with each
+pair.
+
+Each cone tester forms both signs of each difference on its first clock, and the magnitude is then
+a select. It compares ``|deta|`` and the wrapped ``|dphi|`` with 91 separately and squares only
+the low seven bits of each magnitude. A magnitude above 91 fails its compare whatever its square,
+and the squarers stay seven bits wide. The finder has 49 cone testers: 2 x 16 against the seed
+table, 2 x 8 against the candidates ahead and one within the pair.
+
+Two events overlap in the finder. The last pair of event k enters at ``W + 361`` in the large
+build, and the first pair of event k+1 can enter three clocks later, while the last pairs of k are
+still in the cone pipeline and the jet sums. With one seed table, the leading candidates of k+1
+could join a stale jet of k, and clearing the table for k+1 would take the jets away from the last
+ranks of k. The seed table, the jet count, the overflow flag, the tag and the jet sums therefore
+come in two sets, selected by the low bit of the sequence number, and each pipeline stage carries
+that parity with its pair. Pair 0 clears the set of its parity as it enters, and a candidate is
+tested only against candidates ahead of it of the same parity. ClearAlone and ClearAfterSums check
+that a clear never meets work of its own parity, FlightSameParity that no hit crosses between the
+parities, and EveryCandidateOnce that each candidate ends up in exactly one jet or unclustered.
+
+Once the sums of pair 63 are in, the finder hands the 16 jets in creation order to the sorter,
+with the overflow flag and the tag.
+
+Jet sorter
+~~~~~~~~~~
+
+The sorter clears each jet below ``JET_PT_MIN`` of the event's epoch on entry and orders all 16 in
+Batcher's odd-even merge sort, 63 compare-exchange elements in 10 layers with a register after
+each. The key is the valid bit, the pT and the inverted creation index. No two keys are equal.
+Jets of equal pT leave in creation order, and the cleared jets, which are zero words, sink to the
+end. The two outputs of a compare-exchange share one comparator. Beside the network, an adder tree
+of 15 nodes sums ``HT`` over the entries after the threshold, and a second tree counts the jets
+sent, one level per clock. Their results wait 6 clocks for the network, and the sorter's latency is
+11 clocks. ``HT`` needs no saturation, because 20 bits hold 16 jets of 65535. KeysDescending,
+SentMatchCount and HtMatchesJets check the order, the count and ``HT`` of the jets leaving.
+
+Frame bank
+~~~~~~~~~~
+
+The stage keeps the energy sums as word 0, and the jets as word 1 and words 2 to 17, in frame
+layout, each in a register of its own from the clock it arrives. One clock after the later of the
+two arrives, all 18 words and the tag are written into the frame bank, a single set of flops. The
+tau words 18 to 25 are constant zero. In the large build the sums arrive last, at ``W + 386``, and
+the bank is written at ``W + 387``.
+
+One bank is enough. The framer reads word ``j`` of the bank on clock ``W + 398 + j`` and has read
+the live words by ``W + 423``. The next event's bank is written 28 clocks after its last pair, at
+``W + 453`` at the earliest in the large build and at ``W + 449`` in the small build. A bank write
+shows on the next clock, and BankNotWhileRead forbids the writes that would show between
+``W + 398`` and ``W + 423``. ``L`` could grow by 26 clocks before a write would meet a read, and
+beyond that the bank would have to be doubled. These assertions check the stream, the results and
+the bank:
+
+================ ===================== ==========================================================
+assertion        module                checks that
+================ ===================== ==========================================================
+StreamFirstPair  ``bpf_object_stage``  pair 0 follows pair 63 of the last event and a merge
+                                       strobe, with the strobe's tag
+StreamInOrder    ``bpf_object_stage``  pairs 1 to 63 follow pair 0 in order, with its tag
+SumsOncePerEvent ``bpf_object_stage``  no sums arrive while the last sums wait for the bank
+JetsOncePerEvent ``bpf_object_stage``  no jets arrive while the last jets wait for the bank
+ResultTags       ``bpf_object_stage``  the sums and jets written together are of one event
+BankNotWhileRead ``bpf_object_stage``  no bank write on the out strobe or the 25 clocks after it
+BankAtOut        ``bpf_object_stage``  at the out strobe the bank has been written and holds
+                                       the strobe's event
+ObjectBankTag    ``bpf_output_framer`` the bank's tag is the event's while words 0 to 25 are sent
+================ ===================== ==========================================================
+
+Objects link
+~~~~~~~~~~~~
+
+The framer sends link 2 straight from the bank and has no output buffer for it. Word 0 comes from
+the bank where links 0 and 1 take the vertex and error words. On the clocks on which links 0 and 1
+take their ranks from the output buffers, link 2 takes bank word ``j`` through a 26-way multiplexer
+on the word counter, and zero after word 25. The link has its own CRC generator on the outgoing
+words, like the other two. Its trailer takes the slot, crossing and orbit from the tag of the out
+strobe as theirs do, and its two late error bits from the registers that fill bit 30 of their
+trailers, which are complete on the clock all three trailers are formed. The bank is flops, so
+link 2 has no late error of its own.
+
+Jet overflow count
+~~~~~~~~~~~~~~~~~~
+
+The jet overflow flag cannot go through the error ring, because the framer takes the event's entry
+at ``W + 360``, before the jets are sorted. The stage hands the flag and its tag to the error
+controller on the bank-write clock instead. The controller holds the flag until the event's out
+strobe, then shifts it into a two-entry register, and counts it in ``JET_OVERFLOW`` on the clock on
+which the framer reports the event sent, which is also when ``EVENTS`` counts it. The flag has to
+leave the hold register at the out strobe, because the next event's flag can arrive as early as
+``W + 449``, before this event's trailer leaves at ``W + 464``. A trailer leaves 67 clocks after
+its out strobe, and the next strobe can come after 66. For that one clock the count takes the
+older of the two entries. JetOverflowOnce checks that no flag arrives while one is held,
+JetOverflowAtOut that the flag held at each out strobe belongs to the event of the strobe, and
+JetOverflowTagLive that its tag is live in the error ring.
 
 Error and recovery controller (``bpf_error_ctrl``)
 --------------------------------------------------
@@ -271,8 +477,8 @@ Every RAM is the ``bpf_ram_1r1w`` wrapper, with a behavioural model for simulati
 allows tests to flip stored bits. A read of the word that is written on the same clock returns
 undefined data, because the liberty views of the register-file macros do not define it. The
 model returns X there, or random bits under Verilator, which has no X, so that a design relying
-on the old or the new word fails its tests. The macro models do the same. Region stores and
-engine lanes are flops. The three protected buffers are each built on ``bpf_ecc_ram``, which holds the RAM, the SECDED encoder and decoder
+on the old or the new word fails its tests. The macro models do the same. Region stores,
+engine lanes and the objects bank are flops. The three protected buffers are each built on ``bpf_ecc_ram``, which holds the RAM, the SECDED encoder and decoder
 and the scrubber, so the counting rules of the interface specification are implemented once.
 
 ========================= ============== ============ ========================================
@@ -280,7 +486,7 @@ memory                    per            words x bits notes
 ========================= ============== ============ ========================================
 event buffer              link           128 x 72     two slots, SECDED, scrubbed
 candidate buffer          region, parity 2 x 32 x 72  even and odd ranks, SECDED, scrubbed
-output buffer             output link    128 x 72     two events, SECDED, scrubbed
+output buffer             link 0 and 1   128 x 72     two events, SECDED, scrubbed
 ========================= ============== ============ ========================================
 
 Under synthesis the wrapper builds every array of more than 4,096 bits from the ASAP7 1R1W

@@ -139,3 +139,47 @@ T10 The sentence on slots between the two orbit  low      Qualified for an ocr_i
 At their default seeds (``make test TEST_FILTER='common_ecc_ram_d8_l2,common_ecc_ram_d8_l3'``)
 the two protected RAM tests made 287 and 343 live writes within 4 clocks of a scrub read that
 found an error, and read a counted word again 2,761 and 2,897 times.
+
+Event objects
+=============
+
+These cases were found in the plan of the objects link, its energy sums and CORDIC, the jet
+finder and the hadronic taus. R18 concerns the taus, which are not built yet, so it has no test.
+
+=== ============================================ ======== ===================================== ================================================
+id  failing case                                 severity fix                                   covered by
+=== ============================================ ======== ===================================== ================================================
+R13 Event k's last pairs arrive at about W + 359 high     Every entry of the finder's pipeline  tb_obj_directed and tb_obj_directed_large
+    and event k+1's first 3 clocks later. With            carries its event's parity, and the   (back-to-back events with overlapping
+    one seed table, k+1's leading candidate joins         seed table and the accumulators come  seeds), jet_finder_back_to_back, and the
+    a stale jet of k, or, if the table is                 in two sets selected by it.           finder's assertion that no seed flag
+    cleared, k's last ranks lose their jet.                                                     crosses parities
+R14 126 candidates of maximum pT at phi 715,     high     The magnitude bound is 2 units plus   ``make weights`` (the NumPy check of the
+    -245 and 235 plus one of 33 units at phi 0            SS / 65536, the direction bound holds model's MET on generated events and on
+    come out at 86 units against 33 with a                where MET is at least 32 units and    this case), met_cancel
+    16-bit table, far outside a 2-unit bound.             SS / 64, and the table and widths
+                                                          meet them.
+R15 With differences clipped to 91 before        medium   The cone keeps separate |deta| <= 91  jet_finder_boundary, tb_obj_directed and
+    squaring, deta 300 and dphi 11 give 8402,             and |dphi| <= 91 flags, as the        tb_obj_directed_large (deta 92 and 300,
+    inside the cone.                                      pile-up rule does.                    dphi 92 across the seam)
+R16 A double-bit error in the output buffer      medium   The objects trailer carries the late  tb_obj_outbuf_flip, tb_obj_outbuf_flip_large
+    nulls a rank on link 0 while the objects,             error bits of links 0 and 1.
+    taken ahead of the buffer, still count it,
+    and nothing tells the receiver.
+R17 An event with every link masked has a zero   medium   The direction of a zero vector is 0,  tb_obj_directed (an event without
+    vector. A CORDIC that treats y = 0 as                 and the specification gives every     objects, no test masks every link),
+    positive returns about 400 phi units and              CORDIC step, sign rule, pre-rotation  met_axes, met_edges and met_zero, make
+    atan2 returns -720, so no model written               and rounding.                         model-check
+    from the text can match.
+R18 A 2-bit charged-hadron count that sticks at  medium   The count runs to 4, meaning more     none yet, the taus are not built
+    3 makes a jet with five charged hadrons of            than 3, in the tau rules still to be
+    charge sum +1 a three-prong tau.                      specified.
+R19 Two frame banks were planned for a span said low      One bank, written after the event's   ``BankNotWhileRead`` and ``BankAtOut`` in
+    to exceed 66 clocks, but only words 0 to 25           stream ends, with an assertion on     ``bpf_object_stage``, on in every
+    are live, and the framer has read them by             the margin, doubled if L grows.       top-level test
+    W + 423, before the next stream ends at
+    W + 425.
+R20 The size estimate left out the distance      low      Estimate corrected.                   ``make synth SYNTH_TOP=bpf_object_stage``
+    tests against candidates still in the                                                       (cell count in the README)
+    finder's pipeline.
+=== ============================================ ======== ===================================== ================================================

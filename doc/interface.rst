@@ -4,7 +4,8 @@ Butuan-PF interface
 
 Butuan-PF takes one time-multiplexed event every 66 core clocks over its input links, builds
 particle-flow candidates for every eta-phi region and sends the top 128 of them out on two links,
-a fixed number of clocks after the event's input deadline. This document defines everything that
+with the event objects computed from them on a third, a fixed number of clocks after the event's
+input deadline. This document defines everything that
 is seen at the ports and registers. It is written so that a reference model and a testbench can
 be built from it alone. Every rule below is exact: an event without any error bit must match a
 model built from this text bit for bit.
@@ -181,7 +182,7 @@ every stage, and the output trailer carries it.
 Latency
 -------
 
-Word 0 of event ``k`` leaves on both output links at clock ``W(k) - 1 + L`` with ``L = 400`` in
+Word 0 of event ``k`` leaves on all three output links at clock ``W(k) - 1 + L`` with ``L = 400`` in
 both builds. ``L`` is counted from the deskew deadline, the latest clock at which the last input
 word of the event can arrive, so the latency from the actual last input word is at most
 ``L + 8 = 408`` clocks, within the 600-clock limit. The output time does not depend on the data
