@@ -31,7 +31,7 @@ KNOWN_FAILURES = ROOT / "dv/known_failures.txt"
 FIELDS = ["id", "file", "line", "class", "operator", "old", "new", "test"]
 TABLE_SIZE = 52
 MAX_WAIVERS = 2
-UNITS = ["backend", "control", "engine", "ingress", "regionizer", "vertex"]
+UNITS = ["backend", "control", "engine", "ingress", "objects", "regionizer", "vertex"]
 HEADER = ("# Deliberate test bugs. Each row is one fault applied to a copy of the tree by\n"
           "# scripts/mutants.py run, never to the product. Drawn by scripts/mutants.py draw.\n")
 RETIRED_HEADER = ("# Rows that left dv/mutants/mutants.tsv because their line is gone or the fault\n"
