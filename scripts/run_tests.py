@@ -215,6 +215,11 @@ def build_one(key, build, out_dir, timeout, cores, kind, rank, timeline):
     binary = build_dir / "obj" / "sim"
     if ok and not binary.exists():
         ok, reason = False, "no simulation binary"
+    # Verilator only warns on an elaboration-time $error or $fatal of a generate block, which is
+    # how the design checks its parameters, so such a warning fails the build here
+    if ok and re.search(r"^%Warning-USER(ERROR|FATAL)", (build_dir / "build.log").read_text(
+            errors="replace"), re.M):
+        ok, reason = False, "an elaboration check of the design failed"
     return ok, reason, binary, build_dir / "build.log", wall, cpu
 
 
