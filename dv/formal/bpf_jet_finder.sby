@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 80
+depth 20
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -I . bpf_pkg.sv bpf_jet_cone.sv bpf_jet_finder.sv bpf_jet_finder_formal.sv --top bpf_jet_finder_formal
+read_slang -D FORMAL -D SYNTHESIS -I . -G PAIRS=2 bpf_pkg.sv bpf_jet_cone.sv bpf_jet_finder.sv bpf_jet_finder_formal.sv --top bpf_jet_finder_formal
 prep -top bpf_jet_finder_formal
 
 [files]

@@ -1,12 +1,16 @@
 // Jet finder with two jets against the iterative seeded-cone algorithm, on back-to-back events
 // whose valid candidates sit in ranks 0 to 3
 
-// The proof is bounded at depth 80, which covers the first event (pair 63 at step 64, jets by
-// step 80). Unbounded pdr gave no result in 400 s and depth 140 (both parities) takes about 3 s
-// a step, so the second parity and back-to-back events are left to the random runs of this
-// harness.
+// The proof runs the finder with two pairs per event (PAIRS=2) on the real spacing of three clocks
+// from an event's last pair to the next event's first, so consecutive events of both parities
+// overlap in the cone pipeline. The bmc depth of 20 takes three events to their jets, including
+// the reuse of a parity's seed table. The random runs of this harness keep the product's 64 pairs
+// per event. Cones off the grid of 46, more candidates or jets and pT saturation are left to the
+// finder's unit tests against the model.
 
-module bpf_jet_finder_formal (
+module bpf_jet_finder_formal #(
+    parameter int unsigned PAIRS = bpf_pkg::FRAME_WORDS
+) (
     input  logic        clk_i,
     input  logic        rst_ni,
     input  logic [31:0] stim_i,
@@ -17,7 +21,7 @@ module bpf_jet_finder_formal (
   localparam int unsigned Jets = 2;
   localparam int unsigned Live = 4;
   localparam int unsigned JetWidth = $clog2(Jets + 1);
-  localparam int unsigned Period = SLOT_CLOCKS;
+  localparam int unsigned Period = PAIRS + SLOT_CLOCKS - FRAME_WORDS;
 
   typedef logic [JetWidth-1:0] jet_index_t;
 
@@ -39,7 +43,7 @@ module bpf_jet_finder_formal (
     end
   end
 
-  assign pair_valid = phase_q < 7'(FRAME_WORDS);
+  assign pair_valid = phase_q < 7'(PAIRS);
   assign pair_index = phase_q[5:0];
 
   // Candidates by construction: pT falls from rank to rank, coordinates on a coarse grid that
@@ -52,7 +56,7 @@ module bpf_jet_finder_formal (
   logic      [3:0] pt_of     [2];
   logic            valid_of  [2];
 
-  function automatic bpf_phi_t grid_phi(input logic [2:0] step, input logic seam);
+  function automatic bpf_phi_t grid_phi(input logic [1:0] step, input logic seam);
     int value;
     value = 46 * int'($signed(step)) + (seam ? 720 : 0);
     if (value > 719) value -= 1440;
@@ -69,8 +73,8 @@ module bpf_jet_finder_formal (
       if (valid_of[lane]) begin
         pair[lane].valid = 1'b1;
         pair[lane].pt = bpf_pt_t'(pt_of[lane]);
-        pair[lane].eta = bpf_eta_t'(46 * int'($signed(stim_i[8+6*lane+:3])));
-        pair[lane].phi = grid_phi(stim_i[11+6*lane+:3], pair_index == 6'd0 ? stim_i[20] : seam_q);
+        pair[lane].eta = bpf_eta_t'(46 * int'($signed(stim_i[8+4*lane+:2])));
+        pair[lane].phi = grid_phi(stim_i[10+4*lane+:2], pair_index == 6'd0 ? stim_i[20] : seam_q);
       end
     end
   end
@@ -92,65 +96,96 @@ module bpf_jet_finder_formal (
   end
 
   // Captured candidates of the event on the input side
-  bpf_cand_t [Live-1:0] captured_q;
-  bpf_pt_t              captured_seed_q;
+  bpf_cand_t [Live-1:0]      captured_q;
+  logic      [Live-1:0][3:0] captured_step_q;
+  bpf_pt_t                   captured_seed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       captured_q      <= '0;
+      captured_step_q <= '0;
       captured_seed_q <= '0;
     end else if (pair_valid && pair_index < 6'(Live / 2)) begin
-      captured_q[2*pair_index]   <= pair[0];
-      captured_q[2*pair_index+1] <= pair[1];
-      captured_seed_q            <= seed_pt;
+      captured_q[2*pair_index]        <= pair[0];
+      captured_q[2*pair_index+1]      <= pair[1];
+      captured_step_q[2*pair_index]   <= stim_i[8+:4];
+      captured_step_q[2*pair_index+1] <= stim_i[12+:4];
+      captured_seed_q                 <= seed_pt;
     end
   end
 
-  // Iterative reference: the highest remaining candidate seeds, claims its cone, and repeats
-  function automatic logic in_cone(input bpf_cand_t a, input bpf_cand_t b);
-    int deta;
-    int dphi;
-    deta = int'($signed(a.eta)) - int'($signed(b.eta));
-    dphi = int'($signed(a.phi)) - int'($signed(b.phi));
-    if (dphi > 719) dphi -= 1440;
-    if (dphi < -720) dphi += 1440;
-    return deta <= 91 && deta >= -91 && dphi <= 91 && dphi >= -91 && deta * deta + dphi * dphi <= 8403;
+  // Iterative reference: the highest remaining candidate seeds, claims its cone, and repeats.
+  // On the grid of 46 a candidate is in a seed's cone exactly when both steps differ by at most
+  // one, because 92 is beyond the cone edge and 46 * 46 + 46 * 46 is within 8403.
+  function automatic logic near_step(input logic [1:0] a, input logic [1:0] b);
+    logic signed [3:0] difference;
+    difference = 4'($signed(a)) - 4'($signed(b));
+    return difference >= -4'sd1 && difference <= 4'sd1;
   endfunction
 
-  bpf_jet_t   [Jets-1:0] iter_jets;
-  logic                  iter_overflow;
-  jet_index_t [Live-1:0] iter_member;
+  logic       [Live-1:0][Live-1:0] near;
+  bpf_jet_t   [Jets-1:0]           iter_jets;
+  logic                            iter_overflow;
+  jet_index_t [Live-1:0]           iter_member;
 
   always_comb begin
-    logic [Live-1:0] remaining;
-    int              created;
-    int              best;
-    remaining = '0;
+    for (int r = 0; r < Live; r++) begin
+      near[r][r] = 1'b1;
+      for (int b = 0; b < r; b++) begin
+        near[r][b] = near_step(captured_step_q[r][1:0], captured_step_q[b][1:0]) &&
+            near_step(captured_step_q[r][3:2], captured_step_q[b][3:2]);
+        near[b][r] = near[r][b];
+      end
+    end
+  end
+
+  always_comb begin
+    logic       [Live-1:0] remaining;
+    logic       [Live-1:0] best;
+    jet_index_t            created;
     for (int r = 0; r < Live; r++) remaining[r] = captured_q[r].valid;
-    iter_jets = '0;
     for (int r = 0; r < Live; r++) iter_member[r] = jet_index_t'(Jets);
     iter_overflow = 1'b0;
-    created = 0;
+    created = '0;
     for (int round = 0; round < Live; round++) begin
       // Ranks are sorted, so the first remaining one is the highest
-      best = -1;
-      for (int r = Live - 1; r >= 0; r--) if (remaining[r]) best = r;
-      if (best >= 0 && captured_q[best].pt >= captured_seed_q) begin
-        if (created < Jets) begin
-          iter_jets[created].valid = 1'b1;
-          iter_jets[created].eta   = captured_q[best].eta;
-          iter_jets[created].phi   = captured_q[best].phi;
-          for (int r = 0; r < Live; r++) begin
-            if (remaining[r] && in_cone(captured_q[r], captured_q[best])) begin
-              remaining[r]   = 1'b0;
-              iter_member[r] = jet_index_t'(created);
-              iter_jets[created].pt += captured_q[r].pt;
-              iter_jets[created].count += 1'b1;
+      best = remaining & -remaining;
+      for (int b = 0; b < Live; b++) begin
+        if (best[b] && captured_q[b].pt >= captured_seed_q) begin
+          if (created < jet_index_t'(Jets)) begin
+            for (int j = 0; j < Jets; j++) begin
+              if (created == jet_index_t'(j)) begin
+                for (int r = 0; r < Live; r++) begin
+                  if (remaining[r] && near[r][b]) begin
+                    remaining[r]   = 1'b0;
+                    iter_member[r] = jet_index_t'(j);
+                  end
+                end
+              end
             end
+            created++;
+          end else begin
+            iter_overflow = 1'b1;
+            remaining[b]  = 1'b0;
           end
-          created++;
-        end else begin
-          iter_overflow = 1'b1;
+        end else if (best[b]) begin
+          remaining[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A jet's axis is its first member, the seed
+  always_comb begin
+    iter_jets = '0;
+    for (int j = 0; j < Jets; j++) begin
+      for (int r = Live - 1; r >= 0; r--) begin
+        if (iter_member[r] == jet_index_t'(j)) begin
+          iter_jets[j].valid = 1'b1;
+          iter_jets[j].eta   = captured_q[r].eta;
+          iter_jets[j].phi   = captured_q[r].phi;
+          iter_jets[j].pt += captured_q[r].pt;
+          iter_jets[j].count += 1'b1;
         end
       end
     end
@@ -192,7 +227,8 @@ module bpf_jet_finder_formal (
   end
 
   bpf_jet_finder #(
-      .JETS(Jets)
+      .JETS (Jets),
+      .PAIRS(PAIRS)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -279,7 +315,7 @@ module bpf_jet_finder_formal (
   end
 
   logic unused_stim;
-  assign unused_stim = ^{stim_i[31:24], stim_i[19:18], decide_seed};
+  assign unused_stim = ^{stim_i[31:24], stim_i[19:16], decide_seed};
 
   // Every valid candidate is decided exactly once, into the jet the iterative algorithm gives
   JetsMatchIterative :

@@ -10,7 +10,8 @@
 module bpf_jet_finder
   import bpf_pkg::*;
 #(
-    parameter int unsigned JETS = bpf_pkg::MAX_JETS
+    parameter int unsigned JETS  = bpf_pkg::MAX_JETS,
+    parameter int unsigned PAIRS = bpf_pkg::FRAME_WORDS
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -31,9 +32,9 @@ module bpf_jet_finder
 
   localparam int unsigned ConeDepth = 4;
   localparam int unsigned JetW = $clog2(JETS + 1);
-  localparam int unsigned CountW = $clog2(2 * FRAME_WORDS + 1);
+  localparam int unsigned CountW = $clog2(2 * PAIRS + 1);
   localparam int unsigned SumW = PT_W + 2;
-  localparam logic [5:0] LastPair = 6'd63;
+  localparam logic [5:0] LastPair = 6'(PAIRS - 1);
 
   typedef logic [JetW-1:0] jet_index_t;
   typedef logic [$clog2(JETS)-1:0] slot_t;
