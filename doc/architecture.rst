@@ -710,6 +710,7 @@ unit                     parameter             product value                    
 ``bpf_cand_buffer``      ``RANKS``             ``REGION_TOP``, 32                 16
 ``bpf_global_sorter``    ``REGIONS``           ``num_regions(LARGE)``, 9          3
 \                        ``PAIRS``             ``REGION_TOP / 2``, 16             8
+``bpf_object_stage``     ``JETS``              ``MAX_JETS``, 16                   4
 ======================== ===================== ================================== ============
 
 For example, the ingress with two links still has both link lanes with their state machines,

@@ -5,7 +5,11 @@
 
 `include "bpf_assert.svh"
 
-module bpf_object_stage (
+module bpf_object_stage #(
+    // Jets found and sent. Fewer is only for a reduced-size layout, and the words of the jets
+    // that are not built stay zero.
+    parameter int unsigned JETS = bpf_pkg::MAX_JETS
+) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
     input  bpf_pkg::bpf_cfg_t   [                        1:0] cfg_i,
@@ -23,7 +27,7 @@ module bpf_object_stage (
 
   import bpf_pkg::*;
 
-  localparam int unsigned DecideW = $clog2(MAX_JETS + 1);
+  localparam int unsigned DecideW = $clog2(JETS + 1);
   localparam int unsigned ReadWords = OBJ_LIVE_WORDS - 1;
 
   // Stream register
@@ -66,17 +70,17 @@ module bpf_object_stage (
   );
 
   // Jets in creation order
-  logic                                 finder_valid;
-  bpf_jet_t [MAX_JETS-1:0]              finder_jets;
-  logic                                 finder_overflow;
-  bpf_tag_t                             finder_tag;
-  logic     [         1:0]              decide_valid;
-  logic     [         1:0][DecideW-1:0] decide_jet;
-  logic     [         1:0]              decide_seed;
-  logic                                 decide_parity;
+  logic                             finder_valid;
+  bpf_jet_t [JETS-1:0]              finder_jets;
+  logic                             finder_overflow;
+  bpf_tag_t                         finder_tag;
+  logic     [     1:0]              decide_valid;
+  logic     [     1:0][DecideW-1:0] decide_jet;
+  logic     [     1:0]              decide_seed;
+  logic                             decide_parity;
 
   bpf_jet_finder #(
-      .JETS(MAX_JETS)
+      .JETS(JETS)
   ) u_jet_finder (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -96,15 +100,15 @@ module bpf_object_stage (
   );
 
   // Jets sent, highest pT first
-  logic                    jets_valid;
-  bpf_jet_t [MAX_JETS-1:0] jets;
-  logic     [         4:0] jet_count;
-  logic     [    HT_W-1:0] ht;
-  logic                    jet_overflow;
-  bpf_tag_t                jets_tag;
+  logic                jets_valid;
+  bpf_jet_t [JETS-1:0] jets;
+  logic     [     4:0] jet_count;
+  logic     [HT_W-1:0] ht;
+  logic                jet_overflow;
+  bpf_tag_t            jets_tag;
 
   bpf_jet_sorter #(
-      .JETS(MAX_JETS)
+      .JETS(JETS)
   ) u_jet_sorter (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -153,8 +157,8 @@ module bpf_object_stage (
       counts_word_q.ht           <= ht;
       counts_word_q.jet_count    <= jet_count;
       counts_word_q.jet_overflow <= jet_overflow;
-      for (int unsigned j = 0; j < MAX_JETS; j++) begin
-        jet_words_q[j] <= '0;
+      jet_words_q                <= '0;
+      for (int unsigned j = 0; j < JETS; j++) begin
         if (jets[j].valid) begin
           jet_words_q[j].valid <= 1'b1;
           jet_words_q[j].pt    <= jets[j].pt;
