@@ -399,12 +399,33 @@ module bpf_jet_finder
   assign decide_parity_o = sum_parity_q;
 
   // Stream order
+  // Idle clocks between pairs are allowed, because a candidate that entered more than four
+  // clocks ahead is already in the seed table, so the order is checked against the last pair
+  logic           seen_valid_q;
+  logic     [5:0] seen_index_q;
+  bpf_tag_t       seen_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seen_valid_q <= 1'b0;
+    end else if (pair_valid_i) begin
+      seen_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_valid_i) begin
+      seen_index_q <= pair_index_i;
+      seen_tag_q   <= pair_tag_i;
+    end
+  end
+
   `BPF_ASSERT(
       PairInOrder,
-      pair_valid_i && (pair_index_i != '0) |-> in_valid_q && (pair_index_i == in_index_q + 1) && (pair_tag_i == in_tag_q),
+      pair_valid_i && (pair_index_i != '0) |-> seen_valid_q && (pair_index_i == seen_index_q + 1) && (pair_tag_i == seen_tag_q),
       clk_i, rst_ni)
   `BPF_ASSERT(EventAfterLastPair,
-              pair_valid_i && (pair_index_i == '0) |-> !in_valid_q || (in_index_q == LastPair),
+              pair_valid_i && (pair_index_i == '0) |-> !seen_valid_q || (seen_index_q == LastPair),
               clk_i, rst_ni)
   `BPF_ASSERT(
       PhiWrapped,
