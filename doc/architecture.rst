@@ -375,6 +375,12 @@ tested only against candidates ahead of it of the same parity. ClearAlone and Cl
 that a clear never meets work of its own parity, FlightSameParity that no hit crosses between the
 parities, and EveryCandidateOnce that each candidate ends up in exactly one jet or unclustered.
 
+The global sorter sends the pairs of an event on consecutive clocks, but the finder also takes
+idle clocks between them. A candidate that entered more than four clocks ahead has been decided
+and written into the table by then, so it is tested there instead of in flight. PairInOrder
+checks the index and tag against the last valid pair, and the stage's unit tests put idle clocks
+with random index and tag between pairs.
+
 Once the sums of pair 63 are in, the finder hands the 16 jets in creation order to the sorter,
 with the overflow flag and the tag.
 
@@ -735,7 +741,7 @@ Every default gives the product. ``make equiv EQUIV_GOLD=<gold> EQUIV_GATE=<gate
 each module that differs between two revisions equal at its default parameters, in both builds,
 with its children as black boxes whose parameters and port widths must match. The proof takes
 both sides' registers to start equal and leaves out assertions. We ran it across each commit or
-merge that added the parameters, and all ten modules came out equivalent in both builds with
+merge that added the parameters, and all twelve modules came out equivalent in both builds with
 every register paired by name:
 
 ================================================== =================== =====================
@@ -749,6 +755,9 @@ modules                                            ``EQUIV_GOLD``      ``EQUIV_G
 ``bpf_regionizer``                                 ``9d0b65b``         ``8229d84``
 ``bpf_region_engine`` (slot map as a result        ``16e9567~1``       ``16e9567``
 variable)
+``bpf_object_stage``                               ``0efbad1~1``       ``0efbad1``
+``bpf_jet_finder`` (and its relaxed order check,    ``04e6c4f~1``       ``673a36d``
+which synthesis drops)
 ================================================== =================== =====================
 
 Each run took under 40 s and 160 MB. ``bpf_top`` did not change in these commits and sets none

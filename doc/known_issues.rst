@@ -5,13 +5,22 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails. A test that fails is listed here and in
-``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL`` without
-failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
-failure of ``make formal``, the mutant M28 survives its test and is waived in ``make mutants``,
+One test of ``make test`` fails, ``object_stage_reset_early``. A test that fails is listed here
+and in ``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL``
+without failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a
+known failure of ``make formal``, the mutants M28 and M62 survive their tests and are waived in
+``make mutants``,
 and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when
 their flops start from X (all under Known weaknesses). Layouts that stopped or did not finish are
 listed under Units not laid out.
+
+* ``object_stage_reset_early`` (``+verilator+seed+4``) drives the objects stage alone and starts
+  events 20 to 60 clocks after a core reset. On event 46, with ``JET_SEED_PT`` 25272 and
+  ``JET_PT_MIN`` 1000, the jets differ from the model (word 1 ``82cad80400000000`` expected,
+  ``7085c80400000000`` seen, ranks 0 to 25 left out of the jets), while the energy sums match. We
+  have not found whether the stage or the testbench is at fault. In the block the first pairs
+  come at least 370 clocks after a core reset, and with that quiet time the stage's reset tests
+  pass at every seed tried (``object_stage_reset``, ``object_stage_reset_seed10``).
 
 Missed targets
 ==============
@@ -23,6 +32,20 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
+* The layout of the event objects stage did not finish. At its reduced size (``make pnr
+  PNR_TOP=bpf_object_stage PNR_PARAMS="JETS 4"``, 59,214 cells after ``make synth``, +695.9 ps of
+  setup slack at WC before placement) it passed floorplan, placement, clock tree synthesis and
+  global routing. The first run's detailed routing was killed for memory at a peak of 17.7 GB in
+  its second pass, with 12,494 violations open, beside a synthesis of the whole top. The second
+  run, resumed at detailed routing, stopped in pin access without a result. No setup, hold or
+  DRC figure of a finished layout exists. The stage is 114,080 cells at the product's 16 jets
+  (``make synth SYNTH_TOP=bpf_object_stage``, +606.8 ps at WC), and its detailed routing needs
+  the machine to itself, as the reduced region engine did.
+* The whole small top was not synthesized again with the objects stage. The run (``make synth
+  SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) takes about 2 h 40 min alone, and it was stopped after
+  2 h beside the layout and the tests to give the layout its memory. The README's figure of the
+  small top predates the stage.
+* ``make mutants`` now waives two survivors, M28 and M62, the most it allows.
 * ``make formal`` misses its target that every proof passes, for the long proof
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
@@ -31,15 +54,35 @@ Missed targets
 Features and sign-off steps not built yet
 =========================================
 
+Hadronic taus are not built. The objects frame reserves words 18 to 25, the tau count and the
+tau overflow flag for them, and they are null. The tau rules (signal cone, decay modes,
+isolation, sort) are not specified yet.
+
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
-large top was synthesized in parts rather than in one run (both under Known weaknesses). Both tops
-were synthesized on the current tree, and the gate-level reset check and the replays of
+large top was synthesized in parts rather than in one run (both under Known weaknesses). Neither
+top has been synthesized with the event objects stage (Missed targets), and the gate-level reset check and the replays of
 ``tb_gate_smoke`` ran on the current small top. The gate-level replay of ``tb_ties`` is still of
 the tree before the region slots stopped clearing their bodies, a change that removes logic only.
 
 Known weaknesses
 ================
+
+* The objects tests of R17 use an event without objects. No test masks every input link to get
+  the zero vector.
+* The small build fills at most 96 ranks, so ``tb_obj_directed`` reaches the 128 candidates at
+  maximum pT only in its large-build twin.
+* The top-level register map and unused-bit tests (``tb_register_map``, ``tb_unused_bits``) do
+  not yet list ``JET_SEED_PT`` and ``JET_PT_MIN``. Their reset values, widths and read-back are
+  checked by the ``regs_*`` unit tests and the model's self-test only.
+* The model's ``JET_OVERFLOW`` saturation at 0xFFFFFFFF is not tested, because it would take about
+  4 x 10^9 events. The RTL counter is tested at saturation from a preload in ``error_ctrl_*``.
+* The jet finder's proof is bounded at depth 20 with two pairs per event (Verification, Formal
+  proofs). At the product's 64 pairs the bmc did not decide.
+* The jet sorter testbench applies no reset in mid-run. The objects stage testbench does.
+* The bank of the objects stage is written 28 clocks after the last pair and read up to
+  ``W + 423``, so ``L`` can grow by 26 clocks before ``BankNotWhileRead`` fires and the bank
+  would have to be doubled.
 
 * The top-level builds compile the testbench's initial process at ``-O0`` through a rule for
   the object that Verilator names ``Vbpf_tb_bpf_tb__0.o`` (``dv/tb/bpf_tb_objects.mk``). A
@@ -382,14 +425,14 @@ Units not laid out
 ==================
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
-section of the microarchitecture). The unit below has no passing layout cut out alone, though it
-passes inside the reduced region engine. Every unit that is too
+section of the microarchitecture). The pile-up weighting has no passing layout cut out alone, though it
+passes inside the reduced region engine, and the objects stage has no finished layout. Every unit that is too
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
 error controller's 44,219, 15.8 GB for the 31,771 of the track region slots, and 23.3 GB for the
 52,901 of the reduced region engine, which passed with the machine to itself (README, layout
-table). The run below could not finish beside the other work of the machine (24 GB). The
+table). The runs below could not finish beside the other work of the machine (24 GB). The
 reduced link stage cut out alone passed on its third run, after two that were stopped in detailed
 routing for memory (README, layout table).
 
@@ -403,6 +446,10 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    endpoints of ``scaled_pt_q``, and its detailed
                                                                                    routing reached 10.0 GB at 20 % of the first pass
                                                                                    and was stopped.
+``bpf_object_stage``   small  ``JETS 4`` at 40 %                           59,214  Detailed routing killed for memory at 17.7 GB in
+                                                                                   its second pass, 12,494 violations open. Resumed
+                                                                                   at detailed routing, it stopped in pin access
+                                                                                   without a result (Missed targets).
 ====================== ====== ============================================ ======= ==================================================
 
 The link stage and the pile-up weighting cut out alone have over 11,000 ports each, so with the

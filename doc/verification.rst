@@ -15,7 +15,8 @@ The model (``dv/model``) has a clock-level front end and an event-level back end
 follows the timebase, every link lane and the link state machines clock by clock, because frame
 acceptance depends on clocks. At each deadline it takes the verdicts and hands the delivered rows
 of the event to the back end, which applies the regionizer, vertex, linking, pile-up and sorting
-rules and builds every output word of both links. It also predicts the clock of word 0 and keeps
+rules and builds every output word of links 0 and 1, then computes the event objects of link 2
+from its own 128 ranks. It also predicts the clock of word 0 and keeps
 side information for the invariant checks: the region and slot of every input object's core copy
 or its truncation, and the charged share and neutral of every cluster. The readings the model had
 to choose where the text was open are listed in ``dv/model/NOTES.md`` and have since been written
@@ -277,8 +278,24 @@ dv/unit/region_sorter sort order and ties, the candidate buffer with ECC flips a
 dv/unit/engine        a whole region engine against the model, also at the layout's reduced size
 dv/unit/global_sorter merge order and ties, all ranks in one region, fixed merge time, ECC
                       with a correction in every word of an event
-dv/unit/framer        output timing, words and trailer CRC, output buffer ECC and scrubbing
-dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment
+dv/unit/framer        output timing, words and trailer CRC, output buffer ECC and scrubbing,
+                      and link 2 from a random objects bank with its null words, ctrl bits,
+                      trailer fields and CRC
+dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment, and
+                      ``JET_OVERFLOW`` counted on the clock of ``EVENTS``
+dv/unit/met           the energy sums and CORDIC against the model's missing transverse energy,
+                      bit for bit: random events back to back and with bubbles, the axes and one
+                      unit either side of every quadrant edge, the zero vector, near-zero sums,
+                      128 candidates at pT 65535 and the cancelling case of 126 candidates
+dv/unit/objects       the jet finder against the model's one-pass jets at two candidates per
+                      clock: random streams, seeds on every clock, back-to-back events, clusters,
+                      the cone edges and the seam
+dv/unit/jet_sorter    the jet sorter against a stable sort written in the testbench: ties,
+                      ``JET_PT_MIN`` edges, no jets, 16 jets at pT 65535, a new threshold on
+                      every clock
+dv/unit/object_stage  the whole objects stage against the model's objects of the event's ranks:
+                      both configuration banks and random epochs, back-to-back events, idle
+                      clocks between pairs, and a core reset in mid-event
 dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access,
                       and the read bridge's request two core clocks behind the APB side's
 dv/unit/model         the reference model's self-test on hand-worked cases
@@ -1329,9 +1346,27 @@ bpf_region_slots       ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pd
 bpf_cfg_ctrl           ``bpf_cfg_ctrl``, one clock, APB reset as a        k-induction, depth 8
                        withdrawn request, flip guard of 640 clocks
 bpf_cfg_ctrl_cover     the same with a flip guard of 24 clocks            cover, depth 50
+bpf_jet_finder         ``bpf_jet_finder``, 2 jets, 2 pairs per event,     bmc, depth 20
+                       valid candidates in ranks 0 to 3 on a grid of 46
+                       units, events 3 clocks apart
 ====================== ================================================== ========================
 
 The properties are these.
+
+* bpf_jet_finder: every candidate ends in exactly one jet or unclustered, and the one-pass jets
+  (axis, pT, count) and the overflow flag equal those of the iterative algorithm, which takes the
+  highest remaining candidate as a seed, claims every remaining candidate in its cone and repeats.
+  The finder's pairs per event are a parameter (``PAIRS``, 64 in the product) for this proof
+  alone. At depth 20 three events reach their jets, the second starting 3 clocks after the
+  first's last pair, so both parities are in the cone pipeline at once and the first parity's
+  table is used again. Seeds on consecutive clocks and a seed with a member of its cone in one
+  pair are reached. The proof is bounded because abc pdr gave no result in 900 s. At the
+  product's 64 pairs, bmc at depth 80 was still on step 73 after 900 s with yices and on step 74
+  after 1,393 s with abc bmc3. Breaking the parity match of the in-flight cone tests fails the
+  proof at step 15, and dropping the clear from the table's cone tests fails it at step 20.
+  Cones off the grid, more candidates and jets, and pT saturation are left to the random runs of
+  the harness at 64 pairs (``formal_jet_finder_random``, ``formal_jet_finder_reset``) and to the
+  unit tests.
 
 * bpf_merge_fifo: the head always equals the head of a reference queue, so words leave in order and
   none is lost or duplicated, and an empty queue shows zero. Every pop of a word is reported once
@@ -1464,8 +1499,8 @@ Not proved
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 52 deliberate test bugs, drawn with ``shuf`` by
-``scripts/mutants.py draw`` over the RTL of the units, 22 of them on lines that the script classes
+``dv/mutants/mutants.tsv`` holds 64 deliberate test bugs, drawn with ``shuf`` by
+``scripts/mutants.py draw`` over the RTL of the units, 27 of them on lines that the script classes
 as control logic, each with a fault from a fixed list of operators. Each row gives the file, the
 line, the old and the new text and the test that catches it. ``make mutants`` runs every named
 test on the tree as it is before any of its rows, because a test that already fails would kill
@@ -1649,7 +1684,62 @@ M28 The fault swaps the two lanes of a merge node on equal keys. The global orde
     because the merge strobes keep the spacing that the sorter's ``StrobeSpacing`` assertion
     checks, but eqy compares the two designs for every input sequence, closer strobes included.
     An eqy proof over the small build's global sorter was stopped unfinished.
+M62 The fault lets the in-pair cone test of the jet finder run when only one candidate of the
+    pair is valid. Its flag is used only after the first candidate has created a jet, and the jet
+    of a null second candidate is forced to none, so no port of the finder changes. The flag's
+    register differs, so eqy cannot show the two equal.
 === =========================================================================================
+
+Rows of the objects stage
+-------------------------
+
+M56 to M69 are the rows of the event objects stage, two for each of its six modules, drawn one
+module at a time with ``scripts/mutants.py draw --rows 2 <module>`` in the order of the table
+below, and two more for the jet sorter after M64 left the table. The quarter-wave table package
+is a generated constant and has no row. The energy sums and the CORDIC run against
+``met_mixed``, the jet finder and the cone against ``jet_finder_mixed``, the sorter against
+``jet_sorter_random``, and the stage against ``object_stage_gaps``. M66 and M67 were first run
+against ``tb_obj_directed``, where M66 survived, and now name the stage's own test.
+
+=== ==================== ========================================================= =======================
+row module               fault                                                     outcome
+=== ==================== ========================================================= =======================
+M56 energy sums          the accumulators load on every pair but pair 0            killed
+M57 energy sums          SX subtracts each pair instead of adding it               killed
+M58 CORDIC               the zero-vector check moves from the first iteration to   killed
+                         every other one
+M59 CORDIC               y adds the shifted x instead of subtracting it            killed
+M60 cone                 the hit ignores the pipeline's valid bit                  killed
+M61 cone                 the seam test of dphi needs both ends                     killed
+M62 jet finder           the in-pair cone test runs when either candidate is       waived
+                         valid, not both
+M63 jet finder           the second candidate of a pair never seeds                killed
+M64 jet sorter           the parameter check rejects the legal jet counts          left the table, does
+                                                                                   not build
+M65 jet sorter           the network's upper element is taken below the base       killed
+M66 objects stage        the stream tag is taken on every pair, and on idle        killed by
+                         clocks with index 0                                       ``object_stage_gaps``
+M67 objects stage        the bank is written when either result is in              killed
+M68 jet sorter           the partner of an element is looked up the wrong way      killed
+M69 jet sorter           the first comparator of a merge step moves                killed
+=== ==================== ========================================================= =======================
+
+M64 made the sorter's parameter check fail at the product's 16 jets. Verilator only warns on an
+elaboration-time ``$error`` of a generate block, so the mutant built and its test passed. Every
+such check of the design is now a build failure in ``make test`` (``scripts/run_tests.py``), as it
+already was in slang. We ran Verilator's elaboration on all 53 build lines first, and none gives
+the warning on the product. With the check in place M64 does not build and left the table for
+``dv/mutants/retired.tsv``, and M68 and M69 were drawn for the sorter. The same prune retired
+M39, whose line of the APB registers now appears four times since ``JET_SEED_PT`` and
+``JET_PT_MIN`` were added. M66 survived ``tb_obj_directed``, because the global sorter sends the
+pairs of an event on consecutive clocks and the tag is taken again only between events. The
+stage testbench puts idle clocks with index 0 and other tags between pairs, which the stage and
+its units accept, and the stage's ``StreamInOrder`` then fails on the mutant.
+
+M62 is waived. The in-pair cone flag is read only when the first candidate of the pair has just
+created a jet, so that candidate is valid, and a null second candidate then has its jet forced to
+none. No output, sum, count or decision port can change. An eqy proof of the finder failed at the
+partition of the cone's valid input, which is the register the fault changes.
 
 Cover points
 ============
