@@ -1,9 +1,5 @@
 // Objects link tests of the top-level testbench, included in bpf_tb
 
-localparam int unsigned REG_JET_SEED_PT = 'h080;
-localparam int unsigned REG_JET_PT_MIN = 'h084;
-localparam int unsigned REG_JET_OVERFLOW = 'h750;
-
 // Output ranks a full event fills, 32 per region
 localparam int OBJ_FULL_RANKS = LARGE ? 128 : 96;
 

@@ -102,6 +102,9 @@ package bpf_tb_pkg;
   localparam int unsigned REG_RESYNCS = 'h744;
   localparam int unsigned REG_BC0_ERRORS = 'h748;
   localparam int unsigned REG_EVENTS = 'h74C;
+  localparam int unsigned REG_JET_OVERFLOW = 'h750;
+  localparam int unsigned REG_JET_SEED_PT = 'h080;
+  localparam int unsigned REG_JET_PT_MIN = 'h084;
 
   localparam int unsigned CTRL_COMMIT = 1;
   localparam int unsigned CTRL_RESYNC = 2;
