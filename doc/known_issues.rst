@@ -46,6 +46,11 @@ Missed targets
   2 h beside the layout and the tests to give the layout its memory. The README's figure of the
   small top predates the stage.
 * ``make mutants`` now waives two survivors, M28 and M62, the most it allows.
+* CI misses its aim of half an hour. The last run of ``.ci/run`` took 39 min 26 s, of which the
+  tests of ``make coverage`` took 1,655 s and ``make mutants`` 676 s. The new tests of the objects
+  link, the larger top-level testbenches (605 s to build the large one) and the 12 new mutant
+  rows account for most of the 16 minutes over the last release's run.
+* The target that every test passes is missed for ``object_stage_reset_early`` (Failing tests).
 * ``make formal`` misses its target that every proof passes, for the long proof
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal

@@ -4,7 +4,8 @@ Butuan-PF is a Level-1 trigger particle-flow and pile-up correlator for a hadron
 200 pile-up. Every 66 core clocks it takes one time-multiplexed event over its input links, builds
 particle-flow candidates in parallel region engines, finds the primary vertex, weights neutral
 candidates against pile-up and sends the top 128 candidates out on two links at a fixed latency,
-with every input error flagged. It is written in SystemVerilog for the ASAP7 flow at 440.88 MHz.
+with every input error flagged. A third link carries the event objects computed from those
+candidates: missing transverse energy, the scalar pT sum, up to 16 seeded-cone jets and HT. It is written in SystemVerilog for the ASAP7 flow at 440.88 MHz.
 
 ```
  links --> link ingress --> rows --+--> regionizer --> region stores --> region engines --> candidate buffers
@@ -12,7 +13,11 @@ with every input error flagged. It is written in SystemVerilog for the ASAP7 flo
           event buffers            +--> vertex finder --> vertex -----> region sort               v
  bc0   --> timebase --> schedule strobes to every stage                                    global sorter
  APB   --> register block == configuration banks ==> every stage                                  |
- error reports from every unit --> error controller --> error word --> output framer <------------+--> 2 output links
+ error reports from every unit --> error controller --> error word --> output framer <------------+
+                                                                            ^                         |
+                                                                            +---- event objects <-----+
+                                                                                  (MET, jets, HT)
+ output framer --> links 0 and 1 (candidates), link 2 (event objects)
 ```
 
 ## Builds
@@ -52,10 +57,10 @@ make mutants
 | `make elab` | Yosys (read_slang) on both builds: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit, formal-harness and top-level test (Verilator, assertions on, fixed seeds), builds and tests sharing the cores |
 | `make coverage` | the tests of `make test` built with line, branch and user coverage (the large top-level build with user coverage alone, the regionizer unit tests without coverage); fails as `make test` does, below 90 % of the RTL's lines or branches after the exclusions in `dv/coverage/`, on a test plan cover point (`cp_*`) never hit, or when coverage data it expects is missing |
-| `make weights` | the pile-up term, the ranges of its mantissas and the weights of the reference model against double precision with NumPy |
-| `make model-check` | the event processing of the reference model (region stores, vertex, linking, pile-up weights, both sorts, output frames) against a second implementation of the specification in Python, on generated events of both builds |
-| `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator, core read bridge and commit copy |
-| `make mutants` | the 52 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make weights` | the pile-up term, the ranges of its mantissas and the weights of the reference model against double precision with NumPy, and the model's missing transverse energy against its bounds |
+| `make model-check` | the event processing of the reference model (region stores, vertex, linking, pile-up weights, both sorts, output frames, event objects and the objects link, one-pass against iterative jets) against a second implementation of the specification in Python, on generated events of both builds |
+| `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator, core read bridge, commit copy and jet finder |
+| `make mutants` | the 64 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
 | `make synth-parts` | synthesis of a large top in parts side by side (`SYNTH_PARTS`), the others as black boxes, then a port check of the boxes and flat slow-corner timing of the joined netlist in OpenSTA (outside CI) |
 | `make equiv` | Yosys equivalence of every module that differs between two trees (`EQUIV_GOLD`, `EQUIV_GATE`), at its default parameters in both builds, with children as black boxes. It shows that a parameter added for a reduced-size layout leaves the product unchanged (outside CI) |
@@ -69,9 +74,10 @@ NumPy, for `make synth` and `make pnr` the OpenROAD flow scripts with the ASAP7 
 
 ## Measured results
 
-### Release 1.0
+### Release 1.0 and the event objects
 
-Release 1.0 contains both builds of `bpf_top` with the units below. Every top-level test runs
+The tree contains both builds of `bpf_top` with the units of release 1.0 and the event objects
+stage on the third output link, as below. Every top-level test runs
 every unit and compares every output word and the clock of word 0 with the model, so the table
 names only the tests aimed at each feature. Reruns of a test at other seeds, `pclk_i` phases,
 periods or frame offsets carry its name with a suffix and are left out. A cell reads "none" when
@@ -89,12 +95,14 @@ no test of that build is aimed at the feature.
 | global sort | `tb_ties`, `tb_largest_last`, `tb_mem_middle`, `tb_mem_below_null` | `tb_large_output_full`, `tb_large_mem_unplaced` |
 | output framer and output buffers | `tb_offsets`, `tb_mem_single`, `tb_mem_double` | `tb_large_output_full`, `tb_large_mem_single`, `tb_large_mem_double` |
 | error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear`, `tb_mem_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced`, `tb_large_bc0_early`, `tb_large_mem_double` |
+| event objects and the objects link | `tb_obj_directed`, `tb_obj_random`, `tb_obj_overflow_counter`, `tb_obj_cand_null`, `tb_obj_outbuf_flip`, `tb_obj_threshold_swap`, `tb_obj_core_reset`, `tb_obj_skipped_slot` | `tb_obj_directed_large`, `tb_obj_random_large`, `tb_obj_outbuf_flip_large` |
 | register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses`, `tb_register_map`, `tb_core_reset_state`, `tb_core_read_at_reset`, `tb_abort_apb_no_flip` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
 
 The targets are those of the requirements. The synthesis, gate-level and layout figures were
 measured before the link lane stopped giving up a delivered buffer half on a header that arrives
 while the link is down. That change adds one input to the clear of the half in `bpf_link_lane`,
-and those figures were not measured again. The test, coverage, mutant, testbench build and CI
+and those figures were not measured again. The whole-top synthesis and gate-level figures also
+predate the event objects stage, which has figures of its own below. The test, coverage, mutant, testbench build and CI
 time figures are of the CI run on this tree.
 
 | target | required | measured | measured by |
@@ -104,16 +112,20 @@ time figures are of the CI run on this tree.
 | pile-up weight, model | within 1/256 (0.0039) of double precision | worst 0.00241 | `make weights` |
 | pile-up term, model | within 3 x 10^-4 of P2 / d | worst 2.74 x 10^-4 | `make weights` |
 | pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00227 | `make test TEST_FILTER='pu_*'` |
-| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
-| core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps | `make synth-parts` with the large-build list and parameters |
+| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps, before the objects stage | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
+| core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, before the objects stage | `make synth-parts` with the large-build list and parameters |
+| core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +606.8 ps, 114,080 cells | `make synth SYNTH_TOP=bpf_object_stage` |
+| layout of the objects stage | routed, DRC clean, setup and hold met at both corners | not finished at `JETS` 4 (59,214 cells), missed | `make pnr PNR_TOP=bpf_object_stage PNR_PARAMS="JETS 4"` |
+| missing transverse energy, model | within 2 units plus SS / 65536, direction within 1 unit where bounded | worst 0.347 of the magnitude bound, 0.506 units of direction | `make weights` |
+| missing transverse energy, RTL | equal to the model | equal on every event of the `met_*` tests | `make test TEST_FILTER='met_*'` |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
-| tests | all pass | 327 passed, 4 known failures of one test | `make coverage` |
-| line and branch coverage | 90 % each, every test plan cover point hit | 100 % of 2,553 lines and 754 branches, 55 of 55 points | `make coverage` |
-| formal proofs | all pass | 8 of 8 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal, 1 waived | `make mutants` |
+| tests | all pass | 381 passed, 1 known failure (`object_stage_reset_early`), missed | `make coverage` |
+| line and branch coverage | 90 % each, every test plan cover point hit | 99.2 % of 3,074 lines, 98.7 % of 940 branches, 105 of 105 points | `make coverage` |
+| formal proofs | all pass | 9 of 9 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| mutants | killed, proved equal, or at most two waived | 61 killed, 1 proved equal, 2 waived | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| build of the large testbench | 15 minutes | 355 s | `.ci/run` |
-| CI time | half an hour | 23 min 1 s | `.ci/run` |
+| build of the large testbench | 15 minutes | 605 s | `.ci/run` |
+| CI time | half an hour | 39 min 26 s, missed | `.ci/run` |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
 meet setup. The small build was synthesized hierarchically and timed flat (`make synth
@@ -132,8 +144,13 @@ not repeated on this one.
 
 The following is not done in this release:
 
-- layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine) and
-  of the block as a whole (known issues, section Units not laid out),
+- layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine), of
+  the event objects stage (not finished at its reduced size) and of the block as a whole (known
+  issues, sections Missed targets and Units not laid out),
+- syntheses of both whole tops with the event objects stage (the figures are of the tree before
+  it, known issues, section Missed targets),
+- hadronic taus, whose frame words are reserved and null (known issues, section Features and
+  sign-off steps not built yet),
 - the area of the pile-up pair lane (known issues, section Missed targets),
 - the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
   gate-level run of the large build and a single hierarchical synthesis of the large top (known
@@ -148,18 +165,18 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 327 passed, 0 failed: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). Missed for four lines of `tb_reset_order_same_instant`, which fail as listed known failures (known issues, section Failing tests) | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 100 % (2,553), branches 100 % (754), after 4 exclusions, and 55 of 55 cover points hit | `make coverage` |
-| formal proofs | all pass | 8 of 8 in the default run pass, 7 unbounded proofs and one cover run in 38 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 50 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived, in 336 s | `make mutants` |
+| tests | all pass | 381 of 382 pass: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). `object_stage_reset_early` fails as a listed known failure (known issues, section Failing tests), so the target is missed. In the CI run below `tb_register_map` also failed, because the testbench did not yet know the new registers. The next commit added them, and `tb_register_map`, `tb_unused_bits`, `tb_cover_apb` and two objects tests passed on it (`make test TEST_FILTER=...`) | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.2 % (3,050 of 3,074), branches 98.7 % (928 of 940), after the exclusions in `dv/coverage/`, and 105 of 105 cover points hit. The largest holes are the jet sorter's constant functions, which run only at elaboration | `make coverage` |
+| formal proofs | all pass | 9 of 9 in the default run pass, among them the jet finder against the iterative algorithm (bmc, depth 20), in 159 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| mutants | killed, proved equal, or at most two waived | 61 killed, 1 proved equal with eqy (M31), 2 waived (M28, M62), 0 survived, in 676 s for 64 rows | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 23 min 1 s on a clean clone with an empty HOME, with the end of one layout and the detailed routing of another beside it. The tests of `make coverage` took 1,016 s, and lint, elaboration, `make weights`, `make model-check` and `make formal` (38 s) ran beside them. `make mutants` then took 336 s for its 52 rows. Before the 51 tests of timebase errors, buffer errors and register rules were added, a run on an idle machine took 11 min 17 s | `.ci/run` |
+| CI time | aim of half an hour | 39 min 26 s on a clean clone with an empty HOME, missed. The tests of `make coverage` took 1,655 s, with lint, elaboration, `make weights`, `make model-check` and `make formal` beside them, and `make mutants` then took 676 s for its 64 rows, beside a top-level test build. The run was of the tree before the register map fix above, and its coverage target failed on `tb_register_map` | `.ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
 design with the usual optimisation and the testbench's initial process, one coroutine of about
 140,000 lines, at `-O0`. In the CI run above the large testbench, with user coverage alone, built
-in 355 s of wall time and 678 s of CPU time, against an aim of 15 minutes, and the small testbench
-with full coverage in 170 s. On an idle machine, before the new tests' code was added, the two
+in 605 s of wall time and 1,303 s of CPU time, against an aim of 15 minutes, and the small testbench
+with full coverage in 350 s. On an idle machine, before the new tests' code was added, the two
 took 185 s and 91 s. The test runner starts the builds with the most compile jobs first,
 runs the tests of a finished build ahead of the builds still waiting, and compiles the objects
 that every build shares once.
@@ -232,6 +249,7 @@ region engine) on the shared machine, at a peak of at most 2.1 GB, and the regio
 | bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
 | bpf_vertex_finder | small | 148,918 | +579 ps |
 | bpf_global_sorter | large | 174,198 | +692 ps |
+| bpf_object_stage (energy sums, CORDIC, jet finder, jet sorter, frame bank) | either | 114,080 | +607 ps, from `cfg_i` through the jet threshold into the sorter's count tree |
 | bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
 | bpf_region_sorter | small | 50,185 | +907 ps |
 | bpf_error_ctrl | large | 38,104 | +821 ps |
