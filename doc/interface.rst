@@ -717,13 +717,46 @@ older jet only.
 The jets sent are those with pT at least ``JET_PT_MIN``, ordered by pT, highest first, ties
 broken by creation order, earliest first. ``HT`` is the sum of the pT of the jets sent.
 
+Hadronic taus
+-------------
+
+Every jet is a tau candidate, whether it is sent or not. The signal cone of a jet holds those of
+its constituents whose ``dr2`` to the jet's seed (Distances, with the constituent as ``a`` and the
+seed as ``b``) is at most ``D = min(TAU_SIGNAL_DR2, 8403)``. The seed is always in it. A
+candidate counts only for the jet it joined, even when it lies in the signal cone of another
+jet. While the pass runs, each jet sums over the constituents in its signal cone:
+
+* ``N``, the number of charged hadrons (id 1), counted up to 4, where 4 means more than 3;
+* ``Q``, the sum of their charges, +1 for charge bit 1 and -1 for charge bit 0 (only its value
+  while ``N`` is at most 3 matters below);
+* ``PC``, the sum of their pT, and ``PG``, the sum of the pT of the photons (id 5), each
+  saturated at 65535;
+* ``E``, set when an electron (id 2) or a muon (id 3) is in the signal cone.
+
+Neutral hadrons (id 4) add to none of these. From the sums and the jet's pT ``PJ``:
+
+1. The tau pT is ``PT = min(PC + PG, 65535)`` and the isolation ``I = PJ - PT``, which is never
+   negative, because the jet's pT sums every constituent with the same saturation.
+2. The jet is a tau when ``N`` is 1 or 3, ``Q`` is +1 or -1, ``E`` is clear and
+   ``PT >= TAU_PT_MIN``. Its charge is positive when ``Q = +1``.
+3. Its decay mode is 2 (three prongs) when ``N = 3``. With ``N = 1`` it is 1 (one prong with a
+   neutral pion) when ``PG >= TAU_PI0_PT`` and 0 (one prong) otherwise.
+4. Its isolation bit is set when ``256 x I <= TAU_ISO x PT``, so ``TAU_ISO`` is the largest
+   isolation to tau pT ratio in units of 1/256.
+
+The axis of a tau is its jet's seed. Up to 8 taus are sent, ordered by tau pT, highest first, ties
+broken by jet creation order, earliest first. When more than 8 jets are taus, the event's tau
+overflow flag is set and the taus after the eighth are not sent. For example, with the reset
+values a jet of pT 140 whose signal cone holds a charged hadron of pT 60 and charge bit 0 and two
+photons of pT 20 and 16 is a tau of pT 96, isolation 44, decay mode 1 and negative charge, and its
+isolation bit is clear, because ``256 x 44 = 11264`` is more than ``64 x 96 = 6144``.
+
 Objects frame
 -------------
 
 Link 2 sends word 0, word 1, jets in words 2 to 17, taus in words 18 to 25, null words 26 to 64
-and the trailer in word 65. Word 0 and the trailer have ``out_ctrl_o`` high. Unused jet words
-are null (zero). The tau words are reserved for hadronic taus and are null in this release, as
-are the tau count and the tau overflow flag.
+and the trailer in word 65. Word 0 and the trailer have ``out_ctrl_o`` high. Unused jet and tau
+words are null (zero).
 
 ====== ============ ==========================================================================
 word   bits         field
@@ -734,9 +767,9 @@ word   bits         field
        19:0         scalar sum ``min(SS, 1048575)``, 0.25 GeV
 1      63:44        ``HT``, 0.25 GeV
        43:39        number of jets sent, 0 to 16
-       38:35        number of taus sent, 0 in this release
+       38:35        number of taus sent, 0 to 8
        34           jet overflow flag
-       33           tau overflow flag, 0 in this release
+       33           tau overflow flag
        32:0         reserved, 0
 2..17  63           valid, 1 for a jet, the whole word is zero for an unused word
        62:47        jet pT, 0.25 GeV
@@ -744,6 +777,15 @@ word   bits         field
        35:25        phi of the seed
        24:17        constituent count, 1 to 128
        16:0         reserved, 0
+18..25 63           valid, 1 for a tau, the whole word is zero for an unused word
+       62:47        tau pT ``PT``, 0.25 GeV
+       46:36        eta of the jet's seed
+       35:25        phi of the jet's seed
+       24:23        decay mode, 0 one prong, 1 one prong with a neutral pion, 2 three prongs
+       22           charge, 1 positive
+       21           isolation bit
+       20:5         isolation ``I``, 0.25 GeV
+       4:0          reserved, 0
 65     63:32        CRC-32 (as for input frames) over words 0 to 64 of link 2
        31           epoch
        30           late error of link 0 in this event
@@ -753,9 +795,10 @@ word   bits         field
        6:0          low 7 bits of the expected orbit ID
 ====== ============ ==========================================================================
 
-Word ``2 + j`` holds the jet of sort position ``j``. The late error bits repeat bit 30 of the
-trailers of links 0 and 1, which leave on the same clock. The jet overflow flag does not set any
-bit of the error word, which is fixed before the jets are. It is counted in ``JET_OVERFLOW``.
+Word ``2 + j`` holds the jet of sort position ``j`` and word ``18 + t`` the tau of sort position
+``t``. The late error bits repeat bit 30 of the trailers of links 0 and 1, which leave on the same
+clock. The jet and tau overflow flags do not set any bit of the error word, which is fixed before
+the objects are. They are counted in ``JET_OVERFLOW`` and ``TAU_OVERFLOW``.
 
 Memory protection
 =================
@@ -857,6 +900,11 @@ offset    name             access reset         fields
 0x060+4i  PU_INVRMS[i]     RW     0x2000        [15:0] unsigned, 2^-14 units, i = 0 to 7
 0x080     JET_SEED_PT      RW     8             [15:0] jet seed threshold, 0.25 GeV
 0x084     JET_PT_MIN       RW     60            [15:0] pT of the jets sent, 0.25 GeV
+0x088     TAU_SIGNAL_DR2   RW     525           [15:0] tau signal cone, values above 8403
+                                                act as 8403
+0x08C     TAU_PT_MIN       RW     80            [15:0] tau pT of a tau, 0.25 GeV
+0x090     TAU_PI0_PT       RW     10            [15:0] photon pT of a neutral pion, 0.25 GeV
+0x094     TAU_ISO          RW     64            [15:0] isolation to tau pT ratio, 1/256
 0x100+4i  RES_THR[i]       RW     16            [15:0], i = 0 to 63
 ========= ================ ====== ============= ==============================================
 
@@ -902,6 +950,7 @@ offset           name               access fields
 0x748            BC0_ERRORS         RO     missing or misplaced bc0
 0x74C            EVENTS             RO     events sent
 0x750            JET_OVERFLOW       RO     events with the jet overflow flag set
+0x754            TAU_OVERFLOW       RO     events with the tau overflow flag set
 ================ ================== ====== =========================================================
 
 ``ABORT_APB`` is set when an APB reset aborts a copy and is cleared by the next completed commit.

@@ -449,6 +449,55 @@ package bpf_pkg;
     logic [JET_COUNT_W-1:0] count;
   } bpf_jet_t;
 
+  // Hadronic taus
+  localparam int unsigned TAU_PRONG_W = 3;
+  localparam int unsigned TAU_PRONG_MAX = 4;
+  localparam int unsigned TAU_CHARGE_W = 3;
+  localparam int unsigned TAU_DR2_W = 16;
+  localparam int unsigned TAU_ISO_W = 16;
+  localparam int unsigned TAU_COUNT_W = 4;
+
+  typedef enum logic [1:0] {
+    TAU_ONE_PRONG     = 2'd0,
+    TAU_ONE_PRONG_PI0 = 2'd1,
+    TAU_THREE_PRONGS  = 2'd2
+  } bpf_tau_mode_e;
+
+  // Signal-cone sums of one jet, from the finder with its jet. prongs counts the charged hadrons
+  // up to TAU_PRONG_MAX (more than 3), charge is their charge sum modulo 8, which is exact while
+  // prongs is at most 3, and both pT sums saturate.
+  typedef struct packed {
+    logic [TAU_PRONG_W-1:0]         prongs;
+    logic signed [TAU_CHARGE_W-1:0] charge;
+    bpf_pt_t                        charged_pt;
+    bpf_pt_t                        photon_pt;
+    logic                           lepton;
+  } bpf_tau_sums_t;
+
+  // Tau candidate of one jet, from the tau decision to the tau sorter, valid when it is a tau
+  typedef struct packed {
+    logic          valid;
+    bpf_pt_t       pt;
+    bpf_eta_t      eta;
+    bpf_phi_t      phi;
+    bpf_tau_mode_e mode;
+    logic          charge;
+    logic          iso;
+    bpf_pt_t       isolation;
+  } bpf_tau_t;
+
+  typedef struct packed {
+    logic          valid;
+    bpf_pt_t       pt;
+    bpf_eta_t      eta;
+    bpf_phi_t      phi;
+    bpf_tau_mode_e mode;
+    logic          charge;
+    logic          iso;
+    bpf_pt_t       isolation;
+    logic [4:0]    reserved;
+  } bpf_tau_word_t;
+
   // Per-event correction counts, wide enough for every word of an event
   localparam int unsigned EB_CORRECTED_W = $clog2(MAX_LINKS * PAYLOAD_WORDS + 1);
   localparam int unsigned CB_CORRECTED_W = $clog2(MAX_REGIONS * REGION_TOP + 1);
@@ -480,6 +529,10 @@ package bpf_pkg;
     bpf_pt_t                             neutral_pt_min;
     bpf_pt_t                             jet_seed_pt;
     bpf_pt_t                             jet_pt_min;
+    logic [TAU_DR2_W-1:0]                tau_signal_dr2;
+    bpf_pt_t                             tau_pt_min;
+    bpf_pt_t                             tau_pi0_pt;
+    logic [TAU_ISO_W-1:0]                tau_iso;
     logic [PU_ETA_BINS-1:0][ALPHA_W-1:0] pu_median;
     logic [PU_ETA_BINS-1:0][15:0]        pu_invrms;
     logic [RES_BINS-1:0][PT_W-1:0]       res_thr;
@@ -502,6 +555,10 @@ package bpf_pkg;
       neutral_pt_min: 16'd4,
       jet_seed_pt: 16'd8,
       jet_pt_min: 16'd60,
+      tau_signal_dr2: 16'd525,
+      tau_pt_min: 16'd80,
+      tau_pi0_pt: 16'd10,
+      tau_iso: 16'd64,
       pu_median: '{default: 24'sd262144},
       pu_invrms: '{default: 16'd8192},
       res_thr: '{default: 16'd16}

@@ -27,6 +27,10 @@ package bpf_reg_pkg;
   localparam bpf_addr_t REG_PU_INVRMS = 12'h060;
   localparam bpf_addr_t REG_JET_SEED_PT = 12'h080;
   localparam bpf_addr_t REG_JET_PT_MIN = 12'h084;
+  localparam bpf_addr_t REG_TAU_SIGNAL_DR2 = 12'h088;
+  localparam bpf_addr_t REG_TAU_PT_MIN = 12'h08C;
+  localparam bpf_addr_t REG_TAU_PI0_PT = 12'h090;
+  localparam bpf_addr_t REG_TAU_ISO = 12'h094;
   localparam bpf_addr_t REG_RES_THR = 12'h100;
   localparam bpf_addr_t REG_PU_MEDIAN_END = 12'h060;
   localparam bpf_addr_t REG_PU_INVRMS_END = 12'h080;
@@ -41,6 +45,7 @@ package bpf_reg_pkg;
   localparam bpf_addr_t REG_ECC_COUNT = 12'h720;
   localparam bpf_addr_t REG_TB_COUNT = 12'h740;
   localparam bpf_addr_t REG_JET_OVERFLOW = 12'h750;
+  localparam bpf_addr_t REG_TAU_OVERFLOW = 12'h754;
   localparam bpf_addr_t REG_LINK_COUNT_END = 12'h600;
   localparam bpf_addr_t REG_REGION_COUNT_END = 12'h720;
   localparam bpf_addr_t REG_ECC_COUNT_END = 12'h738;
@@ -88,7 +93,8 @@ package bpf_reg_pkg;
         (word >= REG_LINK_COUNT && word < REG_LINK_COUNT_END) ||
         (word >= REG_REGION_COUNT && word < REG_REGION_COUNT_END) ||
         (word >= REG_ECC_COUNT && word < REG_ECC_COUNT_END) ||
-        (word >= REG_TB_COUNT && word < REG_TB_COUNT_END) || (word == REG_JET_OVERFLOW);
+        (word >= REG_TB_COUNT && word < REG_TB_COUNT_END) || (word == REG_JET_OVERFLOW) ||
+        (word == REG_TAU_OVERFLOW);
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */
