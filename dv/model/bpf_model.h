@@ -39,6 +39,7 @@ extern "C" {
 #define BPF_MODEL_OUTPUT_LINKS 3
 #define BPF_MODEL_OBJECT_WORDS 26
 #define BPF_MODEL_MAX_JETS 16
+#define BPF_MODEL_MAX_TAUS 8
 
 // Life cycle
 // Power-on: both domains reset. large is 0 for the small build and 1 for the large build.
@@ -72,8 +73,8 @@ int bpf_model_apb_write(unsigned int addr, unsigned int data);
 int bpf_model_apb_write_seen_in_reset(unsigned int addr, unsigned int data);
 // Expected read data of any register at the current clock, *pslverr as for writes. Counters
 // change while traffic runs, so for a core register compare against the values at the request
-// and at the completion clock and accept anything in between. EVENTS and
-// JET_OVERFLOW count an event on its trailer clock.
+// and at the completion clock and accept anything in between. EVENTS, JET_OVERFLOW and
+// TAU_OVERFLOW count an event on its trailer clock.
 unsigned int bpf_model_apb_read(unsigned int addr, int *pslverr);
 
 // Commit timing. The specification lets the copy finish at any time after the COMMIT write (and
@@ -161,16 +162,33 @@ void bpf_model_pu_terms(int count, const unsigned int *pt, const unsigned int *d
 // the eta bin's median and inverse RMS. *alpha gets A (0 when S is 0). Returns 0 to 256.
 int bpf_model_pu_weight(int count, const unsigned int *pt, const unsigned int *dr2, int median,
                         unsigned int invrms, long long *alpha);
-// Event objects from 128 output rank words in rank order: word 0, word 1, 16 jet words and 8
-// tau words (zero) of the objects link. Thresholds are the 16-bit register values.
+// Event objects from 128 output rank words in rank order: words 0 to 25 of the objects link.
+// Thresholds are the 16-bit register values.
 void bpf_model_objects_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
-                                  unsigned int jet_pt_min, unsigned long long *words);
+                                  unsigned int jet_pt_min, unsigned int tau_signal_dr2,
+                                  unsigned int tau_pt_min, unsigned int tau_pi0_pt,
+                                  unsigned int tau_iso, unsigned long long *words);
 // Jets of 128 rank words in creation order (16 entries each, zero past the count): pT, seed eta
 // and phi and constituent count. member[128] gets the jet a rank joined, -1 when unclustered and
 // -2 for a null rank. Returns the number of jets created.
 int bpf_model_jets_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
                               unsigned int *jet_pt, int *jet_eta, int *jet_phi,
                               unsigned int *jet_count, int *overflow, int *member);
+// Signal-cone sums of the jets of 128 rank words, in creation order, 16 entries each, zero past
+// the count: N (0 to 4), Q (exact charge sum over all charged hadrons in the signal cone), PC and
+// PG (each saturated at 65535) and E (0 or 1). Returns the number of jets created.
+int bpf_model_tau_sums_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
+                                  unsigned int tau_signal_dr2, unsigned int *prongs, int *charge,
+                                  unsigned int *charged_pt, unsigned int *photon_pt, int *lepton);
+// Tau words (8 entries, zero past the count) of jets in creation order with their signal-cone
+// sums and their pT and seed eta/phi. Returns the number of taus sent and sets *overflow.
+// Q is only looked at while N is at most 3, so a charge taken modulo 8 and sign-extended from
+// 3 bits, as the design keeps it, gives the same words.
+int bpf_model_taus_from_jets(int jets, const unsigned int *jet_pt, const int *jet_eta,
+                             const int *jet_phi, const unsigned int *prongs, const int *charge,
+                             const unsigned int *charged_pt, const unsigned int *photon_pt,
+                             const int *lepton, unsigned int tau_pt_min, unsigned int tau_pi0_pt,
+                             unsigned int tau_iso, unsigned long long *tau_words, int *overflow);
 // Missing transverse energy of count candidates (pT taken as 16 bits, any phi). *scalar_sum is
 // SS before the 20-bit limit of the objects word, saturated at 0xFFFFFFFF.
 void bpf_model_met(int count, const unsigned int *pt, const int *phi, unsigned int *met,

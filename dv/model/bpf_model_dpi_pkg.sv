@@ -114,6 +114,10 @@ package bpf_model_dpi_pkg;
     input longint unsigned ranks[128],
     input int unsigned jet_seed_pt,
     input int unsigned jet_pt_min,
+    input int unsigned tau_signal_dr2,
+    input int unsigned tau_pt_min,
+    input int unsigned tau_pi0_pt,
+    input int unsigned tau_iso,
     output longint unsigned words[26]
   );
   import "DPI-C" function int bpf_model_jets_from_ranks(
@@ -125,6 +129,33 @@ package bpf_model_dpi_pkg;
     output int unsigned jet_count[16],
     output int overflow,
     output int member[128]
+  );
+  import "DPI-C" function int bpf_model_tau_sums_from_ranks(
+    input longint unsigned ranks[128],
+    input int unsigned jet_seed_pt,
+    input int unsigned tau_signal_dr2,
+    output int unsigned prongs[16],
+    output int charge[16],
+    output int unsigned charged_pt[16],
+    output int unsigned photon_pt[16],
+    output int lepton[16]
+  );
+  // Entries past jets are ignored
+  import "DPI-C" function int bpf_model_taus_from_jets(
+    input int jets,
+    input int unsigned jet_pt[16],
+    input int jet_eta[16],
+    input int jet_phi[16],
+    input int unsigned prongs[16],
+    input int charge[16],
+    input int unsigned charged_pt[16],
+    input int unsigned photon_pt[16],
+    input int lepton[16],
+    input int unsigned tau_pt_min,
+    input int unsigned tau_pi0_pt,
+    input int unsigned tau_iso,
+    output longint unsigned tau_words[8],
+    output int overflow
   );
   // count is at most 128 here
   import "DPI-C" function void bpf_model_met(

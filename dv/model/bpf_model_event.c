@@ -496,8 +496,12 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
   memset(result->region_stored, 0, sizeof result->region_stored);
   memset(result->cluster_copy, 0, sizeof result->cluster_copy);
   result->tag = *tag;
-  result->jet_seed_pt = config->jet_seed_pt & 0xFFFF;
-  result->jet_pt_min = config->jet_pt_min & 0xFFFF;
+  result->object_config.jet_seed_pt = config->jet_seed_pt & 0xFFFF;
+  result->object_config.jet_pt_min = config->jet_pt_min & 0xFFFF;
+  result->object_config.tau_signal_dr2 = config->tau_signal_dr2 & 0xFFFF;
+  result->object_config.tau_pt_min = config->tau_pt_min & 0xFFFF;
+  result->object_config.tau_pi0_pt = config->tau_pi0_pt & 0xFFFF;
+  result->object_config.tau_iso = config->tau_iso & 0xFFFF;
 
   collect_objects(payload, result);
   regionize(result, stores);

@@ -37,6 +37,7 @@ typedef struct {
   uint64_t words[BPF_MODEL_EVENT_WORDS];
   uint64_t object_words[BPF_MODEL_FRAME_WORDS];
   int jet_overflow;
+  int tau_overflow;
 } output_t;
 
 typedef struct event_node {
@@ -95,6 +96,7 @@ static struct {
   uint32_t bc0_errors;
   uint32_t events;
   uint32_t jet_overflows;
+  uint32_t tau_overflows;
 
   lane_t lanes[BPF_MODEL_MAX_LINKS];
   slot_t slots[SLOT_RING];
@@ -194,7 +196,7 @@ void bpf_model_core_reset(void) {
   memset(model.link_count, 0, sizeof model.link_count);
   memset(model.region_count, 0, sizeof model.region_count);
   model.skipped = model.resyncs = model.bc0_errors = model.events = 0;
-  model.jet_overflows = 0;
+  model.jet_overflows = model.tau_overflows = 0;
   memset(model.lanes, 0, sizeof model.lanes);
   memset(model.slots, 0, sizeof model.slots);
   model.next_slot = 0;
@@ -482,6 +484,7 @@ static void slot_verdict(slot_t *slot, const int *previous, unsigned up) {
     memcpy(output->words, node->result.words, sizeof output->words);
     memcpy(output->object_words, node->result.object_words, sizeof output->object_words);
     output->jet_overflow = node->result.jet_overflow;
+    output->tau_overflow = node->result.tau_overflow;
   }
   add_event(node);
 }
@@ -507,6 +510,7 @@ static void output_step(void) {
   if (word == 65) {
     count(&model.events, 1);
     if (model.outputs[0].jet_overflow) count(&model.jet_overflows, 1);
+    if (model.outputs[0].tau_overflow) count(&model.tau_overflows, 1);
   }
 }
 
@@ -596,6 +600,10 @@ static uint32_t *shadow_register(unsigned addr, uint32_t *mask) {
     case 0x02C: *mask = 0xFFFF; return &s->neutral_pt_min;
     case 0x080: *mask = 0xFFFF; return &s->jet_seed_pt;
     case 0x084: *mask = 0xFFFF; return &s->jet_pt_min;
+    case 0x088: *mask = 0xFFFF; return &s->tau_signal_dr2;
+    case 0x08C: *mask = 0xFFFF; return &s->tau_pt_min;
+    case 0x090: *mask = 0xFFFF; return &s->tau_pi0_pt;
+    case 0x094: *mask = 0xFFFF; return &s->tau_iso;
     default: break;
   }
   if (addr >= 0x040 && addr < 0x060) {
@@ -643,7 +651,7 @@ int bpf_model_apb_write(unsigned int addr, unsigned int data) {
         memset(model.link_count, 0, sizeof model.link_count);
         memset(model.region_count, 0, sizeof model.region_count);
         model.skipped = model.resyncs = model.bc0_errors = model.events = 0;
-        model.jet_overflows = 0;
+        model.jet_overflows = model.tau_overflows = 0;
         bpf_mem_clear();
       }
       return 0;
@@ -694,6 +702,7 @@ static int core_register(unsigned addr, uint32_t *value) {
     case 0x748: *value = model.bc0_errors; return 1;
     case 0x74C: *value = model.events; return 1;
     case 0x750: *value = model.jet_overflows; return 1;
+    case 0x754: *value = model.tau_overflows; return 1;
     default: return 0;
   }
 }

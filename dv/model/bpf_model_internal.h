@@ -44,7 +44,21 @@ typedef struct {
   uint32_t res_thr[64];
   uint32_t jet_seed_pt;
   uint32_t jet_pt_min;
+  uint32_t tau_signal_dr2;
+  uint32_t tau_pt_min;
+  uint32_t tau_pi0_pt;
+  uint32_t tau_iso;
 } bpf_config_t;
+
+// Thresholds of the event objects, 16-bit register values
+typedef struct {
+  unsigned jet_seed_pt;
+  unsigned jet_pt_min;
+  unsigned tau_signal_dr2;
+  unsigned tau_pt_min;
+  unsigned tau_pi0_pt;
+  unsigned tau_iso;
+} bpf_object_config_t;
 
 typedef struct {
   int large;
@@ -99,9 +113,9 @@ typedef struct {
   uint64_t ranked_word[BPF_MODEL_MAX_REGIONS][32];
   int out_region[128];
   int out_rank[128];
-  unsigned jet_seed_pt;
-  unsigned jet_pt_min;
+  bpf_object_config_t object_config;
   int jet_overflow;
+  int tau_overflow;
   uint64_t object_words[BPF_MODEL_FRAME_WORDS];
 } bpf_event_result_t;
 
@@ -139,8 +153,8 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
 // lost[r] lost to a double-bit error (lost may be NULL)
 void bpf_event_merge(bpf_event_result_t *result, const uint32_t *lost);
 
-// Objects link words from the output ranks in result->words and the jet thresholds in result,
-// with clear late error bits in the trailer
+// Objects link words from the output ranks in result->words and the thresholds in
+// result->object_config, with clear late error bits in the trailer
 void bpf_objects_build(bpf_event_result_t *result);
 // Trailer of the objects link again, with the late error bits of links 0 and 1
 void bpf_objects_seal(bpf_event_result_t *result, int late0, int late1);

@@ -99,6 +99,16 @@ static int in_cone(int eta, int phi, int seed_eta, int seed_phi) {
   return deta * deta + dphi * dphi <= CONE_DR2;
 }
 
+static int distance2(int eta, int phi, int seed_eta, int seed_phi) {
+  int deta = eta - seed_eta;
+  int dphi = wrap_phi(wrap_phi(phi) - wrap_phi(seed_phi));
+  return deta * deta + dphi * dphi;
+}
+
+static unsigned add_saturated(unsigned sum, unsigned pt) {
+  return sum + pt > 65535 ? 65535 : sum + pt;
+}
+
 typedef struct {
   int count;
   unsigned pt[MAX_JETS];
@@ -107,9 +117,16 @@ typedef struct {
   unsigned size[MAX_JETS];
   int overflow;
   int member[128];
+  unsigned prongs[MAX_JETS];
+  int charge[MAX_JETS];
+  unsigned charged_pt[MAX_JETS];
+  unsigned photon_pt[MAX_JETS];
+  int lepton[MAX_JETS];
 } jets_t;
 
-static void find_jets(const uint64_t *ranks, unsigned seed_pt, jets_t *jets) {
+static void find_jets(const uint64_t *ranks, unsigned seed_pt, unsigned signal_dr2,
+                      jets_t *jets) {
+  int signal = signal_dr2 > CONE_DR2 ? CONE_DR2 : (int)signal_dr2;
   memset(jets, 0, sizeof *jets);
   for (int rank = 0; rank < 128; rank++) {
     uint64_t word = ranks[rank];
@@ -137,14 +154,72 @@ static void find_jets(const uint64_t *ranks, unsigned seed_pt, jets_t *jets) {
 
     jets->member[rank] = joined;
     if (joined < 0) continue;
-    jets->pt[joined] = jets->pt[joined] + pt > 65535 ? 65535 : jets->pt[joined] + pt;
+    jets->pt[joined] = add_saturated(jets->pt[joined], pt);
     jets->size[joined]++;
+
+    // Signal cone sums
+    if (distance2(eta, phi, jets->eta[joined], jets->phi[joined]) > signal) continue;
+    switch (bpf_field(word, 24, 22)) {
+      case 1:
+        if (jets->prongs[joined] < 4) jets->prongs[joined]++;
+        jets->charge[joined] += bpf_field(word, 2, 2) ? 1 : -1;
+        jets->charged_pt[joined] = add_saturated(jets->charged_pt[joined], pt);
+        break;
+      case 2:
+      case 3:
+        jets->lepton[joined] = 1;
+        break;
+      case 5:
+        jets->photon_pt[joined] = add_saturated(jets->photon_pt[joined], pt);
+        break;
+      default:
+        break;
+    }
   }
 }
 
+// Tau words of the jets in creation order, sent by tau pT then creation order
+static int find_taus(int count, const unsigned *jet_pt, const int *jet_eta, const int *jet_phi,
+                     const unsigned *prongs, const int *charge, const unsigned *charged_pt,
+                     const unsigned *photon_pt, const int *lepton, unsigned pt_min,
+                     unsigned pi0_pt, unsigned iso, uint64_t *tau_words, int *overflow) {
+  uint64_t word[MAX_JETS];
+  unsigned tau_pt[MAX_JETS];
+  int order[MAX_JETS];
+  int taus = 0;
+  for (int jet = 0; jet < count; jet++) {
+    unsigned pt = add_saturated(charged_pt[jet] & 0xFFFF, photon_pt[jet] & 0xFFFF);
+    unsigned n = prongs[jet];
+    int q = charge[jet];
+    if (n != 1 && n != 3) continue;
+    if (q != 1 && q != -1) continue;
+    if (lepton[jet] || pt < pt_min) continue;
+
+    unsigned isolation = ((jet_pt[jet] & 0xFFFF) - pt) & 0xFFFF;
+    unsigned mode = n == 3 ? 2 : (photon_pt[jet] & 0xFFFF) >= pi0_pt ? 1 : 0;
+    int isolated = 256ull * isolation <= (unsigned long long)iso * pt;
+    word[jet] = 1ull << 63 | (uint64_t)pt << 47 | (uint64_t)(jet_eta[jet] & 0x7FF) << 36 |
+                (uint64_t)(jet_phi[jet] & 0x7FF) << 25 | (uint64_t)mode << 23 |
+                (uint64_t)(q > 0) << 22 | (uint64_t)isolated << 21 | (uint64_t)isolation << 5;
+    tau_pt[jet] = pt;
+
+    int place = taus++;
+    while (place > 0 && tau_pt[order[place - 1]] < pt) {
+      order[place] = order[place - 1];
+      place--;
+    }
+    order[place] = jet;
+  }
+
+  int sent = taus > BPF_MODEL_MAX_TAUS ? BPF_MODEL_MAX_TAUS : taus;
+  for (int t = 0; t < BPF_MODEL_MAX_TAUS; t++) tau_words[t] = t < sent ? word[order[t]] : 0;
+  *overflow = taus > BPF_MODEL_MAX_TAUS;
+  return sent;
+}
+
 // Word 0, word 1, the jet words and the tau words of the objects link
-static void live_words(const uint64_t *ranks, unsigned seed_pt, unsigned pt_min, uint64_t *words,
-                       int *overflow) {
+static void live_words(const uint64_t *ranks, const bpf_object_config_t *config, uint64_t *words,
+                       int *jet_overflow, int *tau_overflow) {
   build_quarter_wave();
 
   int64_t sum_x = 0;
@@ -165,13 +240,13 @@ static void live_words(const uint64_t *ranks, unsigned seed_pt, unsigned pt_min,
   met_from_sums(sum_x, sum_y, &met, &met_phi);
 
   static jets_t jets;
-  find_jets(ranks, seed_pt, &jets);
+  find_jets(ranks, config->jet_seed_pt, config->tau_signal_dr2, &jets);
 
   // Jets sent, by pT then creation order
   int order[MAX_JETS];
   int sent = 0;
   for (int jet = 0; jet < jets.count; jet++) {
-    if (jets.pt[jet] < pt_min) continue;
+    if (jets.pt[jet] < config->jet_pt_min) continue;
     int place = sent++;
     while (place > 0 && jets.pt[order[place - 1]] < jets.pt[jet]) {
       order[place] = order[place - 1];
@@ -191,8 +266,13 @@ static void live_words(const uint64_t *ranks, unsigned seed_pt, unsigned pt_min,
   }
   words[0] = (uint64_t)met << 48 | (uint64_t)(met_phi & 0x7FF) << 37 |
              (scalar > 1048575 ? 1048575 : scalar);
-  words[1] = ht << 44 | (uint64_t)sent << 39 | (uint64_t)jets.overflow << 34;
-  *overflow = jets.overflow;
+
+  int taus = find_taus(jets.count, jets.pt, jets.eta, jets.phi, jets.prongs, jets.charge,
+                       jets.charged_pt, jets.photon_pt, jets.lepton, config->tau_pt_min,
+                       config->tau_pi0_pt, config->tau_iso, &words[18], tau_overflow);
+  words[1] = ht << 44 | (uint64_t)sent << 39 | (uint64_t)taus << 35 |
+             (uint64_t)jets.overflow << 34 | (uint64_t)*tau_overflow << 33;
+  *jet_overflow = jets.overflow;
 }
 
 void bpf_objects_build(bpf_event_result_t *result) {
@@ -201,8 +281,8 @@ void bpf_objects_build(bpf_event_result_t *result) {
     ranks[rank] = result->words[(rank & 1) * BPF_MODEL_FRAME_WORDS + 1 + rank / 2];
   }
   memset(result->object_words, 0, sizeof result->object_words);
-  live_words(ranks, result->jet_seed_pt, result->jet_pt_min, result->object_words,
-             &result->jet_overflow);
+  live_words(ranks, &result->object_config, result->object_words, &result->jet_overflow,
+             &result->tau_overflow);
   bpf_objects_seal(result, 0, 0);
 }
 
@@ -221,10 +301,16 @@ void bpf_objects_seal(bpf_event_result_t *result, int late0, int late1) {
 
 // Building blocks
 void bpf_model_objects_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
-                                  unsigned int jet_pt_min, unsigned long long *words) {
+                                  unsigned int jet_pt_min, unsigned int tau_signal_dr2,
+                                  unsigned int tau_pt_min, unsigned int tau_pi0_pt,
+                                  unsigned int tau_iso, unsigned long long *words) {
+  bpf_object_config_t config = {jet_seed_pt & 0xFFFF, jet_pt_min & 0xFFFF,
+                                tau_signal_dr2 & 0xFFFF, tau_pt_min & 0xFFFF,
+                                tau_pi0_pt & 0xFFFF,     tau_iso & 0xFFFF};
   uint64_t live[26];
-  int overflow;
-  live_words((const uint64_t *)ranks, jet_seed_pt & 0xFFFF, jet_pt_min & 0xFFFF, live, &overflow);
+  int jet_overflow;
+  int tau_overflow;
+  live_words((const uint64_t *)ranks, &config, live, &jet_overflow, &tau_overflow);
   for (int i = 0; i < 26; i++) words[i] = live[i];
 }
 
@@ -232,7 +318,7 @@ int bpf_model_jets_from_ranks(const unsigned long long *ranks, unsigned int jet_
                               unsigned int *jet_pt, int *jet_eta, int *jet_phi,
                               unsigned int *jet_count, int *overflow, int *member) {
   static jets_t jets;
-  find_jets((const uint64_t *)ranks, jet_seed_pt & 0xFFFF, &jets);
+  find_jets((const uint64_t *)ranks, jet_seed_pt & 0xFFFF, 0, &jets);
   for (int jet = 0; jet < MAX_JETS; jet++) {
     jet_pt[jet] = jets.pt[jet];
     jet_eta[jet] = jets.eta[jet];
@@ -242,6 +328,35 @@ int bpf_model_jets_from_ranks(const unsigned long long *ranks, unsigned int jet_
   *overflow = jets.overflow;
   for (int rank = 0; rank < 128; rank++) member[rank] = jets.member[rank];
   return jets.count;
+}
+
+int bpf_model_tau_sums_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
+                                  unsigned int tau_signal_dr2, unsigned int *prongs, int *charge,
+                                  unsigned int *charged_pt, unsigned int *photon_pt, int *lepton) {
+  static jets_t jets;
+  find_jets((const uint64_t *)ranks, jet_seed_pt & 0xFFFF, tau_signal_dr2 & 0xFFFF, &jets);
+  for (int jet = 0; jet < MAX_JETS; jet++) {
+    prongs[jet] = jets.prongs[jet];
+    charge[jet] = jets.charge[jet];
+    charged_pt[jet] = jets.charged_pt[jet];
+    photon_pt[jet] = jets.photon_pt[jet];
+    lepton[jet] = jets.lepton[jet];
+  }
+  return jets.count;
+}
+
+int bpf_model_taus_from_jets(int jets, const unsigned int *jet_pt, const int *jet_eta,
+                             const int *jet_phi, const unsigned int *prongs, const int *charge,
+                             const unsigned int *charged_pt, const unsigned int *photon_pt,
+                             const int *lepton, unsigned int tau_pt_min, unsigned int tau_pi0_pt,
+                             unsigned int tau_iso, unsigned long long *tau_words, int *overflow) {
+  uint64_t words[BPF_MODEL_MAX_TAUS];
+  int count = jets < 0 ? 0 : jets > MAX_JETS ? MAX_JETS : jets;
+  int sent = find_taus(count, jet_pt, jet_eta, jet_phi, prongs, charge, charged_pt, photon_pt,
+                       lepton, tau_pt_min & 0xFFFF, tau_pi0_pt & 0xFFFF, tau_iso & 0xFFFF, words,
+                       overflow);
+  for (int t = 0; t < BPF_MODEL_MAX_TAUS; t++) tau_words[t] = words[t];
+  return sent;
 }
 
 void bpf_model_met(int count, const unsigned int *pt, const int *phi, unsigned int *met,

@@ -969,7 +969,7 @@ static void test_met(void) {
   bpf_model_met(128, met_pt, met_phi_in, &met, &phi, &sum);
   check("met saturated", met == 65535 && phi == -720 && sum == 128u * 65535u);
   check_met_bound("met saturated", 128);
-  bpf_model_objects_from_ranks(ranks, 8, 60, objects);
+  bpf_model_objects_from_ranks(ranks, 8, 60, 525, 80, 10, 64, objects);
   check_value("objects word 0 saturated", objects[0],
               65535ull << 48 | (unsigned long long)(-720 & 0x7FF) << 37 | 1048575ull);
 
@@ -1061,14 +1061,17 @@ static void test_jets(void) {
   rank_words[6] = candidate(2, -450, 10, 4, 0, 256, 0);
   rank_words[7] = candidate(1, -450, 20, 4, 0, 256, 0);
   for (int i = 8; i < 128; i++) rank_words[i] = 0;
-  bpf_model_objects_from_ranks(rank_words, 8, 60, objects);
-  // Jets 100, 59, 58, 43 (40 + 2 + 1) and 30, and at a seed pT of 2 also the 2 at eta -150
-  check_value("objects word 1 at JET_PT_MIN 60", objects[1], 100ull << 44 | 1ull << 39);
+  bpf_model_objects_from_ranks(rank_words, 8, 60, 525, 80, 10, 64, objects);
+  // Jets 100, 59, 58, 43 (40 + 2 + 1) and 30, and at a seed pT of 2 also the 2 at eta -150.
+  // Only the jet of 100 reaches TAU_PT_MIN as a tau.
+  check_value("objects word 1 at JET_PT_MIN 60", objects[1],
+              100ull << 44 | 1ull << 39 | 1ull << 35);
   check_value("objects first jet", objects[2],
               1ull << 63 | 100ull << 47 | (unsigned long long)(-900 & 0x7FF) << 36 | 1ull << 17);
   check_value("objects unused jet", objects[3], 0);
-  bpf_model_objects_from_ranks(rank_words, 2, 33, objects);
-  check_value("objects word 1 at JET_PT_MIN 33", objects[1], 260ull << 44 | 4ull << 39);
+  bpf_model_objects_from_ranks(rank_words, 2, 33, 525, 80, 10, 64, objects);
+  check_value("objects word 1 at JET_PT_MIN 33", objects[1],
+              260ull << 44 | 4ull << 39 | 1ull << 35);
   check_value("objects second jet", objects[3],
               1ull << 63 | 59ull << 47 | (unsigned long long)(-750 & 0x7FF) << 36 | 1ull << 17);
   check_value("objects third jet", objects[4],
@@ -1076,14 +1079,314 @@ static void test_jets(void) {
   check_value("objects fourth jet", objects[5],
               1ull << 63 | 43ull << 47 | (unsigned long long)(-450 & 0x7FF) << 36 | 3ull << 17);
   rank_words[1] = candidate(58, -750, 0, 1, 0, 256, 1);
-  bpf_model_objects_from_ranks(rank_words, 2, 33, objects);
+  bpf_model_objects_from_ranks(rank_words, 2, 33, 525, 80, 10, 64, objects);
   check("objects pT tie by creation order",
         ((objects[3] >> 36) & 0x7FF) == (unsigned)(-750 & 0x7FF) &&
         ((objects[4] >> 36) & 0x7FF) == (unsigned)(-600 & 0x7FF));
-  bpf_model_objects_from_ranks(rank_words, 2, 0, objects);
+  bpf_model_objects_from_ranks(rank_words, 2, 0, 525, 80, 10, 64, objects);
   check_value("objects all jets sent", (objects[1] >> 39) & 31, 6);
   check_value("objects HT of all jets", objects[1] >> 44, 100 + 58 + 58 + 43 + 30 + 2);
-  for (int w = 18; w < 26; w++) check_value("objects tau word", objects[w], 0);
+  check_value("objects tau of the first jet", objects[18],
+              1ull << 63 | 100ull << 47 | (unsigned long long)(-900 & 0x7FF) << 36 | 1ull << 22 |
+                  1ull << 21);
+  for (int w = 19; w < 26; w++) check_value("objects unused tau word", objects[w], 0);
+}
+
+// Hadronic taus from hand-placed ranks. Unless a case says otherwise the thresholds are the reset
+// values: JET_SEED_PT 8, JET_PT_MIN 60, TAU_SIGNAL_DR2 525, TAU_PT_MIN 80, TAU_PI0_PT 10 and
+// TAU_ISO 64.
+static unsigned long long tau_objects[26];
+static int tau_ranks;
+static unsigned tau_jet_pt_min, tau_signal, tau_pt_min, tau_pi0, tau_iso;
+
+static void tau_start(void) {
+  tau_ranks = 0;
+  tau_jet_pt_min = 60;
+  tau_signal = 525;
+  tau_pt_min = 80;
+  tau_pi0 = 10;
+  tau_iso = 64;
+}
+
+static void put(int pt, int eta, int phi, int id, int charge) {
+  rank_words[tau_ranks++] = candidate(pt, eta, phi, id, 0, 256, charge);
+}
+
+static unsigned long long tau_word(unsigned pt, int eta, int phi, unsigned mode, int positive,
+                                   int isolated, unsigned isolation) {
+  return 1ull << 63 | (unsigned long long)pt << 47 | (unsigned long long)(eta & 0x7FF) << 36 |
+         (unsigned long long)(phi & 0x7FF) << 25 | (unsigned long long)mode << 23 |
+         (unsigned long long)positive << 22 | (unsigned long long)isolated << 21 |
+         (unsigned long long)isolation << 5;
+}
+
+// The same taus again from the signal-cone sums, with the charge cut to 3 bits as the design
+// keeps it
+static void check_taus_from_sums(const char *name, int count, int overflow) {
+  static unsigned prongs[16], charged[16], photons[16];
+  static int charge[16], lepton[16], jet_overflow;
+  static unsigned long long words[8];
+  int jets = bpf_model_jets_from_ranks(rank_words, 8, jet_pt, jet_eta, jet_phi, jet_count,
+                                       &jet_overflow, jet_member);
+  int created = bpf_model_tau_sums_from_ranks(rank_words, 8, tau_signal, prongs, charge, charged,
+                                              photons, lepton);
+  for (int jet = 0; jet < 16; jet++) charge[jet] = ((charge[jet] & 7) ^ 4) - 4;
+  int sum_overflow = -1;
+  int sent = bpf_model_taus_from_jets(jets, jet_pt, jet_eta, jet_phi, prongs, charge, charged,
+                                      photons, lepton, tau_pt_min, tau_pi0, tau_iso, words,
+                                      &sum_overflow);
+  char text[96];
+  snprintf(text, sizeof text, "tau %s from sums", name);
+  int same = created == jets && sent == count && sum_overflow == overflow;
+  for (int t = 0; t < 8; t++) same &= words[t] == tau_objects[18 + t];
+  check(text, same);
+}
+
+static void check_taus(const char *name, int count, int overflow,
+                       const unsigned long long *expected) {
+  for (int i = tau_ranks; i < 128; i++) rank_words[i] = 0;
+  bpf_model_objects_from_ranks(rank_words, 8, tau_jet_pt_min, tau_signal, tau_pt_min, tau_pi0,
+                               tau_iso, tau_objects);
+  char text[96];
+  snprintf(text, sizeof text, "tau %s count", name);
+  check_value(text, (tau_objects[1] >> 35) & 15, (unsigned long long)count);
+  snprintf(text, sizeof text, "tau %s overflow", name);
+  check_value(text, (tau_objects[1] >> 33) & 1, (unsigned long long)overflow);
+  for (int t = 0; t < 8; t++) {
+    snprintf(text, sizeof text, "tau %s word %d", name, 18 + t);
+    check_value(text, tau_objects[18 + t], t < count ? expected[t] : 0);
+  }
+  check_taus_from_sums(name, count, overflow);
+}
+
+static unsigned sum_prongs[16], sum_charged[16], sum_photons[16];
+static int sum_charge[16], sum_lepton[16];
+
+static int run_sums(void) {
+  for (int i = tau_ranks; i < 128; i++) rank_words[i] = 0;
+  return bpf_model_tau_sums_from_ranks(rank_words, 8, tau_signal, sum_prongs, sum_charge,
+                                       sum_charged, sum_photons, sum_lepton);
+}
+
+static void test_taus(void) {
+  unsigned long long expected[8];
+
+  // Worked example: tau pT 60 + 20 + 16 = 96, isolation 140 - 96 = 44, 11264 > 6144
+  tau_start();
+  put(60, 0, 0, 1, 0);
+  put(44, 30, 0, 4, 0);
+  put(20, 5, 5, 5, 0);
+  put(16, -10, 3, 5, 0);
+  expected[0] = tau_word(96, 0, 0, 1, 0, 0, 44);
+  check_taus("worked example", 1, 0, expected);
+  check_value("tau worked example jet word 1", tau_objects[1],
+              140ull << 44 | 1ull << 39 | 1ull << 35);
+  check("tau worked example sums", run_sums() == 1 && sum_prongs[0] == 1 &&
+                                       sum_charge[0] == -1 && sum_charged[0] == 60 &&
+                                       sum_photons[0] == 36 && sum_lepton[0] == 0);
+
+  // One prong, photons just below and exactly at TAU_PI0_PT
+  tau_start();
+  put(90, 100, 200, 1, 1);
+  put(9, 100, 210, 5, 0);
+  expected[0] = tau_word(99, 100, 200, 0, 1, 1, 0);
+  check_taus("one prong, photon 9", 1, 0, expected);
+  tau_start();
+  put(90, 100, 200, 1, 1);
+  put(10, 100, 210, 5, 0);
+  expected[0] = tau_word(100, 100, 200, 1, 1, 1, 0);
+  check_taus("one prong, photon 10", 1, 0, expected);
+  tau_start();
+  put(90, 100, 200, 1, 1);
+  put(6, 90, 200, 5, 0);
+  put(4, 110, 200, 5, 0);
+  check_taus("one prong, photons 6 and 4", 1, 0, expected);
+
+  // Three prongs with charges +1, -1, +3 and -3
+  static const int three[4][3] = {{1, 1, 0}, {0, 0, 1}, {1, 1, 1}, {0, 0, 0}};
+  static const char *three_name[4] = {"three prongs +1", "three prongs -1", "three prongs +3",
+                                      "three prongs -3"};
+  for (int c = 0; c < 4; c++) {
+    tau_start();
+    put(50, 0, 0, 1, three[c][0]);
+    put(30, 10, 0, 1, three[c][1]);
+    put(20, 0, 10, 1, three[c][2]);
+    expected[0] = tau_word(100, 0, 0, 2, c == 0, 1, 0);
+    check_taus(three_name[c], c < 2, 0, expected);
+  }
+  check("tau three prongs -3 sums", run_sums() == 1 && sum_prongs[0] == 3 &&
+                                        sum_charge[0] == -3 && sum_charged[0] == 100);
+
+  // Two, four, five and seven charged hadrons. Five with charge +1 and seven with +7, which is
+  // -1 in 3 bits, are no taus because N is 4.
+  static const int many[4] = {2, 4, 5, 7};
+  static const char *many_name[4] = {"two charged hadrons", "four charged hadrons",
+                                     "five charged hadrons", "seven charged hadrons"};
+  for (int c = 0; c < 4; c++) {
+    tau_start();
+    for (int i = 0; i < many[c]; i++) {
+      int charge = many[c] == 5 ? i < 3 : many[c] == 7 ? 1 : i == 0;
+      put(60 - i, i, 0, 1, charge);
+    }
+    check_taus(many_name[c], 0, 0, expected);
+    char text[64];
+    snprintf(text, sizeof text, "tau %s sums", many_name[c]);
+    int charge = many[c] == 2 ? 0 : many[c] == 4 ? -2 : many[c] == 5 ? 1 : 7;
+    check(text, run_sums() == 1 && sum_prongs[0] == (unsigned)(many[c] < 4 ? many[c] : 4) &&
+                    sum_charge[0] == charge);
+  }
+
+  // Electron and muon in the signal cone veto the tau, an electron outside it does not
+  tau_start();
+  put(90, 0, 0, 1, 1);
+  put(5, 5, 0, 2, 1);
+  check_taus("electron in the cone", 0, 0, expected);
+  check("tau electron sums", run_sums() == 1 && sum_lepton[0] == 1 && sum_charged[0] == 90);
+  tau_start();
+  put(90, 0, 0, 1, 1);
+  put(5, 0, -5, 3, 0);
+  check_taus("muon in the cone", 0, 0, expected);
+  tau_start();
+  put(90, 0, 0, 1, 1);
+  put(5, 30, 0, 2, 1);
+  expected[0] = tau_word(90, 0, 0, 0, 1, 1, 5);
+  check_taus("electron outside the signal cone", 1, 0, expected);
+
+  // A charged hadron on the edge of a signal cone of 400 and one unit outside it
+  tau_start();
+  tau_signal = 400;
+  put(90, 0, 0, 1, 1);
+  put(20, 20, 0, 1, 0);
+  check_taus("charged hadron at dr2 400", 0, 0, expected);
+  tau_start();
+  tau_signal = 400;
+  put(90, 0, 0, 1, 1);
+  put(20, 20, 1, 1, 0);
+  expected[0] = tau_word(90, 0, 0, 0, 1, 1, 20);
+  check_taus("charged hadron at dr2 401", 1, 0, expected);
+
+  // Isolation bound 256 x 25 = 64 x 100. The neutral hadron is inside the signal cone and still
+  // only adds to the isolation.
+  tau_start();
+  put(100, 0, 0, 1, 1);
+  put(25, 0, 10, 4, 0);
+  expected[0] = tau_word(100, 0, 0, 0, 1, 1, 25);
+  check_taus("isolation at the bound", 1, 0, expected);
+  tau_start();
+  put(100, 0, 0, 1, 1);
+  put(26, 0, 10, 4, 0);
+  expected[0] = tau_word(100, 0, 0, 0, 1, 0, 26);
+  check_taus("isolation one over", 1, 0, expected);
+
+  // Tau pT at TAU_PT_MIN and one below
+  tau_start();
+  put(70, -200, 300, 1, 0);
+  put(10, -200, 310, 5, 0);
+  expected[0] = tau_word(80, -200, 300, 1, 0, 1, 0);
+  check_taus("tau pT 80", 1, 0, expected);
+  tau_start();
+  put(70, -200, 300, 1, 0);
+  put(9, -200, 310, 5, 0);
+  check_taus("tau pT 79", 0, 0, expected);
+  check_value("tau pT 79 jet still sent", (tau_objects[1] >> 39) & 31, 1);
+
+  // A photon at dr2 8402 (91, 11) is in the signal cone for TAU_SIGNAL_DR2 of 8402 and above,
+  // values above 8403 included
+  static const unsigned wide[4] = {65535, 16484, 8403, 8402};
+  for (int c = 0; c < 5; c++) {
+    tau_start();
+    tau_signal = c < 4 ? wide[c] : 8401;
+    put(90, 0, 0, 1, 1);
+    put(12, 91, 11, 5, 0);
+    expected[0] = c < 4 ? tau_word(102, 0, 0, 1, 1, 1, 0) : tau_word(90, 0, 0, 0, 1, 1, 12);
+    char text[64];
+    snprintf(text, sizeof text, "TAU_SIGNAL_DR2 %u", tau_signal);
+    check_taus(text, 1, 0, expected);
+  }
+
+  // Saturated sums: PC 65535, PG 40000, tau pT 65535
+  tau_start();
+  put(65535, 0, 0, 1, 0);
+  put(40000, 0, 5, 5, 0);
+  expected[0] = tau_word(65535, 0, 0, 1, 0, 1, 0);
+  check_taus("saturated", 1, 0, expected);
+
+  // A tau whose jet is not sent
+  tau_start();
+  tau_jet_pt_min = 200;
+  put(100, 400, -400, 1, 1);
+  expected[0] = tau_word(100, 400, -400, 0, 1, 1, 0);
+  check_taus("jet below JET_PT_MIN", 1, 0, expected);
+  check_value("tau jet below JET_PT_MIN jets sent", (tau_objects[1] >> 39) & 31, 0);
+
+  // Eight and nine taus of pT 180 down to 110 and 100
+  for (int count = 8; count <= 9; count++) {
+    tau_start();
+    for (int i = 0; i < count; i++) put(180 - 10 * i, -800 + 200 * i, 0, 1, 1);
+    for (int t = 0; t < 8; t++) expected[t] = tau_word(180 - 10 * t, -800 + 200 * t, 0, 0, 1, 1, 0);
+    check_taus(count == 8 ? "eight taus" : "nine taus", 8, count == 9, expected);
+  }
+  check_value("tau nine taus word 1", tau_objects[1],
+              1260ull << 44 | 9ull << 39 | 8ull << 35 | 1ull << 33);
+
+  // Jet order A then B, tau order B then A. The tau of A keeps its seed axis, not the position of
+  // its charged hadron.
+  tau_start();
+  put(140, 0, 0, 4, 0);
+  put(120, 500, 0, 1, 1);
+  put(85, 0, 10, 1, 0);
+  expected[0] = tau_word(120, 500, 0, 0, 1, 1, 0);
+  expected[1] = tau_word(85, 0, 0, 0, 0, 0, 140);
+  check_taus("tau pT order", 2, 0, expected);
+  check_value("tau pT order first jet", tau_objects[2] >> 47, 1ull << 16 | 225);
+
+  // Tau pT tie: B was created first and is sent first, although the jet of A is sent first
+  tau_start();
+  put(100, 300, 0, 1, 1);
+  put(80, -300, 0, 1, 0);
+  put(30, -300, 10, 4, 0);
+  put(20, -300, -10, 5, 0);
+  expected[0] = tau_word(100, 300, 0, 0, 1, 1, 0);
+  expected[1] = tau_word(100, -300, 0, 1, 0, 0, 30);
+  check_taus("tau pT tie", 2, 0, expected);
+  check_value("tau pT tie first jet", (tau_objects[2] >> 36) & 0x7FF, -300 & 0x7FF);
+
+  // The charged hadron at (0, 85) joins A and lies in the signal cone of B only
+  tau_start();
+  put(100, 0, 0, 1, 1);
+  put(95, 0, 100, 1, 1);
+  put(30, 0, 85, 1, 0);
+  expected[0] = tau_word(100, 0, 0, 0, 1, 0, 30);
+  expected[1] = tau_word(95, 0, 100, 0, 1, 1, 0);
+  check_taus("candidate of another jet", 2, 0, expected);
+  check("tau candidate of another jet sums",
+        run_sums() == 2 && sum_prongs[0] == 1 && sum_prongs[1] == 1 && sum_charged[1] == 95);
+
+  // Across the phi seam: dphi from 715 to -715 is 10
+  tau_start();
+  put(90, 0, 715, 1, 1);
+  put(15, 0, -715, 5, 0);
+  expected[0] = tau_word(105, 0, 715, 1, 1, 1, 0);
+  check_taus("across the phi seam", 1, 0, expected);
+  tau_start();
+  put(90, 0, 715, 1, 1);
+  put(15, 0, -715, 1, 0);
+  check_taus("charged hadron across the phi seam", 0, 0, expected);
+
+  // The 3-bit charge is only looked at while N is at most 3
+  static const unsigned prongs[2] = {4, 4};
+  static const int charge[2] = {1, -1};
+  static const unsigned charged[2] = {200, 200};
+  static const unsigned photons[2] = {0, 0};
+  static const int lepton[2] = {0, 0};
+  static const unsigned pt[2] = {200, 200};
+  static const int eta[2] = {0, 300};
+  static const int phi[2] = {0, 0};
+  int overflow = -1;
+  check("tau four prongs with charge 1",
+        bpf_model_taus_from_jets(2, pt, eta, phi, prongs, charge, charged, photons, lepton, 80,
+                                 10, 64, expected, &overflow) == 0 &&
+            overflow == 0 && expected[0] == 0);
 }
 
 // Objects link of a direct event: trailer fields and a lost candidate
@@ -1239,6 +1542,138 @@ static void test_jet_registers(void) {
   check("jet registers no ambiguity", bpf_model_ambiguity_count() == 0);
 }
 
+// Tau registers over an orbit boundary, set up as for the jet registers. Event A holds nine
+// tracks of pT 180 down to 100 in separate cones, so nine one-prong taus, event B none. Orbit 0
+// runs on the reset bank. The commit puts TAU_PT_MIN 175 and TAU_PI0_PT 0 in bank 1, which
+// orbit 1 uses, so only the tau of 180 is left and its mode is 1 without any photon.
+static int tau_content(unsigned orbit, unsigned slot) {
+  if (orbit == 0) return slot == 6 || slot == 8 ? 1 : slot == 7 ? 2 : 0;
+  return slot == 6 ? 1 : 0;
+}
+
+static void tau_track(int i, int *eta, int *phi) {
+  *eta = -750 + 300 * (i % 6);
+  *phi = -480 + 480 * (i / 6);
+}
+
+static void tau_clock(void) {
+  static unsigned long long rows[62];
+  unsigned long long t = bpf_model_clock_count();
+  if (t < 10) {
+    bpf_model_clock(0, 0, 0, 0, 0x3F, link_data);
+    return;
+  }
+  unsigned orbit = (unsigned)((t - 10) / 39204);
+  unsigned phase = (unsigned)((t - 10) % 39204);
+  unsigned slot = phase / 66;
+  unsigned offset = phase % 66;
+  if (offset == 0) {
+    for (int link = 0; link < 6; link++) {
+      memset(rows, 0, sizeof rows);
+      if (link == 0 && tau_content(orbit, slot) == 1) {
+        for (int i = 0; i < 9; i++) {
+          int eta, phi;
+          tau_track(i, &eta, &phi);
+          rows[i] = track_word(180 - 10 * i, eta, phi, 0, 1, 7);
+        }
+      }
+      build_frame(link, 6 * slot, orbit, rows);
+    }
+  }
+  unsigned valid = offset < 64 ? 0x3F : 0;
+  unsigned ctrl = offset == 0 || offset == 63 ? 0x3F : 0;
+  for (int link = 0; link < 6; link++) link_data[link] = offset < 64 ? frames[link][offset] : 0;
+  bpf_model_clock(phase == 0, 0, valid, ctrl, 0x3F, link_data);
+}
+
+static int tau_events;
+
+static void tau_run_to(unsigned long long clock) {
+  static unsigned long long link2[66];
+  unsigned long long word0;
+  while (bpf_model_clock_count() <= clock) {
+    tau_clock();
+    while (bpf_model_event_ready()) {
+      bpf_model_pop_event(&word0, words, tag);
+      bpf_model_event_objects(link2);
+      int content = tau_content(tag[2], tag[0]);
+      if (tag[2] > 1 || !content) continue;
+      tau_events++;
+      if (content == 2) {
+        check_value("tau bank empty event word 1", link2[1], 0);
+        continue;
+      }
+      int eta, phi;
+      tau_track(0, &eta, &phi);
+      if (tag[2] == 1) {
+        check_value("tau bank 1 word 1", link2[1], 1260ull << 44 | 9ull << 39 | 1ull << 35);
+        check_value("tau bank 1 tau", link2[18], tau_word(180, eta, phi, 1, 1, 1, 0));
+        check_value("tau bank 1 unused tau", link2[19], 0);
+        continue;
+      }
+      check_value("tau bank 0 word 1", link2[1],
+                  1260ull << 44 | 9ull << 39 | 8ull << 35 | 1ull << 33);
+      for (int t = 0; t < 8; t++) {
+        tau_track(t, &eta, &phi);
+        check_value("tau bank 0 tau", link2[18 + t], tau_word(180 - 10 * t, eta, phi, 0, 1, 1, 0));
+      }
+      check_value("tau bank 0 objects trailer CRC", link2[65] >> 32, bitwise_crc(link2, 65));
+    }
+  }
+}
+
+static void test_tau_registers(void) {
+  static const unsigned addr[4] = {0x088, 0x08C, 0x090, 0x094};
+  static const unsigned reset[4] = {525, 80, 10, 64};
+  static const char *name[4] = {"TAU_SIGNAL_DR2", "TAU_PT_MIN", "TAU_PI0_PT", "TAU_ISO"};
+  char text[64];
+  int pslverr;
+  bpf_model_init(0);
+  tau_events = 0;
+  memset(link_data, 0, sizeof link_data);
+  for (int r = 0; r < 4; r++) {
+    snprintf(text, sizeof text, "%s reset", name[r]);
+    check_value(text, bpf_model_apb_read(addr[r], &pslverr), reset[r]);
+    snprintf(text, sizeof text, "%s write", name[r]);
+    check(text, bpf_model_apb_write(addr[r], 0xFFFF0000u | (0x1111u * (unsigned)(r + 1))) == 0);
+    snprintf(text, sizeof text, "%s masked", name[r]);
+    check_value(text, bpf_model_apb_read(addr[r], &pslverr), 0x1111u * (unsigned)(r + 1));
+  }
+  bpf_model_apb_reset();
+  for (int r = 0; r < 4; r++) {
+    snprintf(text, sizeof text, "%s after an APB reset", name[r]);
+    check_value(text, bpf_model_apb_read(addr[r], &pslverr), reset[r]);
+  }
+  check_value("TAU_OVERFLOW reset", bpf_model_apb_read(0x754, &pslverr), 0);
+  check("TAU_OVERFLOW read-only", bpf_model_apb_write(0x754, 1) == 1);
+
+  // Slot 6 starts on clock 406, its trailer leaves on clock 942
+  tau_run_to(941);
+  check_value("TAU_OVERFLOW before the trailer", bpf_model_apb_read(0x754, &pslverr), 0);
+  tau_run_to(942);
+  check_value("TAU_OVERFLOW on the trailer clock", bpf_model_apb_read(0x754, &pslverr), 1);
+  check_value("JET_OVERFLOW beside TAU_OVERFLOW", bpf_model_apb_read(0x750, &pslverr), 0);
+  bpf_model_apb_write(0x008, 4);
+  check_value("TAU_OVERFLOW cleared", bpf_model_apb_read(0x754, &pslverr), 0);
+  tau_run_to(10 + 66 * 8 + 536);
+  check_value("TAU_OVERFLOW after the clear", bpf_model_apb_read(0x754, &pslverr), 1);
+
+  tau_run_to(3000);
+  bpf_model_apb_write(0x08C, 175);
+  bpf_model_apb_write(0x090, 0);
+  bpf_model_apb_write(0x008, 1);
+  check("tau registers locked", bpf_model_apb_write(0x094, 7) == 1);
+  tau_run_to(4000);
+  check("tau commit determined", bpf_model_commit_complete() == 0);
+  bpf_model_apb_write(0x08C, 80);
+  bpf_model_apb_write(0x090, 10);
+  check_value("TAU_PT_MIN shadow after the copy", bpf_model_apb_read(0x08C, &pslverr), 80);
+  tau_run_to(10 + 39204 + 66 * 6 + 536);
+  check_value("TAU_OVERFLOW with the new bank", bpf_model_apb_read(0x754, &pslverr), 1);
+  check_value("tau bank events", (unsigned long long)tau_events, 4);
+  check("tau registers no ambiguity", bpf_model_ambiguity_count() == 0);
+}
+
 int bpf_model_selftest(void) {
   failures = 0;
   checks = 0;
@@ -1262,8 +1697,10 @@ int bpf_model_selftest(void) {
   test_registers();
   test_met();
   test_jets();
+  test_taus();
   test_objects_link();
   test_jet_registers();
+  test_tau_registers();
   printf("model_selftest: %d checks, %d failures\n", checks, failures);
   return failures;
 }

@@ -137,6 +137,10 @@ void bpf_config_reset(bpf_config_t *config) {
   for (int i = 0; i < 64; i++) config->res_thr[i] = 16;
   config->jet_seed_pt = 8;
   config->jet_pt_min = 60;
+  config->tau_signal_dr2 = 525;
+  config->tau_pt_min = 80;
+  config->tau_pi0_pt = 10;
+  config->tau_iso = 64;
 }
 
 unsigned bpf_config_frame_offset(const bpf_config_t *config) {

@@ -38,10 +38,10 @@ its section. They are found in these sections:
 - Inside the window after a core reset either outcome of a `CTRL` write is allowed (Core reset
   alone). The testbench tells the model which one the block took, from `PSLVERR` for a write with
   `RESYNC` or `CLEAR` and from `ABORT_CORE` for `COMMIT` alone.
-- The model counts link, region and memory counters at the verdict and `EVENTS` on the trailer
-  clock. The block counts the region and memory counters later, so a counter read is checked
-  against the range of values over its request window, and the memory counters are read once
-  they have settled.
+- The model counts link, region and memory counters at the verdict, and `EVENTS`,
+  `JET_OVERFLOW` and `TAU_OVERFLOW` on the trailer clock. The block counts the region and memory
+  counters later, so a counter read is checked against the range of values over its request
+  window, and the memory counters are read once they have settled.
 
 ## Memory error injection
 
