@@ -40,6 +40,10 @@ REG_PU_INVRMS = 0x060
 REG_RES_THR = 0x100
 REG_JET_SEED_PT = 0x080
 REG_JET_PT_MIN = 0x084
+REG_TAU_SIGNAL_DR2 = 0x088
+REG_TAU_PT_MIN = 0x08C
+REG_TAU_PI0_PT = 0x090
+REG_TAU_ISO = 0x094
 
 # Known model differences, as dicts of field (a prefix of the difference's field), reason and
 # applies (a test of the case). None is known.
@@ -56,6 +60,10 @@ COVER_POINTS = [
     "region sort pT tie", "global sort pT tie", "lost word placed", "lost word after a null",
     "jet overflow", "jet below JET_PT_MIN", "rank in two cones", "jet pT tie", "jet pT saturated",
     "MET saturated", "MET zero with candidates", "scalar sum saturated",
+    "tau one prong", "tau with a neutral pion", "tau three prongs", "tau isolated",
+    "tau not isolated", "tau positive", "tau negative", "tau overflow", "tau pT tie",
+    "tau below TAU_PT_MIN", "tau vetoed by a lepton", "more than three prongs",
+    "prong charge three", "jet in the signal cone of another", "tau of a jet not sent",
 ]
 COVER = Counter()
 
@@ -101,6 +109,10 @@ class Config:
         self.res_thr = [16] * 64
         self.jet_seed_pt = 8
         self.jet_pt_min = 60
+        self.tau_signal_dr2 = 525
+        self.tau_pt_min = 80
+        self.tau_pi0_pt = 10
+        self.tau_iso = 64
 
     def registers(self):
         writes = [
@@ -114,13 +126,17 @@ class Config:
         writes += [(REG_PU_INVRMS + 4 * i, v) for i, v in enumerate(self.invrms)]
         writes += [(REG_RES_THR + 4 * i, v) for i, v in enumerate(self.res_thr)]
         writes += [(REG_JET_SEED_PT, self.jet_seed_pt), (REG_JET_PT_MIN, self.jet_pt_min)]
+        writes += [(REG_TAU_SIGNAL_DR2, self.tau_signal_dr2), (REG_TAU_PT_MIN, self.tau_pt_min),
+                   (REG_TAU_PI0_PT, self.tau_pi0_pt), (REG_TAU_ISO, self.tau_iso)]
         return writes
 
     def describe(self):
         return (f"QUAL_MIN {self.qual_min} PT_MIN {self.pt_min} VTX_SAT {self.vtx_sat} "
                 f"LINK_LIMIT {self.limit_had}/{self.limit_em}/{self.limit_mu} "
                 f"PU_ZCUT {self.zcut} NEUTRAL_PT_MIN {self.neutral_pt_min} "
-                f"JET_SEED_PT {self.jet_seed_pt} JET_PT_MIN {self.jet_pt_min}")
+                f"JET_SEED_PT {self.jet_seed_pt} JET_PT_MIN {self.jet_pt_min} "
+                f"TAU_SIGNAL_DR2 {self.tau_signal_dr2} TAU_PT_MIN {self.tau_pt_min} "
+                f"TAU_PI0_PT {self.tau_pi0_pt} TAU_ISO {self.tau_iso}")
 
 
 def random_config(rng):
@@ -144,6 +160,11 @@ def random_config(rng):
                                 for _ in range(64))
     config.jet_seed_pt = int(rng.choice([0, 1, 8, 20, 100, 65535, int(rng.integers(0, 300))]))
     config.jet_pt_min = int(rng.choice([0, 1, 60, 200, 65535, int(rng.integers(0, 2000))]))
+    config.tau_signal_dr2 = int(rng.choice([0, 1, 100, 400, 525, 2000, 8402, 8403, 8404, 9000,
+                                            65535, int(rng.integers(0, 8404))]))
+    config.tau_pt_min = int(rng.choice([0, 1, 40, 80, 200, 65535, int(rng.integers(0, 500))]))
+    config.tau_pi0_pt = int(rng.choice([0, 1, 10, 30, 65535, int(rng.integers(0, 100))]))
+    config.tau_iso = int(rng.choice([0, 1, 64, 256, 1000, 65535, int(rng.integers(0, 512))]))
     return config
 
 
@@ -550,6 +571,7 @@ QUARTER_WAVE = [int(math.floor(65536 * math.sin(i * math.pi / 720) + 0.5)) for i
 CORDIC_ANGLES = [11796480, 6963869, 3679517, 1867780, 937515, 469214, 234664, 117339, 58671,
                  29335, 14668, 7334, 3667, 1833, 917, 458]
 MAX_JETS = 16
+MAX_TAUS = 8
 
 
 def cosine_sine(phi):
@@ -559,13 +581,13 @@ def cosine_sine(phi):
 
 
 def missing_et(candidates):
-    """(magnitude, direction, SS) by the fixed-point steps, candidates as (pT, eta, phi)."""
+    """(magnitude, direction, SS) by the fixed-point steps, candidates as (pT, eta, phi, ...)."""
     sum_x = sum_y = 0
-    for pt, _, phi in candidates:
+    for pt, _, phi, *_ in candidates:
         cosine, sine = cosine_sine(phi)
         sum_x += pt * cosine
         sum_y += pt * sine
-    scalar = sum(pt for pt, _, _ in candidates)
+    scalar = sum(candidate[0] for candidate in candidates)
     x, y = (-sum_x) >> 8, (-sum_y) >> 8
     if x == 0 and y == 0:
         COVER["MET zero with candidates"] += int(bool(candidates))
@@ -590,6 +612,12 @@ def in_cone(candidate, seed):
     return abs(deta) <= 91 and abs(dphi) <= 91 and deta * deta + dphi * dphi <= 8403
 
 
+def distance(a, b):
+    deta = a[1] - b[1]
+    dphi = wrap(a[2] - b[2])
+    return deta * deta + dphi * dphi
+
+
 def find_jets(candidates, seed_pt):
     """Jets in creation order as dicts, and the overflow flag. None marks a null rank."""
     jets = []
@@ -602,7 +630,7 @@ def find_jets(candidates, seed_pt):
         if cones:
             jet = cones[0]
         elif candidate[0] >= seed_pt and len(jets) < MAX_JETS:
-            jet = {"seed": candidate, "pt": 0, "count": 0, "order": len(jets)}
+            jet = {"seed": candidate, "pt": 0, "count": 0, "order": len(jets), "members": []}
             jets.append(jet)
         else:
             overflow |= candidate[0] >= seed_pt
@@ -610,6 +638,7 @@ def find_jets(candidates, seed_pt):
         COVER["jet pT saturated"] += int(jet["pt"] + candidate[0] > 65535)
         jet["pt"] = min(jet["pt"] + candidate[0], 65535)
         jet["count"] += 1
+        jet["members"].append(candidate)
     COVER["jet overflow"] += int(overflow)
     return jets, overflow
 
@@ -643,12 +672,44 @@ def compare_jet_algorithms(candidates, seed_pt, jets, overflow):
         JET_ALGORITHMS["differ"] += 1
 
 
-def objects_frame(output_ranks, config, tag, late=(0, 0)):
-    """The 66 words of the objects link."""
+def tau_of(jet, config):
+    """Signal-cone sums of a jet and the tau rules applied to them."""
+    cone = min(config.tau_signal_dr2, 8403)
+    seed = jet["seed"]
+    signal = [c for c in jet["members"] if distance(c, seed) <= cone]
+    prongs = [c for c in signal if c[3] == CHARGED_HADRON]
+    charge = sum(1 if c[4] else -1 for c in prongs)
+    charged_pt = min(sum(c[0] for c in prongs), 65535)
+    photon_pt = min(sum(c[0] for c in signal if c[3] == PHOTON), 65535)
+    lepton = any(c[3] in (ELECTRON, MUON) for c in signal)
+    pt = min(charged_pt + photon_pt, 65535)
+    isolation = jet["pt"] - pt
+    assert isolation >= 0
+    prong_ok = len(prongs) in (1, 3) and charge in (1, -1)
+    if len(prongs) == 3:
+        mode = 2
+    else:
+        mode = 1 if photon_pt >= config.tau_pi0_pt else 0
+    return {
+        "jet": jet, "signal": signal, "prongs": len(prongs), "charge": charge,
+        "charged_pt": charged_pt, "photon_pt": photon_pt, "lepton": lepton, "pt": pt,
+        "isolation": isolation, "mode": mode, "positive": int(charge == 1),
+        "isolated": int(256 * isolation <= config.tau_iso * pt),
+        "is_tau": prong_ok and not lepton and pt >= config.tau_pt_min,
+        "near_miss": prong_ok and not lepton and pt < config.tau_pt_min,
+    }
+
+
+TAUS = Counter()
+
+
+def event_objects(output_ranks, config):
+    """MET, jets and taus of 128 output rank words, before they are packed into words."""
     candidates = []
     for word in output_ranks:
         if word >> 63:
-            candidates.append((word >> 47 & 0xFFFF, signed(word >> 36, 11), signed(word >> 25, 11)))
+            candidates.append((word >> 47 & 0xFFFF, signed(word >> 36, 11), signed(word >> 25, 11),
+                               word >> 22 & 7, word >> 2 & 1))
         else:
             candidates.append(None)
     valid = [c for c in candidates if c is not None]
@@ -660,13 +721,65 @@ def objects_frame(output_ranks, config, tag, late=(0, 0)):
                   key=lambda jet: (-jet["pt"], jet["order"]))
     COVER["jet below JET_PT_MIN"] += len(jets) - len(sent)
     COVER["jet pT tie"] += sum(a["pt"] == b["pt"] for a, b in zip(sent, sent[1:]))
+
+    # Taus of every jet, sent or not
+    for jet in jets:
+        jet["tau"] = tau_of(jet, config)
+    taus = sorted((jet["tau"] for jet in jets if jet["tau"]["is_tau"]),
+                  key=lambda tau: (-tau["pt"], tau["jet"]["order"]))
+    tau_overflow = len(taus) > MAX_TAUS
+    count_taus(jets, taus, sent, tau_overflow, config)
+    return {"met": (magnitude, direction, scalar), "jets": jets, "jet_overflow": overflow,
+            "sent": sent, "taus": taus[:MAX_TAUS], "all_taus": taus,
+            "tau_overflow": tau_overflow}
+
+
+def count_taus(jets, taus, sent, tau_overflow, config):
+    cone = min(config.tau_signal_dr2, 8403)
+    TAUS["frames"] += 1
+    TAUS["frames with taus"] += int(bool(taus))
+    TAUS["overflow"] += int(tau_overflow)
+    for tau in taus:
+        TAUS[f"mode {tau['mode']}"] += 1
+        COVER[["tau one prong", "tau with a neutral pion", "tau three prongs"][tau["mode"]]] += 1
+        COVER["tau isolated" if tau["isolated"] else "tau not isolated"] += 1
+        COVER["tau positive" if tau["positive"] else "tau negative"] += 1
+        COVER["tau of a jet not sent"] += int(tau["jet"] not in sent)
+    COVER["tau overflow"] += int(tau_overflow)
+    COVER["tau pT tie"] += sum(a["pt"] == b["pt"] for a, b in zip(taus, taus[1:]))
+    for jet in jets:
+        tau = jet["tau"]
+        COVER["tau below TAU_PT_MIN"] += int(tau["near_miss"])
+        COVER["tau vetoed by a lepton"] += int(tau["lepton"] and tau["prongs"] in (1, 3)
+                                               and tau["charge"] in (1, -1))
+        COVER["more than three prongs"] += int(tau["prongs"] > 3)
+        COVER["prong charge three"] += int(tau["prongs"] == 3 and abs(tau["charge"]) == 3)
+        for other in jets:
+            if other is not jet:
+                COVER["jet in the signal cone of another"] += sum(
+                    distance(c, other["seed"]) <= cone for c in jet["members"])
+
+
+def objects_frame(output_ranks, config, tag, late=(0, 0), objects=None):
+    """The 66 words of the objects link."""
+    if objects is None:
+        objects = event_objects(output_ranks, config)
+    magnitude, direction, scalar = objects["met"]
+    sent = objects["sent"]
+    taus = objects["taus"]
     words = [0] * FRAME_WORDS
     words[0] = magnitude << 48 | (direction & 0x7FF) << 37 | min(scalar, 1048575)
-    words[1] = (sum(jet["pt"] for jet in sent) << 44 | len(sent) << 39 | int(overflow) << 34)
+    words[1] = (sum(jet["pt"] for jet in sent) << 44 | len(sent) << 39 | len(taus) << 35
+                | int(objects["jet_overflow"]) << 34 | int(objects["tau_overflow"]) << 33)
     for j, jet in enumerate(sent):
-        _, eta, phi = jet["seed"]
+        _, eta, phi, *_ = jet["seed"]
         words[2 + j] = (1 << 63 | jet["pt"] << 47 | (eta & 0x7FF) << 36 | (phi & 0x7FF) << 25
                         | jet["count"] << 17)
+    for t, tau in enumerate(taus):
+        _, eta, phi, *_ = tau["jet"]["seed"]
+        words[18 + t] = (1 << 63 | tau["pt"] << 47 | (eta & 0x7FF) << 36 | (phi & 0x7FF) << 25
+                         | tau["mode"] << 23 | tau["positive"] << 22 | tau["isolated"] << 21
+                         | tau["isolation"] << 5)
     words[65] = (crc32(words[:65]) << 32 | (tag[3] & 1) << 31 | late[0] << 30 | late[1] << 29
                  | (tag[0] & 0x3FF) << 19 | (tag[1] & 0xFFF) << 7 | (tag[2] & 0x7F))
     return words
@@ -686,6 +799,7 @@ def spec_event(large, config, payload, error, tag):
         if any(region.truncations[k] or region.halo_drops[k] for k in KINDS):
             overflow |= 1 << (48 + region.index)
     output_ranks = global_sort(ranked)
+    found = event_objects(output_ranks, config)
     return {
         "objects": objects,
         "regions": regions,
@@ -693,7 +807,9 @@ def spec_event(large, config, payload, error, tag):
         "ranked": ranked,
         "clusters": clusters,
         "words": frame_words(vertex, error | overflow, output_ranks, tag),
-        "object_words": objects_frame(output_ranks, config, tag),
+        "output_ranks": output_ranks,
+        "event_objects": found,
+        "object_words": objects_frame(output_ranks, config, tag, objects=found),
     }
 
 
@@ -733,6 +849,7 @@ def build_library(build_dir, model_dir):
         "bpf_model_apb_read": (ctypes.c_uint, [ctypes.c_uint, INTP]),
         "bpf_model_commit_complete": (ctypes.c_int, []),
         "bpf_model_ambiguity_count": (ctypes.c_int, []),
+        "bpf_model_objects_from_ranks": (None, [U64P] + [ctypes.c_uint] * 6 + [U64P]),
         "bpf_gen_init": (None, [ctypes.c_int, ctypes.c_int]),
         "bpf_gen_set": (None, [ctypes.c_char_p, ctypes.c_int]),
         "bpf_gen_event": (ctypes.c_int, [ctypes.c_int, U64P]),
@@ -787,6 +904,17 @@ def model_lost(lib, large, lost):
     object_words = np.zeros(FRAME_WORDS, dtype=np.uint64)
     lib.bpf_model_event_objects(object_words)
     return [int(w) for w in words], [int(w) for w in object_words]
+
+
+OBJECT_WORDS = 26
+
+
+def model_objects(lib, ranks, config):
+    words = np.zeros(OBJECT_WORDS, dtype=np.uint64)
+    lib.bpf_model_objects_from_ranks(np.array(ranks, dtype=np.uint64), config.jet_seed_pt,
+                                     config.jet_pt_min, config.tau_signal_dr2, config.tau_pt_min,
+                                     config.tau_pi0_pt, config.tau_iso, words)
+    return [int(w) for w in words]
 
 
 def apply_config(lib, config):
@@ -844,12 +972,45 @@ def compare(large, spec, model):
     return differences
 
 
+# Fields of the objects words as (name, low bit, width)
+MET_FIELDS = [("MET", 48, 16), ("MET direction", 37, 11), ("reserved", 20, 17),
+              ("scalar sum", 0, 20)]
+COUNT_FIELDS = [("HT", 44, 20), ("jets sent", 39, 5), ("taus sent", 35, 4),
+                ("jet overflow", 34, 1), ("tau overflow", 33, 1), ("reserved", 0, 33)]
+JET_FIELDS = [("valid", 63, 1), ("pT", 47, 16), ("eta", 36, 11), ("phi", 25, 11),
+              ("count", 17, 8), ("reserved", 0, 17)]
+TAU_FIELDS = [("valid", 63, 1), ("tau pT", 47, 16), ("eta", 36, 11), ("phi", 25, 11),
+              ("decay mode", 23, 2), ("charge", 22, 1), ("isolation bit", 21, 1),
+              ("isolation", 5, 16), ("reserved", 0, 5)]
+TRAILER_FIELDS = [("CRC", 32, 32), ("epoch", 31, 1), ("late errors", 29, 2), ("slot", 19, 10),
+                  ("crossing", 7, 12), ("orbit", 0, 7)]
+
+
+def objects_field(index, expected, got):
+    """Name of objects word index and of its fields that differ."""
+    if index == 0:
+        name, fields = "MET word", MET_FIELDS
+    elif index == 1:
+        name, fields = "count word", COUNT_FIELDS
+    elif index < 18:
+        name, fields = f"jet {index - 2}", JET_FIELDS
+    elif index < 26:
+        name, fields = f"tau {index - 18}", TAU_FIELDS
+    elif index == FRAME_WORDS - 1:
+        name, fields = "trailer", TRAILER_FIELDS
+    else:
+        name, fields = "null word", [("any bit", 0, 64)]
+    differing = [field for field, low, width in fields
+                 if (expected ^ got) >> low & ((1 << width) - 1)]
+    return f"objects word {index} ({name}: {', '.join(differing)})"
+
+
 def compare_objects(prefix, expected_words, model_words):
     differences = []
     for index, (expected, got) in enumerate(zip(expected_words, model_words)):
         if expected != got:
-            differences.append((f"{prefix}objects word {index}", f"0x{expected:016x}",
-                                f"0x{got:016x}"))
+            differences.append((prefix + objects_field(index, expected, got),
+                                f"0x{expected:016x}", f"0x{got:016x}"))
     return differences
 
 
@@ -976,6 +1137,300 @@ def directed_event(large, name):
     return payload
 
 
+# Tau events
+
+PARTICLES = {"h+": (CHARGED_HADRON, 1), "h-": (CHARGED_HADRON, 0), "e+": (ELECTRON, 1),
+             "e-": (ELECTRON, 0), "mu+": (MUON, 1), "mu-": (MUON, 0), "n0": (NEUTRAL_HADRON, 0),
+             "g": (PHOTON, 0)}
+
+
+def around(eta, phi, members):
+    """Candidates (pT, eta, phi, id, charge) from (particle, pT, deta, dphi) about an axis."""
+    return [(pt, eta + deta, wrap(phi + dphi)) + PARTICLES[particle]
+            for particle, pt, deta, dphi in members]
+
+
+def tau_config(**registers):
+    """Registers under which the input objects of a tau event come out as candidates of their own
+    pT. The lowest median and the highest inverse RMS saturate the weight of every neutral with a
+    track in its cone, and link limits of 0 link only objects on the same spot."""
+    config = Config()
+    config.qual_min = 0
+    config.pt_min = 0
+    config.zcut = 1023
+    config.limit_had = config.limit_em = config.limit_mu = 0
+    config.neutral_pt_min = 0
+    config.median = [-(1 << 23)] * 8
+    config.invrms = [0xFFFF] * 8
+    config.res_thr = [0] * 64
+    for name, value in registers.items():
+        setattr(config, name, value)
+    return config
+
+
+def tau_payload(large, candidates, vertex_z=0):
+    """Input objects of candidates: a track for every charged one, with an EM cluster or a muon on
+    the same spot for an electron or a muon."""
+    words = {kind: [] for kind in KINDS}
+    for pt, eta, phi, kind, charge in candidates:
+        position = 1 << 63 | (eta & 0x7FF) << 36 | (phi & 0x7FF) << 25
+        if kind in (CHARGED_HADRON, ELECTRON, MUON):
+            words["track"].append(position | pt << 47 | (vertex_z & 0x3FF) << 15 | charge << 14
+                                  | 7 << 11)
+        if kind == ELECTRON:
+            words["em"].append(position | 1 << 47)
+        elif kind == MUON:
+            words["muon"].append(position | 1 << 47 | charge << 24 | 15 << 20)
+        elif kind == NEUTRAL_HADRON:
+            words["hadronic"].append(position | pt << 47)
+        elif kind == PHOTON:
+            words["em"].append(position | pt << 47)
+    payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+    for kind, kind_words in words.items():
+        links = KIND_LINKS[large][kind]
+        for index, word in enumerate(kind_words):
+            row = index // len(links)
+            assert row < ROWS
+            payload[row * MAX_LINKS + links[index % len(links)]] = word
+    return payload
+
+
+def rank_words(rng, candidates, nulls=0.0):
+    """Output ranks of candidates in descending pT, with null ranks placed at random."""
+    words = []
+    for pt, eta, phi, kind, charge in sorted(candidates, key=lambda c: -c[0]):
+        while rng is not None and rng.random() < nulls:
+            words.append(0)
+        charged = kind in (CHARGED_HADRON, ELECTRON, MUON)
+        z0 = int(rng.integers(-512, 512)) if rng is not None and charged else 0
+        weight = 256 if charged or rng is None else int(rng.integers(1, 257))
+        words.append(Candidate(pt, eta, phi, kind, z0, weight, charge if charged else 0, 0).word())
+    return (words + [0] * 128)[:128]
+
+
+EDGE_POINTS = {}
+
+
+def cone_point(rng, cone, inside):
+    """(deta, dphi) inside the signal cone, often on its edge, or outside it within the jet cone."""
+    cone = min(cone, 8403)
+    if cone not in EDGE_POINTS:
+        EDGE_POINTS[cone] = [(a, b) for a in range(-91, 92) for b in range(-91, 92)
+                             if cone - 1 <= a * a + b * b <= cone + 1]
+    edge = [(a, b) for a, b in EDGE_POINTS[cone] if (a * a + b * b <= cone) == inside]
+    if edge and rng.random() < 0.2:
+        return edge[int(rng.integers(0, len(edge)))]
+    for _ in range(100):
+        reach = math.isqrt(cone) if inside else 91
+        a, b = (int(x) for x in rng.integers(-reach, reach + 1, size=2))
+        if (a * a + b * b <= cone) == inside and a * a + b * b <= 8403:
+            return a, b
+    return 0, 0
+
+
+def tau_candidates(rng, cone):
+    """Jets seeded by a charged hadron with one or three prongs and photons in the signal cone and
+    other candidates outside it, now and then with a lepton, a fourth prong or a wrong charge."""
+    candidates = []
+    for _ in range(int(rng.choice([1, 2, 4, 7, 9, 12]))):
+        eta = int(rng.integers(-1000, 1000))
+        phi = int(rng.choice([int(rng.integers(-720, 720)), 719, -720, 715]))
+        top = int(rng.choice([int(rng.integers(20, 400)), 80, 100, 65535]))
+        charge = int(rng.integers(0, 2))
+        members = [(top, 0, 0, CHARGED_HADRON, charge)]
+        inside = [CHARGED_HADRON] * int(rng.choice([0, 0, 2, 2, 1, 3, 4]))
+        inside += [PHOTON] * int(rng.integers(0, 4))
+        if rng.random() < 0.15:
+            inside.append(int(rng.choice([ELECTRON, MUON, NEUTRAL_HADRON])))
+        outside = [int(rng.choice([CHARGED_HADRON, PHOTON, NEUTRAL_HADRON, ELECTRON]))
+                   for _ in range(int(rng.integers(0, 3)))]
+        for kind, is_inside in [(k, True) for k in inside] + [(k, False) for k in outside]:
+            deta, dphi = cone_point(rng, cone, is_inside)
+            if (deta, dphi) == (0, 0):
+                continue
+            pt = int(rng.integers(1, max(2, min(top, 200))))
+
+            # Alternate the prong charges so that most three-prong sums are +1 or -1
+            if kind == CHARGED_HADRON:
+                charge = 1 - charge if rng.random() < 0.8 else charge
+                member_charge = charge
+            elif kind in (ELECTRON, MUON):
+                member_charge = int(rng.integers(0, 2))
+            else:
+                member_charge = 0
+            members.append((pt, deta, dphi, kind, member_charge))
+        for pt, deta, dphi, kind, member_charge in members:
+            if -1024 <= eta + deta <= 1023:
+                candidates.append((pt, eta + deta, wrap(phi + dphi), kind, member_charge))
+    return candidates
+
+
+KIND_OF = {CHARGED_HADRON: "track", ELECTRON: "track", MUON: "track",
+           NEUTRAL_HADRON: "hadronic", PHOTON: "em"}
+
+
+def tau_event(rng, large, config):
+    """Tau-rich input event with at most one object on a spot and no more than the links hold."""
+    room = {kind: ROWS * len(KIND_LINKS[large][kind]) for kind in KINDS}
+    spots = set()
+    kept = []
+    for candidate in tau_candidates(rng, config.tau_signal_dr2):
+        needs = [KIND_OF[candidate[3]]]
+        needs += {ELECTRON: ["em"], MUON: ["muon"]}.get(candidate[3], [])
+        if candidate[1:3] in spots or any(room[kind] == 0 for kind in needs):
+            continue
+        for kind in needs:
+            room[kind] -= 1
+        spots.add(candidate[1:3])
+        kept.append(candidate)
+    return tau_payload(large, kept, int(rng.integers(-30, 30)))
+
+
+# Directed tau cases as (name, registers over tau_config, candidates, situation). The situation
+# is a test of the event objects and the configuration that the case exists to reach.
+
+def jet_taus(objects):
+    return [jet["tau"] for jet in objects["jets"]]
+
+
+def any_tau(objects, test):
+    return any(test(tau) for tau in jet_taus(objects))
+
+
+def has_member(tau, kind, in_signal=True):
+    return any(c[3] == kind for c in (tau["signal"] if in_signal else tau["jet"]["members"]))
+
+
+def prong_at(tau, dr2, in_signal):
+    members = tau["signal"] if in_signal else [c for c in tau["jet"]["members"]
+                                               if c not in tau["signal"]]
+    return any(c[3] == CHARGED_HADRON and distance(c, tau["jet"]["seed"]) == dr2
+               for c in members)
+
+
+def shared_prong(objects, config):
+    cone = min(config.tau_signal_dr2, 8403)
+    return any(c[3] == CHARGED_HADRON and c is not jet["seed"]
+               and distance(c, other["seed"]) <= cone
+               for jet in objects["jets"] for other in objects["jets"] if other is not jet
+               for c in jet["members"])
+
+
+def order_differs(objects):
+    tau_jets = [tau["jet"]["order"] for tau in objects["taus"]]
+    return len(tau_jets) > 1 and tau_jets != [jet["order"] for jet in objects["sent"]
+                                              if jet["tau"]["is_tau"]]
+
+
+NINE = [("h+" if i % 2 else "h-", pt, -800 + 200 * i, [-480, 0, 480][i % 3])
+        for i, pt in enumerate([300, 250, 250, 200, 180, 160, 150, 140, 120])]
+THREE_PRONGS = [(60, 0, 0), (30, 10, 5), (20, -8, 12)]
+
+
+def prongs(charges, extra=()):
+    places = THREE_PRONGS + [(15, 5, -15), (12, -12, -10)]
+    return [(particle, pt, deta, dphi)
+            for particle, (pt, deta, dphi) in zip(charges, places)] + list(extra)
+
+
+TAU_CASES = [
+    ("one prong", {}, around(100, 200, [("h-", 100, 0, 0), ("g", 5, 3, 4)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 0 and t["photon_pt"] == 5)),
+    ("neutral pion one below TAU_PI0_PT", {},
+     around(100, 200, [("h+", 100, 0, 0), ("g", 5, 3, 4), ("g", 4, -6, 2)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 0
+                          and t["photon_pt"] == c.tau_pi0_pt - 1)),
+    ("neutral pion at TAU_PI0_PT", {},
+     around(100, 200, [("h+", 100, 0, 0), ("g", 6, 3, 4), ("g", 4, -6, 2)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 1
+                          and t["photon_pt"] == c.tau_pi0_pt)),
+    ("three prongs charge +1", {}, around(100, 200, prongs(["h+", "h+", "h-"])),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 2 and t["positive"])),
+    ("three prongs charge -1", {}, around(100, 200, prongs(["h-", "h+", "h-"])),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 2 and not t["positive"])),
+    ("three prongs charge +3", {}, around(100, 200, prongs(["h+", "h+", "h+"])),
+     lambda o, c: any_tau(o, lambda t: t["prongs"] == 3 and t["charge"] == 3
+                          and t["pt"] >= c.tau_pt_min and not t["is_tau"])),
+    ("three prongs charge -3", {}, around(100, 200, prongs(["h-", "h-", "h-"])),
+     lambda o, c: any_tau(o, lambda t: t["prongs"] == 3 and t["charge"] == -3
+                          and t["pt"] >= c.tau_pt_min and not t["is_tau"])),
+    ("two charged hadrons", {}, around(100, 200, prongs(["h+", "h-"], [("g", 20, -3, 3)])),
+     lambda o, c: any_tau(o, lambda t: t["prongs"] == 2 and t["pt"] >= c.tau_pt_min
+                          and not t["is_tau"])),
+    ("four charged hadrons", {}, around(100, 200, prongs(["h+", "h+", "h-", "h-"])),
+     lambda o, c: any_tau(o, lambda t: t["prongs"] == 4 and not t["is_tau"])),
+    ("five charged hadrons", {}, around(100, 200, prongs(["h+", "h+", "h-", "h+", "h-"])),
+     lambda o, c: any_tau(o, lambda t: t["prongs"] == 5 and t["charge"] == 1
+                          and not t["is_tau"])),
+    ("electron in the signal cone", {}, around(100, 200, [("h+", 100, 0, 0), ("e-", 20, 5, 5)]),
+     lambda o, c: any_tau(o, lambda t: t["lepton"] and has_member(t, ELECTRON)
+                          and t["prongs"] == 1 and t["pt"] >= c.tau_pt_min
+                          and not t["is_tau"])),
+    ("muon in the signal cone", {}, around(100, 200, [("h-", 100, 0, 0), ("mu+", 20, -5, 5)]),
+     lambda o, c: any_tau(o, lambda t: t["lepton"] and has_member(t, MUON)
+                          and t["prongs"] == 1 and t["pt"] >= c.tau_pt_min
+                          and not t["is_tau"])),
+    ("electron outside the signal cone", {},
+     around(100, 200, [("h+", 100, 0, 0), ("e+", 20, 40, 30)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and has_member(t, ELECTRON, False)
+                          and t["isolation"] == 20)),
+    ("neutral hadron in the signal cone", {},
+     around(100, 200, [("h+", 100, 0, 0), ("n0", 30, 5, 5)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and has_member(t, NEUTRAL_HADRON)
+                          and t["pt"] == 100 and t["isolation"] == 30)),
+    ("charged hadron on the signal cone edge", {"tau_signal_dr2": 400},
+     around(100, 200, prongs(["h+"], [("h+", 30, 20, 0), ("h-", 20, -10, 10)]))
+     + around(-400, -300, [("h-", 100, 0, 0), ("h+", 30, 20, 1)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 2 and prong_at(t, 400, True))
+     and any_tau(o, lambda t: t["is_tau"] and t["prongs"] == 1 and prong_at(t, 401, False))),
+    ("charged hadrons next to the default signal cone edge", {},
+     around(100, 200, prongs(["h+"], [("h+", 30, 21, 9), ("h-", 20, -10, 10)]))
+     + around(-400, -300, [("h-", 100, 0, 0), ("h+", 30, 23, 0)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 2 and prong_at(t, 522, True))
+     and any_tau(o, lambda t: t["is_tau"] and t["prongs"] == 1 and prong_at(t, 529, False))),
+    ("isolation at the bound", {}, around(100, 200, [("h+", 100, 0, 0), ("g", 25, 40, 0)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["isolated"]
+                          and 256 * t["isolation"] == c.tau_iso * t["pt"])),
+    ("isolation one over the bound", {}, around(100, 200, [("h+", 100, 0, 0), ("g", 26, 40, 0)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and not t["isolated"]
+                          and 256 * (t["isolation"] - 1) <= c.tau_iso * t["pt"])),
+    ("tau pT at TAU_PT_MIN", {}, around(100, 200, [("h+", 70, 0, 0), ("g", 10, 3, 4)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["pt"] == c.tau_pt_min)),
+    ("tau pT one below TAU_PT_MIN", {}, around(100, 200, [("h+", 70, 0, 0), ("g", 9, 3, 4)]),
+     lambda o, c: any_tau(o, lambda t: t["near_miss"] and t["pt"] == c.tau_pt_min - 1)),
+    ("TAU_SIGNAL_DR2 9000", {"tau_signal_dr2": 9000},
+     around(100, 200, [("h+", 100, 0, 0), ("h+", 30, 91, 11), ("h-", 20, -10, 10)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 2
+                          and prong_at(t, 8402, True))),
+    ("TAU_SIGNAL_DR2 65535", {"tau_signal_dr2": 65535},
+     around(100, 200, [("h-", 100, 0, 0), ("h-", 30, -11, -91), ("h+", 20, 10, -10)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["mode"] == 2
+                          and prong_at(t, 8402, True))),
+    ("eight taus", {}, [(pt, eta, phi) + PARTICLES[particle]
+                        for particle, pt, eta, phi in NINE[:8]],
+     lambda o, c: len(o["taus"]) == 8 and not o["tau_overflow"]),
+    ("nine taus", {}, [(pt, eta, phi) + PARTICLES[particle] for particle, pt, eta, phi in NINE],
+     lambda o, c: len(o["all_taus"]) == 9 and len(o["taus"]) == 8 and o["tau_overflow"]),
+    ("tau order differs from jet order", {},
+     around(100, 200, [("h+", 150, 0, 0), ("g", 140, 40, 0), ("g", 140, 0, 50)])
+     + around(-400, -300, [("h-", 200, 0, 0)]),
+     lambda o, c: order_differs(o)),
+    ("photon seed", {}, around(100, 200, [("g", 120, 0, 0), ("h+", 100, 10, 10)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["jet"]["seed"][3] == PHOTON)),
+    ("taus across the phi seam", {},
+     around(100, 715, [("h+", 100, 0, 0), ("g", 12, 2, 8)])
+     + around(-300, -718, [("h-", 100, 0, 0), ("h+", 40, 3, -4), ("h-", 30, -5, 6)]),
+     lambda o, c: sum(1 for t in jet_taus(o) if t["is_tau"] and any(
+         abs(m[2] - t["jet"]["seed"][2]) > 720 for m in t["signal"])) == 2),
+    ("prong in the signal cone of another jet", {},
+     around(100, 200, [("h+", 200, 0, 0), ("h-", 150, 0, 92), ("h+", 30, 0, 80)]),
+     lambda o, c: shared_prong(o, c) and len(o["all_taus"]) == 2),
+    ("tau pT saturated", {}, around(100, 200, [("h+", 65535, 0, 0), ("g", 30000, 3, 4)]),
+     lambda o, c: any_tau(o, lambda t: t["is_tau"] and t["pt"] == 65535
+                          and t["photon_pt"] == 30000)),
+]
+
+
 def random_lost(rng, ranked_counts):
     lost = []
     for count in ranked_counts:
@@ -1015,14 +1470,16 @@ def run_build(lib, large, seed, events, report):
     config = Config()
     apply_config(lib, config)
     stats = {"events": 0, "lost": 0, "objects": 0, "candidates": 0, "overflow": 0,
-             "vertex": 0, "empty": 0, "full": 0, "known": 0, "failed": 0}
+             "vertex": 0, "empty": 0, "full": 0, "known": 0, "failed": 0, "taus": 0,
+             "tau overflow": 0}
     for event in range(events):
         # Default registers for the first third, then a new random set every 8 events
         if event >= events // 3 and event % 8 == 0:
             config = random_config(rng)
             apply_config(lib, config)
 
-        # Source: the project's generator in turn with own edge events, empties and full regions
+        # Source: the project's generator in turn with own edge events, tau events, empties and
+        # full regions
         choice = event % 4
         directed = list(DIRECTED)
         if event % 50 == 0:
@@ -1042,6 +1499,9 @@ def run_build(lib, large, seed, events, report):
         elif choice == 2:
             source = "edge event"
             payload = edge_event(rng, large)
+        elif event % 8 == 3:
+            source = "tau event"
+            payload = tau_event(rng, large, config)
         else:
             region = int(rng.integers(0, REGIONS[large]))
             source = f"crowded region {region}"
@@ -1072,6 +1532,8 @@ def run_build(lib, large, seed, events, report):
         stats["vertex"] += spec["vertex"]["valid"]
         stats["empty"] += int(not spec["objects"])
         stats["full"] += int(any(sum(r.counts["track"]) == 32 for r in spec["regions"]))
+        stats["taus"] += len(spec["event_objects"]["all_taus"])
+        stats["tau overflow"] += int(spec["event_objects"]["tau_overflow"])
         if not differences:
             continue
         known = [known_reason(d, case) for d in differences]
@@ -1084,6 +1546,66 @@ def run_build(lib, large, seed, events, report):
     return stats
 
 
+def output_candidates(output_ranks):
+    return sorted((w >> 47 & 0xFFFF, signed(w >> 36, 11), signed(w >> 25, 11), w >> 22 & 7,
+                   w >> 2 & 1) for w in output_ranks if w >> 63)
+
+
+def run_tau_cases(lib, large, seed):
+    """Directed tau cases through the whole chain and straight from their ranks. Returns the
+    cases that missed their situation and the differences from the model."""
+    rng = np.random.default_rng([seed, large, 3])
+    lib.bpf_model_init(large)
+    failures = []
+    missed = []
+    build = "large" if large else "small"
+    for event, (name, registers, candidates, situation) in enumerate(TAU_CASES):
+        config = tau_config(**registers)
+        apply_config(lib, config)
+        tag = [event, 6 * event, 1, 0]
+        payload = tau_payload(large, candidates)
+        spec = spec_event(large, config, payload, 0, tag)
+        model = model_event(lib, large, payload, 0, tag)
+        differences = compare(large, spec, model)
+        if output_candidates(spec["output_ranks"]) != sorted(candidates):
+            missed.append(f"{build} tau case {name}: the chain did not give its candidates")
+        if not situation(spec["event_objects"], config):
+            missed.append(f"{build} tau case {name}: its situation was not reached")
+
+        # The same candidates as output ranks, with null ranks between them on the second pass
+        for nulls in (0.0, 0.3):
+            ranks = rank_words(rng if nulls else None, candidates, nulls)
+            objects = event_objects(ranks, config)
+            if not situation(objects, config):
+                missed.append(f"{build} tau case {name} from ranks: its situation was not "
+                              f"reached")
+            expected = objects_frame(ranks, config, tag, objects=objects)[:OBJECT_WORDS]
+            differences += compare_objects("from ranks, ", expected,
+                                           model_objects(lib, ranks, config))
+        for field, expected, got in differences:
+            failures.append(f"{build} tau case {name} ({config.describe()}): {field}: spec "
+                            f"{expected}, model {got}")
+    return missed, failures
+
+
+def run_rank_checks(lib, seed, count):
+    """Objects of random tau-rich rank lists under random registers. Returns the failures."""
+    rng = np.random.default_rng([seed, 5])
+    failures = []
+    for index in range(count):
+        config = Config() if index % 4 == 0 else random_config(rng)
+        if index % 3 == 1:
+            config.jet_seed_pt = min(config.jet_seed_pt, 60)
+            config.tau_pt_min = min(config.tau_pt_min, 200)
+        candidates = tau_candidates(rng, config.tau_signal_dr2)
+        ranks = rank_words(rng, candidates, float(rng.choice([0.0, 0.0, 0.05, 0.3])))
+        expected = objects_frame(ranks, config, [0, 0, 0, 0])[:OBJECT_WORDS]
+        for field, a, b in compare_objects("", expected, model_objects(lib, ranks, config)):
+            failures.append(f"rank list {index} ({config.describe()}): {field}: spec {a}, "
+                            f"model {b}")
+    return failures
+
+
 # Clocked run
 
 ORBIT_CLOCKS = 39204
@@ -1091,6 +1613,7 @@ FIRST_BC0 = 10
 REG_CTRL = 0x008
 REG_EVENTS = 0x74C
 REG_JET_OVERFLOW = 0x750
+REG_TAU_OVERFLOW = 0x754
 
 
 def slot_start(orbit, slot):
@@ -1105,8 +1628,9 @@ def link_frame(link, crossing, orbit, rows):
 
 def clocked_run(lib, large, seed):
     """Frames through the model's front end over an orbit boundary. Output buffer double-bit
-    errors, a commit of new jet thresholds, CTRL.CLEAR and the EVENTS and JET_OVERFLOW counters
-    are checked against the spec side. Returns (events compared, failures)."""
+    errors, a commit of new jet and tau thresholds, CTRL.CLEAR and the EVENTS, JET_OVERFLOW and
+    TAU_OVERFLOW counters are checked against the spec side. Returns (events compared,
+    failures)."""
     rng = np.random.default_rng([seed, large, 7])
     links = 16 if large else 6
     lib.bpf_model_init(large)
@@ -1116,14 +1640,26 @@ def clocked_run(lib, large, seed):
     banks = [Config(), Config()]
     banks[1].jet_seed_pt = 30
     banks[1].jet_pt_min = 20
+    banks[1].tau_signal_dr2 = 900
+    banks[1].tau_pt_min = 100
+    banks[1].tau_pi0_pt = 20
+    banks[1].tau_iso = 128
     failures = []
 
-    # Slots with content: generator events, and directed ones for the jet overflow flag
+    # Slots with content: generator events, and directed ones for the overflow flags. The nine
+    # taus are single charged hadrons, so they are taus under either bank. Of the two jets added
+    # to them, the one of pT 90 is a tau under bank 0 only and the three prongs under bank 1 only,
+    # so either bank sends ten taus, but different ones.
+    nine_taus = next(candidates for name, _, candidates, _ in TAU_CASES if name == "nine taus")
+    bank_taus = (nine_taus + around(-700, 240, [("h-", 90, 0, 0)])
+                 + around(700, -240, [("h+", 150, 0, 0), ("h+", 30, 24, 12), ("h-", 20, -10, 10)]))
     content = {}
     for orbit, slots in ((0, range(6, 30)), (1, range(0, 24))):
         for slot in slots:
             if slot % 8 == 3:
                 payload = directed_event(large, "eighteen seeds")
+            elif slot % 8 == 5:
+                payload = tau_payload(large, bank_taus)
             else:
                 payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
                 lib.bpf_gen_event(int(slot % GEN_MODES), payload)
@@ -1165,14 +1701,18 @@ def clocked_run(lib, large, seed):
     object_words = np.zeros(FRAME_WORDS, dtype=np.uint64)
     for clock in range(last_clock):
         if clock == commit_clock:
-            lib.bpf_model_apb_write(REG_JET_SEED_PT, banks[1].jet_seed_pt)
-            lib.bpf_model_apb_write(REG_JET_PT_MIN, banks[1].jet_pt_min)
+            for address, value in banks[1].registers():
+                if address in (REG_JET_SEED_PT, REG_JET_PT_MIN, REG_TAU_SIGNAL_DR2,
+                               REG_TAU_PT_MIN, REG_TAU_PI0_PT, REG_TAU_ISO):
+                    lib.bpf_model_apb_write(address, value)
             lib.bpf_model_apb_write(REG_CTRL, 1)
         if clock == complete_clock:
             if lib.bpf_model_commit_complete():
                 failures.append("commit completion not determined")
             lib.bpf_model_apb_write(REG_JET_SEED_PT, 1)
             lib.bpf_model_apb_write(REG_JET_PT_MIN, 0)
+            lib.bpf_model_apb_write(REG_TAU_SIGNAL_DR2, 0)
+            lib.bpf_model_apb_write(REG_TAU_PT_MIN, 65535)
         if clock == clear_clock:
             lib.bpf_model_apb_write(REG_CTRL, 4)
 
@@ -1194,6 +1734,12 @@ def clocked_run(lib, large, seed):
                     config = banks[orbit]
                     event_tag = [slot, 6 * slot % 3564, orbit, orbit]
                     spec = spec_event(large, config, payload, 0, event_tag)
+                    if slot % 8 == 5:
+                        taus = spec["event_objects"]["all_taus"]
+                        bank_tau = [lambda t: t["pt"] == 90, lambda t: t["mode"] == 2][orbit]
+                        if len(taus) != 10 or not any(bank_tau(t) for t in taus):
+                            failures.append(f"clocked run slot {slot} of orbit {orbit} did not "
+                                            f"make the taus of its bank")
                     ranks = [spec["words"][(r % 2) * FRAME_WORDS + 1 + r // 2] for r in range(128)]
                     touched = late.get((orbit, slot), [0, 0])
                     lost_words = list(spec["words"])
@@ -1206,9 +1752,11 @@ def clocked_run(lib, large, seed):
                         "objects": objects_frame(ranks, config, event_tag,
                                                  [int(bool(t)) for t in touched]),
                         "overflow": spec["object_words"][1] >> 34 & 1,
+                        "tau overflow": spec["object_words"][1] >> 33 & 1,
                         "trailer": slot_start(orbit, slot) + 471 + 65,
                     }
-                    if expected[(orbit, slot)]["overflow"]:
+                    if expected[(orbit, slot)]["overflow"] or expected[(orbit, slot)][
+                            "tau overflow"]:
                         trailer = expected[(orbit, slot)]["trailer"]
                         reads |= {trailer - 1, trailer}
             if offset < 64:
@@ -1229,10 +1777,8 @@ def clocked_run(lib, large, seed):
             if crossing != 6 * slot % 3564 or epoch != orbit:
                 failures.append(f"{name}: tag {list(map(int, tag))}")
             got = [int(w) for w in object_words]
-            for index, (a, b) in enumerate(zip(want["objects"], got)):
-                if a != b:
-                    failures.append(f"{name}: objects word {index} spec 0x{a:016x} "
-                                    f"model 0x{b:016x}")
+            for field, a, b in compare_objects("", want["objects"], got):
+                failures.append(f"{name}: {field} spec {a} model {b}")
             for link in (0, 1):
                 first = link * FRAME_WORDS
                 for index in range(first + (link == 1), first + FRAME_WORDS - 1):
@@ -1253,6 +1799,7 @@ def clocked_run(lib, large, seed):
                        if first <= slot_start(orbit, slot) + 536 <= clock)
             pslverr = ctypes.c_int()
             registers = [(REG_JET_OVERFLOW, sum(e["overflow"] for e in counted)),
+                         (REG_TAU_OVERFLOW, sum(e["tau overflow"] for e in counted)),
                          (REG_EVENTS, sent)]
             for address, value in registers:
                 got = lib.bpf_model_apb_read(address, ctypes.byref(pslverr))
@@ -1265,6 +1812,9 @@ def clocked_run(lib, large, seed):
         failures.append(f"clocked run compared {compared} of {len(content)} events")
     if not any(e["overflow"] for e in expected.values()):
         failures.append("clocked run had no event with the jet overflow flag")
+    for orbit in (0, 1):
+        if not any(e["tau overflow"] for (o, _), e in expected.items() if o == orbit):
+            failures.append(f"clocked run had no event with the tau overflow flag in orbit {orbit}")
     if not any(any(t) for t in late.values()):
         failures.append("clocked run had no output buffer error")
     if counter_reads < 4:
@@ -1304,6 +1854,8 @@ def main():
     parser.add_argument("--events", type=int, default=500, help="events per build")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--show", type=int, default=5, help="failing events printed")
+    parser.add_argument("--rank-lists", type=int, default=2000,
+                        help="random rank lists compared for the event objects")
     options = parser.parse_args()
 
     lib = build_library(options.build.resolve(), options.model.resolve())
@@ -1315,6 +1867,7 @@ def main():
         print(f"{build}: {stats['events']} events ({stats['empty']} empty, {stats['full']} with a "
               f"full track store, {stats['overflow']} with an overflow bit, {stats['vertex']} with "
               f"a vertex), {stats['objects']} objects, {stats['candidates']} ranked candidates, "
+              f"{stats['taus']} taus ({stats['tau overflow']} events with the tau overflow flag), "
               f"{stats['lost']} lost-rank sorts, {stats['failed']} events differ, "
               f"{stats['known']} with known differences only")
         if stats["events"] == 0 or stats["objects"] == 0 or stats["candidates"] == 0:
@@ -1327,6 +1880,23 @@ def main():
                         f"{JET_ALGORITHMS['differ']} frames")
     if JET_ALGORITHMS["with jets"] == 0:
         failures.append("no frame with jets was compared against the iterative algorithm")
+
+    for large in (0, 1):
+        build = "large" if large else "small"
+        missed, tau_failures = run_tau_cases(lib, large, options.seed)
+        print(f"tau cases {build}: {len(TAU_CASES)} cases, {len(missed)} missed their situation, "
+              f"{len(tau_failures)} differences")
+        for failure in tau_failures[:options.show]:
+            print(f"  {failure}")
+        failures += missed
+        if tau_failures:
+            failures.append(f"tau cases {build} differ from the spec")
+    rank_failures = run_rank_checks(lib, options.seed, options.rank_lists)
+    print(f"rank lists: {options.rank_lists} compared, {len(rank_failures)} differ")
+    for failure in rank_failures[:options.show]:
+        print(f"  {failure}")
+    if rank_failures:
+        failures.append(f"{len(rank_failures)} objects words of rank lists differ from the spec")
 
     for large in (0, 1):
         compared, clocked_failures = clocked_run(lib, large, options.seed)
@@ -1346,6 +1916,9 @@ def main():
     failed = sum(1 for kind, *_ in report if kind == "fail")
     if failed:
         failures.append(f"{failed} events differ from the spec")
+    print(f"taus: {TAUS['frames']} frames, {TAUS['frames with taus']} with taus, "
+          f"{TAUS['mode 0']} one prong, {TAUS['mode 1']} one prong with a neutral pion, "
+          f"{TAUS['mode 2']} three prongs, {TAUS['overflow']} with the tau overflow flag")
     print("cases reached: " + ", ".join(f"{name} {COVER[name]}" for name in COVER_POINTS))
     missed = [name for name in COVER_POINTS if COVER[name] == 0]
     if missed:
