@@ -260,21 +260,24 @@ Event objects (``bpf_object_stage``)
 The objects stage sits beside the output framer on the pair stream of the global sorter and sees
 the ranks before they reach the output buffer. One stream register feeds the energy sums
 (``bpf_object_met``) and the jet finder (``bpf_jet_finder``). The jet sorter (``bpf_jet_sorter``)
-orders the jets of the finder, and both results go into one frame bank, which the framer sends on
-link 2. The stage needs no strobe, because the stream carries the pair index and the tag. The
+orders the jets of the finder. The tau decision (``bpf_tau_decide``) finds the taus among the
+same jets from the signal-cone sums that the finder keeps beside them, and the tau sorter
+(``bpf_tau_sorter``) orders them. The sums, the jets and the taus go into one frame bank, which
+the framer sends on link 2. The stage needs no strobe, because the stream carries the pair index and the tag. The
 strobes reach it only for its assertions.
 
 ==================== ====== ===================================================================
 port                 dir    function
 ==================== ====== ===================================================================
 ``merge_*_i``        in     pair stream of the global sorter, the same one the framer takes
-cfg_i                in     both configuration banks, for ``JET_SEED_PT`` and ``JET_PT_MIN``
+cfg_i                in     both configuration banks, for the jet and tau thresholds
 sched_i              in     merge and out strobes, used by assertions only
-bank_o               out    frame words 0 to 25 of link 2, the tau words zero
+bank_o               out    frame words 0 to 25 of link 2
 bank_tag_o           out    tag of the event in the bank
 jet_overflow_valid_o out    one-clock pulse on the bank write
 jet_overflow_o       out    jet overflow flag of the event, valid with the pulse
-jet_overflow_tag_o   out    tag of the event, valid with the pulse
+tau_overflow_o       out    tau overflow flag of the event, valid with the pulse
+jet_overflow_tag_o   out    tag of the event, valid with the pulse, for both flags
 ==================== ====== ===================================================================
 
 Each step has a fixed latency. The clocks below are those of the large build, in which pair 63 is
@@ -287,7 +290,9 @@ stream register        1 clock                                  ``W + 360``
 energy sums and CORDIC 26 clocks after the stream register      ``W + 386``
 jet finder             8 clocks after the stream register       ``W + 368``
 jet sorter             11 clocks after the finder               ``W + 379``
-bank write             1 clock after the later result           ``W + 387``
+tau decision           4 clocks after the finder                ``W + 372``
+tau sorter             11 clocks after the tau decision         ``W + 383``
+bank write             1 clock after the last result            ``W + 387``
 ====================== ======================================== ===================
 
 Energy sums
@@ -381,6 +386,33 @@ and written into the table by then, so it is tested there instead of in flight. 
 checks the index and tag against the last valid pair, and the stage's unit tests put idle clocks
 with random index and tag between pairs.
 
+Every jet also sums the constituents of its signal cone for the tau decision. Each cone tester
+compares its ``dr2`` a second time in its last clock, with ``TAU_SIGNAL_DR2``, and raises
+``signal_o`` when the candidate is also in the signal cone. This compare runs beside the cone
+compare, so the limit is needed three clocks after the coordinates. The finder registers the limit
+from the bank of the event's epoch with each pair, like ``JET_SEED_PT``, and a single copy travels
+down the stage pipeline to the stage where all 49 testers compare. Because a hit already means
+``dr2 <= 8403``, we compare with the 16-bit field as it is, and the clamp at 8403 comes for free.
+
+A candidate's signal flag comes from the tester that gave it its jet: the table slot, the
+in-flight seed, or, for a second candidate that joins the first one's new seed, the partner
+tester. A new seed is always in its own signal cone. On the next clock each jet counts its charged
+hadrons up to 4, adds their charges modulo 8 and their pT, adds the pT of its photons and sets its
+lepton bit for an electron or a muon. The charge keeps counting after the prong count stops at 4,
+which does no harm because the tau rules read it only for one or three prongs. A candidate feeds
+at most one of the two pT sums. When both candidates of a pair add to the same sum they are of one
+kind, and the pair pT formed at entry is their sum, so each sum still has one adder behind a mux.
+The tau sums come in two parity sets and are cleared by pair 0 together with the jet sums. They
+leave with the jets on ``sums_o`` in creation order, and a slot without a jet reads zero.
+
+SignalInCone checks in each tester that the signal cone lies inside the jet cone. SignalOnlyJoined
+checks that only a candidate that joined or created a jet carries a signal flag, and
+ProngsAtMostFour that no prong count goes above 4. The proof's harness gives every event its own
+limit and compares the prong count, charge and lepton bit with those of its iterative jets
+(TauCountsMatchIterative). The proof takes only the limits 0 and 65535. The cone steps at 2116 and
+4231 and the pT sums (TauPtMatchIterative) are checked in the harness's random runs, because
+either one takes the bounded model check past five minutes.
+
 Once the sums of pair 63 are in, the finder hands the 16 jets in creation order to the sorter,
 with the overflow flag and the tag.
 
@@ -388,23 +420,62 @@ Jet sorter
 ~~~~~~~~~~
 
 The sorter clears each jet below ``JET_PT_MIN`` of the event's epoch on entry and orders all 16 in
-Batcher's odd-even merge sort, 63 compare-exchange elements in 10 layers with a register after
-each. The key is the valid bit, the pT and the inverted creation index. No two keys are equal.
-Jets of equal pT leave in creation order, and the cleared jets, which are zero words, sink to the
-end. The two outputs of a compare-exchange share one comparator. Beside the network, an adder tree
-of 15 nodes sums ``HT`` over the entries after the threshold, and a second tree counts the jets
-sent, one level per clock. Their results wait 6 clocks for the network, and the sorter's latency is
-11 clocks. ``HT`` needs no saturation, because 20 bits hold 16 jets of 65535. KeysDescending,
-SentMatchCount and HtMatchesJets check the order, the count and ``HT`` of the jets leaving.
+Batcher's odd-even merge sort, 63 compare-exchange elements in 10 layers with a register after each.
+The key is the valid bit, the pT and the inverted creation index. No two keys are equal. Jets of
+equal pT leave in creation order, and the cleared jets, which are zero words, sink to the end. The
+network (``bpf_sort_network``) is shared with the tau sorter. It takes the key from the top bits of
+each element, so the sorter places the key fields first in its entry. The two outputs of a
+compare-exchange share one comparator. Beside the network, an adder tree of 15 nodes sums ``HT``
+over the entries after the threshold, and a second tree counts the jets sent, one level per clock.
+Their results wait 6 clocks for the network, and the sorter's latency is 11 clocks. ``HT`` needs no
+saturation, because 20 bits hold 16 jets of 65535. KeysDescending, SentMatchCount and HtMatchesJets
+check the order, the count and ``HT`` of the jets leaving.
+
+Tau decision
+~~~~~~~~~~~~
+
+The tau decision (``bpf_tau_decide``) takes the 16 jets and their signal-cone sums from the finder
+on the clock the jets leave it, and applies the tau rules to all 16 in parallel in four register
+stages. ``TAU_PT_MIN``, ``TAU_PI0_PT`` and ``TAU_ISO`` come from the bank of the event's epoch and
+travel with the jets.
+
+===== ====================================================================================
+clock work
+===== ====================================================================================
+1     tau pT ``PT = min(PC + PG, 65535)``, the prong and charge tests, the lepton veto and
+      ``PG >= TAU_PI0_PT``
+2     isolation ``I = PJ - PT``, ``PT >= TAU_PT_MIN`` and the decay mode
+3     ``TAU_ISO x PT``, a 16 by 16 multiply in a stage of its own
+4     ``256 x I <= TAU_ISO x PT`` as a 32-bit compare, and every jet that is not a tau is
+      cleared to a zero word
+===== ====================================================================================
+
+``256 x I`` is a shift, so the isolation test needs no second multiplier. The prongs count
+saturates at 4 and the charge sum is kept modulo 8, which is exact while there are at most 3
+prongs, so the tests ``N = 1 or 3`` and ``Q = +1 or -1`` on these fields are exact. The taus leave
+in creation order with the jet's tag, and a new event can enter on any clock.
+
+Tau sorter
+~~~~~~~~~~
+
+The tau sorter (``bpf_tau_sorter``) orders the 16 candidates in the same network as the jets, on
+the key valid bit, tau pT and inverted creation index. The key is unique, so taus of equal pT
+leave in creation order and the cleared words sink to the end. The first 8 outputs are sent, and
+synthesis removes the compare-exchange elements that feed only the lower 8. On entry the sorter
+counts the valid inputs, and the count waits beside the network. The tau count is the count
+limited to 8, and the overflow flag is set when the count is above 8. An entry register and the
+10 layers give 11 clocks. In a reduced layout with 4 jets the network has 3 layers and tau words
+4 to 7 stay zero.
 
 Frame bank
 ~~~~~~~~~~
 
-The stage keeps the energy sums as word 0, and the jets as word 1 and words 2 to 17, in frame
-layout, each in a register of its own from the clock it arrives. One clock after the later of the
-two arrives, all 18 words and the tag are written into the frame bank, a single set of flops. The
-tau words 18 to 25 are constant zero. In the large build the sums arrive last, at ``W + 386``, and
-the bank is written at ``W + 387``.
+The stage keeps the energy sums as word 0, the jets as word 1 and words 2 to 17, and the taus as
+the tau fields of word 1 and words 18 to 25, in frame layout, each in a register of its own from
+the clock it arrives. One clock after the last of the three arrives, all 26 words and the tag are
+written into the frame bank, a single set of flops. In the large build the sums arrive last, at
+``W + 386``, three clocks after the taus, and the bank is written at ``W + 387``. The tau path
+therefore adds nothing to ``L``.
 
 One bank is enough. The framer reads word ``j`` of the bank on clock ``W + 398 + j`` and has read
 the live words by ``W + 423``. The next event's bank is written 28 clocks after its last pair, at
@@ -414,20 +485,39 @@ shows on the next clock, and BankNotWhileRead forbids the writes that would show
 beyond that the bank would have to be doubled. These assertions check the stream, the results and
 the bank:
 
-================ ===================== ==========================================================
-assertion        module                checks that
-================ ===================== ==========================================================
-StreamFirstPair  ``bpf_object_stage``  pair 0 follows pair 63 of the last event and a merge
-                                       strobe, with the strobe's tag
-StreamInOrder    ``bpf_object_stage``  pairs 1 to 63 follow pair 0 in order, with its tag
-SumsOncePerEvent ``bpf_object_stage``  no sums arrive while the last sums wait for the bank
-JetsOncePerEvent ``bpf_object_stage``  no jets arrive while the last jets wait for the bank
-ResultTags       ``bpf_object_stage``  the sums and jets written together are of one event
-BankNotWhileRead ``bpf_object_stage``  no bank write on the out strobe or the 25 clocks after it
-BankAtOut        ``bpf_object_stage``  at the out strobe the bank has been written and holds
-                                       the strobe's event
-ObjectBankTag    ``bpf_output_framer`` the bank's tag is the event's while words 0 to 25 are sent
-================ ===================== ==========================================================
+==================== ===================== =========================================================
+assertion            module                checks that
+==================== ===================== =========================================================
+StreamFirstPair      ``bpf_object_stage``  pair 0 follows pair 63 of the last event and a merge
+                                           strobe, with the strobe's tag
+StreamInOrder        ``bpf_object_stage``  pairs 1 to 63 follow pair 0 in order, with its tag
+SumsOncePerEvent     ``bpf_object_stage``  no sums arrive while the last sums wait for the bank
+JetsOncePerEvent     ``bpf_object_stage``  no jets arrive while the last jets wait for the bank
+TausOncePerEvent     ``bpf_object_stage``  no taus arrive while the last taus wait for the bank
+ResultTags           ``bpf_object_stage``  the sums, jets and taus written together are of one event
+TauCountMatchesWords ``bpf_object_stage``  on the bank write, exactly the first tau count of words
+                                           18 to 25 are valid
+TauOverflowFull      ``bpf_object_stage``  the tau overflow flag is written only with 8 taus
+BankNotWhileRead     ``bpf_object_stage``  no bank write on the out strobe or the 25 clocks after it
+BankAtOut            ``bpf_object_stage``  at the out strobe the bank has been written and holds the
+                                           strobe's event
+ObjectBankTag        ``bpf_output_framer`` the bank's tag is the event's while words 0 to 25 are
+                                           sent
+IsolationNotNegative ``bpf_tau_decide``    a candidate's jet pT is not below its tau pT
+TauMatchesRules      ``bpf_tau_decide``    every word leaving equals the tau rules recomputed in
+                                           integers from a delayed copy of the inputs
+NotTauZero           ``bpf_tau_decide``    a jet that is not a tau leaves as a zero word
+KeysDescending       ``bpf_tau_sorter``    the keys leaving the network strictly descend
+TausSorted           ``bpf_tau_sorter``    the taus sent are valid first and in descending tau pT
+SentMatchCount       ``bpf_tau_sorter``    exactly the first tau count of the words sent are valid
+UnsentZero           ``bpf_tau_sorter``    every word past the count is zero
+OverflowIffNinth     ``bpf_tau_sorter``    the overflow flag is set exactly when a ninth valid word
+                                           leaves the network
+CountInRange         ``bpf_tau_sorter``    the tau count is at most 8, and at most 4 with 4 jets
+KeysInOrder          ``bpf_sort_network``  the keys leaving the network do not increase
+TausKnown            ``bpf_tau_decide``    the words leaving with a strobe are known
+OutputsKnown         ``bpf_tau_sorter``    the words, count and flag leaving with a strobe are known
+==================== ===================== =========================================================
 
 Objects link
 ~~~~~~~~~~~~

@@ -1,20 +1,23 @@
 // Cone test of one candidate against one seed, hit_o four clocks after the inputs. Both
 // coordinate differences are clamped at the cone edge before squaring, so the squarers stay
-// seven bits wide.
+// seven bits wide. signal_o also asks for the tau signal cone, with the limit given on the clock
+// of the compare.
 
 `include "bpf_assert.svh"
 
 module bpf_jet_cone
   import bpf_pkg::*;
 (
-    input  logic     clk_i,
-    input  logic     rst_ni,
-    input  logic     valid_i,
-    input  bpf_eta_t eta_a_i,
-    input  bpf_phi_t phi_a_i,
-    input  bpf_eta_t eta_b_i,
-    input  bpf_phi_t phi_b_i,
-    output logic     hit_o
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     valid_i,
+    input  bpf_eta_t                 eta_a_i,
+    input  bpf_phi_t                 phi_a_i,
+    input  bpf_eta_t                 eta_b_i,
+    input  bpf_phi_t                 phi_b_i,
+    input  logic     [TAU_DR2_W-1:0] signal_dr2_i,
+    output logic                     hit_o,
+    output logic                     signal_o
 );
 
   localparam int unsigned DiffW = PHI_W + 1;
@@ -90,6 +93,20 @@ module bpf_jet_cone
     end
   end
 
+  // Signal cone
+  // signal_dr2_i is taken three clocks after the other inputs, when their sum is formed. A hit
+  // already bounds dr2 by 8403, so comparing with the unclamped 16-bit limit gives the clamp.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      signal_o <= 1'b0;
+    end else begin
+      signal_o <= valid_q[2] && near_square_q && (dr2 <= SumW'(JET_DR2_MAX))
+          && (TAU_DR2_W'(dr2) <= signal_dr2_i);
+    end
+  end
+
   `BPF_ASSERT_KNOWN(HitKnown, hit_o, clk_i, rst_ni)
+  `BPF_ASSERT_KNOWN(SignalKnown, signal_o, clk_i, rst_ni)
+  `BPF_ASSERT(SignalInCone, signal_o |-> hit_o, clk_i, rst_ni)
 
 endmodule

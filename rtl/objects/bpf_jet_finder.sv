@@ -2,8 +2,9 @@
 // the seed table of its event, as it stands when the candidate enters, and against every
 // candidate still ahead of it in the four-clock cone pipeline, whose seed decisions are known by
 // the time it is decided. One clock then decides both candidates of a pair with priority logic
-// over these flags, and the jet sums follow a clock later. Two events overlap in the pipeline, so
-// the table and the sums come in two sets selected by the event's parity.
+// over these flags, and the jet sums follow a clock later, with the tau signal-cone sums beside
+// them. Two events overlap in the pipeline, so the table and the sums come in two sets selected
+// by the event's parity.
 
 `include "bpf_assert.svh"
 
@@ -13,21 +14,23 @@ module bpf_jet_finder
     parameter int unsigned JETS  = bpf_pkg::MAX_JETS,
     parameter int unsigned PAIRS = bpf_pkg::FRAME_WORDS
 ) (
-    input  logic                                              clk_i,
-    input  logic                                              rst_ni,
-    input  logic                                              pair_valid_i,
-    input  logic               [     5:0]                     pair_index_i,
-    input  bpf_pkg::bpf_cand_t [     1:0]                     pair_i,
-    input  bpf_pkg::bpf_tag_t                                 pair_tag_i,
-    input  bpf_pkg::bpf_pt_t                                  seed_pt_i,
-    output logic                                              jets_valid_o,
-    output bpf_pkg::bpf_jet_t  [JETS-1:0]                     jets_o,
-    output logic                                              overflow_o,
-    output bpf_pkg::bpf_tag_t                                 jets_tag_o,
-    output logic               [     1:0]                     decide_valid_o,
-    output logic               [     1:0][$clog2(JETS+1)-1:0] decide_jet_o,
-    output logic               [     1:0]                     decide_seed_o,
-    output logic                                              decide_parity_o
+    input  logic                                                                clk_i,
+    input  logic                                                                rst_ni,
+    input  logic                                                                pair_valid_i,
+    input  logic                   [                   5:0]                     pair_index_i,
+    input  bpf_pkg::bpf_cand_t     [                   1:0]                     pair_i,
+    input  bpf_pkg::bpf_tag_t                                                   pair_tag_i,
+    input  bpf_pkg::bpf_pt_t                                                    seed_pt_i,
+    input  logic                   [bpf_pkg::TAU_DR2_W-1:0]                     signal_dr2_i,
+    output logic                                                                jets_valid_o,
+    output bpf_pkg::bpf_jet_t      [              JETS-1:0]                     jets_o,
+    output bpf_pkg::bpf_tau_sums_t [              JETS-1:0]                     sums_o,
+    output logic                                                                overflow_o,
+    output bpf_pkg::bpf_tag_t                                                   jets_tag_o,
+    output logic                   [                   1:0]                     decide_valid_o,
+    output logic                   [                   1:0][$clog2(JETS+1)-1:0] decide_jet_o,
+    output logic                   [                   1:0]                     decide_seed_o,
+    output logic                                                                decide_parity_o
 );
 
   localparam int unsigned ConeDepth = 4;
@@ -40,11 +43,12 @@ module bpf_jet_finder
   typedef logic [$clog2(JETS)-1:0] slot_t;
 
   // Entry register
-  logic            in_valid_q;
-  logic      [5:0] in_index_q;
-  bpf_cand_t [1:0] in_pair_q;
-  bpf_tag_t        in_tag_q;
-  bpf_pt_t         in_seed_pt_q;
+  logic                      in_valid_q;
+  logic      [          5:0] in_index_q;
+  bpf_cand_t [          1:0] in_pair_q;
+  bpf_tag_t                  in_tag_q;
+  bpf_pt_t                   in_seed_pt_q;
+  logic      [TAU_DR2_W-1:0] in_signal_dr2_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -55,10 +59,11 @@ module bpf_jet_finder
   end
 
   always_ff @(posedge clk_i) begin
-    in_index_q   <= pair_index_i;
-    in_pair_q    <= pair_i;
-    in_tag_q     <= pair_tag_i;
-    in_seed_pt_q <= seed_pt_i;
+    in_index_q      <= pair_index_i;
+    in_pair_q       <= pair_i;
+    in_tag_q        <= pair_tag_i;
+    in_seed_pt_q    <= seed_pt_i;
+    in_signal_dr2_q <= signal_dr2_i;
   end
 
   // Cone pipeline, stage 0 is the entry register
@@ -71,6 +76,10 @@ module bpf_jet_finder
   bpf_phi_t [ConeDepth:0][   1:0] stage_phi;
   bpf_pt_t  [ConeDepth:0][   1:0] stage_pt;
   logic     [ConeDepth:0][PT_W:0] stage_pair_pt;
+  logic     [ConeDepth:0][   1:0] stage_hadron;
+  logic     [ConeDepth:0][   1:0] stage_charge;
+  logic     [ConeDepth:0][   1:0] stage_photon;
+  logic     [ConeDepth:0][   1:0] stage_lepton;
   logic                           clear;
 
   assign stage_valid[0] = in_valid_q;
@@ -85,6 +94,11 @@ module bpf_jet_finder
     assign stage_eta[0][half] = in_pair_q[half].eta;
     assign stage_phi[0][half] = in_pair_q[half].phi;
     assign stage_pt[0][half] = in_pair_q[half].pt;
+    assign stage_hadron[0][half] = in_pair_q[half].pid == PID_HADRON;
+    assign stage_charge[0][half] = in_pair_q[half].charge;
+    assign stage_photon[0][half] = in_pair_q[half].pid == PID_PHOTON;
+    assign stage_lepton[0][half] = (in_pair_q[half].pid == PID_ELECTRON)
+        || (in_pair_q[half].pid == PID_MUON);
   end
 
   for (genvar stage = 1; stage <= ConeDepth; stage++) begin : g_stage
@@ -106,7 +120,24 @@ module bpf_jet_finder
       stage_phi[stage]     <= stage_phi[stage-1];
       stage_pt[stage]      <= stage_pt[stage-1];
       stage_pair_pt[stage] <= stage_pair_pt[stage-1];
+      stage_hadron[stage]  <= stage_hadron[stage-1];
+      stage_charge[stage]  <= stage_charge[stage-1];
+      stage_photon[stage]  <= stage_photon[stage-1];
+      stage_lepton[stage]  <= stage_lepton[stage-1];
     end
+  end
+
+  // Signal cone limit
+  // The cones compare with it three clocks after their inputs, so one copy travels with the pairs
+  // and every cone takes it from the stage of its compare.
+  logic [ConeDepth-1:0][TAU_DR2_W-1:0] stage_signal_dr2;
+  logic [TAU_DR2_W-1:0] compare_signal_dr2;
+
+  assign stage_signal_dr2[0] = in_signal_dr2_q;
+  assign compare_signal_dr2  = stage_signal_dr2[ConeDepth-1];
+
+  always_ff @(posedge clk_i) begin
+    stage_signal_dr2[ConeDepth-1:1] <= stage_signal_dr2[ConeDepth-2:0];
   end
 
   // Seed table and counters, one set per parity
@@ -121,6 +152,9 @@ module bpf_jet_finder
   logic       [1:0][   JETS-1:0]      table_hit;
   logic       [1:0][ConeDepth:1][1:0] flight_hit;
   logic                               partner_hit;
+  logic       [1:0][   JETS-1:0]      table_signal;
+  logic       [1:0][ConeDepth:1][1:0] flight_signal;
+  logic                               partner_signal;
   logic                               entry_parity;
 
   assign entry_parity = stage_parity[0];
@@ -128,14 +162,16 @@ module bpf_jet_finder
   for (genvar half = 0; half < 2; half++) begin : g_cand
     for (genvar slot = 0; slot < JETS; slot++) begin : g_table
       bpf_jet_cone u_cone (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
+          .clk_i(clk_i),
+          .rst_ni(rst_ni),
           .valid_i(stage_cand[0][half] && !clear && seed_valid_q[entry_parity][slot]),
           .eta_a_i(stage_eta[0][half]),
           .phi_a_i(stage_phi[0][half]),
           .eta_b_i(seed_eta_q[entry_parity][slot]),
           .phi_b_i(seed_phi_q[entry_parity][slot]),
-          .hit_o  (table_hit[half][slot])
+          .signal_dr2_i(compare_signal_dr2),
+          .hit_o(table_hit[half][slot]),
+          .signal_o(table_signal[half][slot])
       );
     end
 
@@ -150,21 +186,25 @@ module bpf_jet_finder
             .phi_a_i(stage_phi[0][half]),
             .eta_b_i(stage_eta[stage][other]),
             .phi_b_i(stage_phi[stage][other]),
-            .hit_o(flight_hit[half][stage][other])
+            .signal_dr2_i(compare_signal_dr2),
+            .hit_o(flight_hit[half][stage][other]),
+            .signal_o(flight_signal[half][stage][other])
         );
       end
     end
   end
 
   bpf_jet_cone u_partner_cone (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .valid_i(stage_cand[0][1] && stage_cand[0][0]),
       .eta_a_i(stage_eta[0][1]),
       .phi_a_i(stage_phi[0][1]),
       .eta_b_i(stage_eta[0][0]),
       .phi_b_i(stage_phi[0][0]),
-      .hit_o  (partner_hit)
+      .signal_dr2_i(compare_signal_dr2),
+      .hit_o(partner_hit),
+      .signal_o(partner_signal)
   );
 
   // Decisions of the last clocks, entry 1 being the previous clock
@@ -181,17 +221,20 @@ module bpf_jet_finder
   logic       [1:0] seeded;
   logic       [1:0] overflowed;
   jet_index_t [1:0] jet;
+  logic       [1:0] signal;
 
   assign decide_parity = stage_parity[Decide];
   assign jet_count = jet_count_q[decide_parity];
 
   // A joining candidate takes the oldest jet whose cone holds it, the table's jets first, then the
-  // in-flight seeds from the oldest, then for the second candidate the first one's new seed.
+  // in-flight seeds from the oldest, then for the second candidate the first one's new seed. Its
+  // signal flag comes from the cone of that same jet.
   always_comb begin
     joined     = '0;
     seeded     = '0;
     overflowed = '0;
     jet        = {2{jet_index_t'(JETS)}};
+    signal     = '0;
 
     for (int half = 0; half < 2; half++) begin
       for (int stage = 1; stage <= ConeDepth; stage++) begin
@@ -199,6 +242,7 @@ module bpf_jet_finder
           if (flight_hit[half][stage][other] && history_seed_q[stage][other]) begin
             joined[half] = 1'b1;
             jet[half]    = history_jet_q[stage][other];
+            signal[half] = flight_signal[half][stage][other];
           end
         end
       end
@@ -206,6 +250,7 @@ module bpf_jet_finder
         if (table_hit[half][index]) begin
           joined[half] = 1'b1;
           jet[half]    = jet_index_t'(index);
+          signal[half] = table_signal[half][index];
         end
       end
     end
@@ -214,6 +259,7 @@ module bpf_jet_finder
       if (jet_count < jet_index_t'(JETS)) begin
         seeded[0] = 1'b1;
         jet[0]    = jet_count;
+        signal[0] = 1'b1;
       end else begin
         overflowed[0] = 1'b1;
       end
@@ -222,12 +268,14 @@ module bpf_jet_finder
     if (!joined[1] && partner_hit && seeded[0]) begin
       joined[1] = 1'b1;
       jet[1]    = jet_count;
+      signal[1] = partner_signal;
     end
 
     if (!joined[1] && stage_cand[Decide][1] && stage_strong[Decide][1]) begin
       if (jet_count + jet_index_t'(seeded[0]) < jet_index_t'(JETS)) begin
         seeded[1] = 1'b1;
         jet[1]    = jet_count + jet_index_t'(seeded[0]);
+        signal[1] = 1'b1;
       end else begin
         overflowed[1] = 1'b1;
       end
@@ -235,7 +283,8 @@ module bpf_jet_finder
 
     for (int half = 0; half < 2; half++) begin
       if (!stage_cand[Decide][half]) begin
-        jet[half] = jet_index_t'(JETS);
+        jet[half]    = jet_index_t'(JETS);
+        signal[half] = 1'b0;
       end
     end
   end
@@ -286,6 +335,11 @@ module bpf_jet_finder
   jet_index_t [   1:0] sum_jet_q;
   bpf_pt_t    [   1:0] sum_pt_q;
   logic       [PT_W:0] sum_pair_pt_q;
+  logic       [   1:0] sum_signal_q;
+  logic       [   1:0] sum_hadron_q;
+  logic       [   1:0] sum_charge_q;
+  logic       [   1:0] sum_photon_q;
+  logic       [   1:0] sum_lepton_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -305,6 +359,11 @@ module bpf_jet_finder
     sum_jet_q        <= jet;
     sum_pt_q         <= stage_pt[Decide];
     sum_pair_pt_q    <= stage_pair_pt[Decide];
+    sum_signal_q     <= signal;
+    sum_hadron_q     <= stage_hadron[Decide];
+    sum_charge_q     <= stage_charge[Decide];
+    sum_photon_q     <= stage_photon[Decide];
+    sum_lepton_q     <= stage_lepton[Decide];
     history_jet_q    <= {history_jet_q[ConeDepth-1:1], jet};
     history_parity_q <= {history_parity_q[ConeDepth-1:1], decide_parity};
   end
@@ -360,6 +419,73 @@ module bpf_jet_finder
     end
   end
 
+  // Tau signal-cone sums
+  // A candidate's kind selects its accumulator, so when both candidates of a pair add their pT to
+  // one sum they are of one kind and the pair pT formed at entry is their sum.
+  bpf_tau_sums_t [     1:0][JETS-1:0] tau_sums_q;
+  logic          [JETS-1:0][     1:0] charged_add;
+  logic          [JETS-1:0][     1:0] photon_add;
+  bpf_tau_sums_t [JETS-1:0]           tau_sums_next;
+
+  function automatic bpf_pt_t add_saturated(bpf_pt_t total, logic [1:0] add, bpf_pt_t [1:0] pt,
+                                            logic [PT_W:0] pair_pt);
+    logic [  PT_W:0] addend;
+    logic [SumW-1:0] sum;
+
+    case (add)
+      2'b11:   addend = pair_pt;
+      2'b01:   addend = (PT_W + 1)'(pt[0]);
+      2'b10:   addend = (PT_W + 1)'(pt[1]);
+      default: addend = '0;
+    endcase
+    sum = SumW'(total) + SumW'(addend);
+    return (sum > SumW'(PtMax)) ? bpf_pt_t'(PtMax) : bpf_pt_t'(sum);
+  endfunction
+
+  always_comb begin
+    for (int index = 0; index < JETS; index++) begin
+      bpf_tau_sums_t sums;
+
+      sums = tau_sums_q[sum_parity_q][index];
+      for (int half = 0; half < 2; half++) begin
+        charged_add[index][half] = jet_add[index][half] && sum_signal_q[half] && sum_hadron_q[half];
+        photon_add[index][half] = jet_add[index][half] && sum_signal_q[half] && sum_photon_q[half];
+        if (charged_add[index][half]) begin
+          sums.prongs = sums.prongs + TAU_PRONG_W'(1);
+          sums.charge = sum_charge_q[half] ? sums.charge + TAU_CHARGE_W'(1)
+              : sums.charge - TAU_CHARGE_W'(1);
+        end
+        if (jet_add[index][half] && sum_signal_q[half] && sum_lepton_q[half]) begin
+          sums.lepton = 1'b1;
+        end
+      end
+
+      if (sums.prongs > TAU_PRONG_W'(TAU_PRONG_MAX)) begin
+        sums.prongs = TAU_PRONG_W'(TAU_PRONG_MAX);
+      end
+      sums.charged_pt = add_saturated(tau_sums_q[sum_parity_q][index].charged_pt,
+                                      charged_add[index], sum_pt_q, sum_pair_pt_q);
+      sums.photon_pt = add_saturated(tau_sums_q[sum_parity_q][index].photon_pt, photon_add[index],
+                                     sum_pt_q, sum_pair_pt_q);
+      tau_sums_next[index] = sums;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_sums_q <= '0;
+    end else begin
+      for (int index = 0; index < JETS; index++) begin
+        if (jet_add[index] != '0) begin
+          tau_sums_q[sum_parity_q][index] <= tau_sums_next[index];
+        end
+      end
+      if (clear) begin
+        tau_sums_q[entry_parity] <= '0;
+      end
+    end
+  end
+
   // Output
   logic out_pending_q;
   logic out_parity_q;
@@ -379,12 +505,14 @@ module bpf_jet_finder
     if (out_pending_q) begin
       for (int index = 0; index < JETS; index++) begin
         jets_o[index] <= '0;
+        sums_o[index] <= '0;
         if (seed_valid_q[out_parity_q][index]) begin
           jets_o[index].valid <= 1'b1;
           jets_o[index].pt    <= jet_pt_q[out_parity_q][index];
           jets_o[index].eta   <= seed_eta_q[out_parity_q][index];
           jets_o[index].phi   <= seed_phi_q[out_parity_q][index];
           jets_o[index].count <= JET_COUNT_W'(jet_members_q[out_parity_q][index]);
+          sums_o[index]       <= tau_sums_q[out_parity_q][index];
         end
       end
       overflow_o <= overflow_q[out_parity_q];
@@ -490,9 +618,30 @@ module bpf_jet_finder
     end
   end
 
+  // Tau sums
+  logic prongs_in_range;
+
+  always_comb begin
+    prongs_in_range = 1'b1;
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int index = 0; index < JETS; index++) begin
+        if (tau_sums_q[parity][index].prongs > TAU_PRONG_W'(TAU_PRONG_MAX)) begin
+          prongs_in_range = 1'b0;
+        end
+      end
+    end
+  end
+
+  `BPF_ASSERT(ProngsAtMostFour, prongs_in_range, clk_i, rst_ni)
+
+  for (genvar half = 0; half < 2; half++) begin : g_signal_check
+    `BPF_ASSERT(SignalOnlyJoined,
+                stage_valid[Decide] && signal[half] |-> joined[half] || seeded[half], clk_i, rst_ni)
+  end
+
   `BPF_ASSERT(EveryCandidateOnce, out_pending_q |-> members_total == decided_q[out_parity_q],
               clk_i, rst_ni)
   `BPF_ASSERT_KNOWN(JetsValidKnown, jets_valid_o, clk_i, rst_ni)
-  `BPF_ASSERT_KNOWN(DecisionKnown, stage_valid[Decide] ? {seeded, jet} : '0, clk_i, rst_ni)
+  `BPF_ASSERT_KNOWN(DecisionKnown, stage_valid[Decide] ? {seeded, jet, signal} : '0, clk_i, rst_ni)
 
 endmodule

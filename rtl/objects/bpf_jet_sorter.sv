@@ -1,8 +1,8 @@
-// Jet sorter of the objects link. Jets below the event's threshold are cleared on entry, and a
-// Batcher odd-even merge network then orders all of them on the key {valid, pT, inverted creation
-// index}, which is unique, so ties leave in creation order and cleared jets sink to the end. Every
-// layer of the network is registered, and the HT and count trees run beside it, one add per
-// clock, then wait for the network to finish.
+// Jet sorter of the objects link. Jets below the event's threshold are cleared on entry, and the
+// shared Batcher network (bpf_sort_network) then orders all of them on the key {valid, pT,
+// inverted creation index}, which is unique, so ties leave in creation order and cleared jets sink
+// to the end. The HT and count trees run beside the network, one add per clock, then wait for it
+// to finish.
 
 `include "bpf_assert.svh"
 
@@ -38,46 +38,22 @@ module bpf_jet_sorter
 
   typedef logic [LogJets-1:0] rank_t;
 
+  // The key {valid, pT, inverted creation index} sits on top for the network
   typedef struct packed {
-    bpf_jet_t jet;
-    rank_t    rank;
+    logic    valid;
+    bpf_pt_t pt;
+    rank_t   rank;
+  } sort_key_t;
+
+  typedef struct packed {
+    sort_key_t              key;
+    bpf_eta_t               eta;
+    bpf_phi_t               phi;
+    logic [JET_COUNT_W-1:0] count;
   } entry_t;
 
-  typedef logic [PT_W+LogJets:0] sort_key_t;
-
-  function automatic sort_key_t sort_key(entry_t entry);
-    return {entry.jet.valid, entry.jet.pt, entry.rank};
-  endfunction
-
-  // Partner of an element in one layer of the network, the element itself when it has none
-  function automatic int unsigned partner(int unsigned layer, int unsigned element);
-    int unsigned index;
-    index = 0;
-    for (int unsigned merge = 0; merge < LogJets; merge++) begin
-      for (int step = int'(merge); step >= 0; step--) begin
-        if (index == layer) begin
-          int unsigned span;
-          int unsigned first;
-          span  = 1 << step;
-          first = (step == int'(merge)) ? 0 : span;
-          for (int unsigned base = first; base + span < JETS; base += 2 * span) begin
-            for (int unsigned offset = 0; offset < span; offset++) begin
-              int unsigned upper;
-              int unsigned lower;
-              upper = base + offset;
-              lower = upper + span;
-              if (lower < JETS && (upper >> (merge + 1)) == (lower >> (merge + 1))) begin
-                if (upper == element) return lower;
-                if (lower == element) return upper;
-              end
-            end
-          end
-        end
-        index++;
-      end
-    end
-    return element;
-  endfunction
+  localparam int unsigned EntryW = $bits(entry_t);
+  localparam int unsigned KeyW = $bits(sort_key_t);
 
   // Threshold and entry
   entry_t [JETS-1:0] entry_d;
@@ -86,55 +62,54 @@ module bpf_jet_sorter
     for (int unsigned j = 0; j < JETS; j++) begin
       entry_d[j] = '0;
       if (jets_i[j].valid && (jets_i[j].pt >= pt_min_i)) begin
-        entry_d[j].jet = jets_i[j];
+        entry_d[j].key.valid = 1'b1;
+        entry_d[j].key.pt    = jets_i[j].pt;
+        entry_d[j].eta   = jets_i[j].eta;
+        entry_d[j].phi   = jets_i[j].phi;
+        entry_d[j].count = jets_i[j].count;
       end
-      entry_d[j].rank = rank_t'(JETS - 1 - j);
+      entry_d[j].key.rank = rank_t'(JETS - 1 - j);
     end
   end
 
-  entry_t   [Layers:0][JETS-1:0] stage_q;
-  logic     [Layers:0]           valid_q;
-  logic     [Layers:0]           overflow_q;
-  bpf_tag_t [Layers:0]           tag_q;
+  logic                entry_valid_q;
+  entry_t   [JETS-1:0] entry_q;
+  logic     [Layers:0] overflow_q;
+  bpf_tag_t [Layers:0] tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
+      entry_valid_q <= 1'b0;
     end else begin
-      valid_q <= {valid_q[Layers-1:0], in_valid_i};
+      entry_valid_q <= in_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    stage_q[0] <= entry_d;
+    entry_q    <= entry_d;
     overflow_q <= {overflow_q[Layers-1:0], overflow_i};
     tag_q      <= {tag_q[Layers-1:0], in_tag_i};
   end
 
-  // Compare-and-swap layers
-  for (genvar layer = 0; layer < Layers; layer++) begin : g_layer
-    for (genvar element = 0; element < JETS; element++) begin : g_element
-      localparam int unsigned Other = partner(layer, element);
+  // Sort
+  logic                          sorted_valid;
+  logic   [JETS-1:0][EntryW-1:0] sorted_bits;
+  entry_t [JETS-1:0]             sorted;
 
-      entry_t next;
+  bpf_sort_network #(
+      .COUNT(JETS),
+      .WIDTH(EntryW),
+      .KEY_W(KeyW)
+  ) u_network (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (entry_valid_q),
+      .elements_i (entry_q),
+      .out_valid_o(sorted_valid),
+      .elements_o (sorted_bits)
+  );
 
-      if (Other == element) begin : g_wire
-        assign next = stage_q[layer][element];
-      end else begin : g_swap
-        localparam int unsigned Upper = (Other < element) ? Other : element;
-        localparam int unsigned Lower = (Other < element) ? element : Other;
-
-        // Both elements of a pair use the same compare, so it is built once
-        logic swap;
-        assign swap = sort_key(stage_q[layer][Lower]) > sort_key(stage_q[layer][Upper]);
-        assign next = swap ? stage_q[layer][Other] : stage_q[layer][element];
-      end
-
-      always_ff @(posedge clk_i) begin
-        stage_q[layer+1][element] <= next;
-      end
-    end
-  end
+  assign sorted = sorted_bits;
 
   // HT and count trees, node n has children 2n+1 and 2n+2, leaves are the entries
   logic [HT_W-1:0] ht_node_q[JETS-1];
@@ -148,8 +123,8 @@ module bpf_jet_sorter
       localparam int unsigned Child = 2 * node + 1 + side;
 
       if (Child >= JETS - 1) begin : g_leaf
-        assign child_ht[side]    = HT_W'(stage_q[0][Child-(JETS-1)].jet.pt);
-        assign child_count[side] = CountW'(stage_q[0][Child-(JETS-1)].jet.valid);
+        assign child_ht[side]    = HT_W'(entry_q[Child-(JETS-1)].key.pt);
+        assign child_count[side] = CountW'(entry_q[Child-(JETS-1)].key.valid);
       end else begin : g_inner
         assign child_ht[side]    = ht_node_q[Child];
         assign child_count[side] = count_node_q[Child];
@@ -177,10 +152,16 @@ module bpf_jet_sorter
 
   // Outputs
   for (genvar j = 0; j < JETS; j++) begin : g_out
-    assign jets_o[j] = stage_q[Layers][j].jet;
+    assign jets_o[j] = '{
+            valid: sorted[j].key.valid,
+            pt: sorted[j].key.pt,
+            eta: sorted[j].eta,
+            phi: sorted[j].phi,
+            count: sorted[j].count
+        };
   end
 
-  assign out_valid_o = valid_q[Layers];
+  assign out_valid_o = sorted_valid;
   assign jet_count_o = 5'(count_delay_q[Delay-1]);
   assign ht_o        = ht_delay_q[Delay-1];
   assign overflow_o  = overflow_q[Layers];
@@ -197,9 +178,7 @@ module bpf_jet_sorter
 
   // Order, count and sums
   for (genvar j = 0; j + 1 < JETS; j++) begin : g_order_check
-    `BPF_ASSERT(KeysDescending,
-                out_valid_o |-> sort_key(stage_q[Layers][j]) > sort_key(stage_q[Layers][j+1]),
-                clk_i, rst_ni)
+    `BPF_ASSERT(KeysDescending, out_valid_o |-> sorted[j].key > sorted[j+1].key, clk_i, rst_ni)
     `BPF_ASSERT(
         JetsSorted,
         out_valid_o && jets_o[j+1].valid |-> jets_o[j].valid && (jets_o[j].pt >= jets_o[j+1].pt),

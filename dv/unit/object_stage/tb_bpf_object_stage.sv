@@ -24,13 +24,16 @@ module tb_bpf_object_stage;
     SCENE_SATURATE,
     SCENE_SPARSE,
     SCENE_EMPTY,
+    SCENE_TAUS,
     SCENE_COUNT
   } scene_e;
 
+  // A pid of 0 gets a random one when the candidate is made
   typedef struct {
     int pt;
     int eta;
     int phi;
+    int pid;
   } point_t;
 
   class stage_event;
@@ -43,9 +46,14 @@ module tb_bpf_object_stage;
     longint          out_at;
     int unsigned     seed_pt;
     int unsigned     pt_min;
+    int unsigned     signal_dr2;
+    int unsigned     tau_pt_min;
+    int unsigned     pi0_pt;
+    int unsigned     iso;
     bpf_cand_t       ranks         [Ranks];
     longint unsigned expected      [Words];
     bit              overflow;
+    bit              tau_overflow;
     bit              overflow_seen;
     bit              started;
     bit              compared;
@@ -65,6 +73,7 @@ module tb_bpf_object_stage;
   bpf_tag_t                        bank_tag;
   logic                            overflow_valid;
   logic                            overflow;
+  logic                            tau_overflow;
   bpf_tag_t                        overflow_tag;
 
   bpf_object_stage u_dut (
@@ -80,6 +89,7 @@ module tb_bpf_object_stage;
       .bank_tag_o          (bank_tag),
       .jet_overflow_valid_o(overflow_valid),
       .jet_overflow_o      (overflow),
+      .tau_overflow_o      (tau_overflow),
       .jet_overflow_tag_o  (overflow_tag)
   );
 
@@ -96,12 +106,12 @@ module tb_bpf_object_stage;
   int          reset_quiet;
 
   // Schedule, keyed by clock
-  stage_event  pair_event      [longint];
-  int          pair_index_at   [longint];
-  stage_event  merge_event     [longint];
-  stage_event  out_event       [longint];
-  stage_event  events          [          $];
-  stage_event  overflow_q      [          $];
+  stage_event  pair_event          [longint];
+  int          pair_index_at       [longint];
+  stage_event  merge_event         [longint];
+  stage_event  out_event           [longint];
+  stage_event  events              [          $];
+  stage_event  overflow_q          [          $];
   stage_event  reading;
   longint      read_end;
   int          first_open;
@@ -113,10 +123,12 @@ module tb_bpf_object_stage;
   int unsigned compared;
   int unsigned cancelled;
   int unsigned overflow_events;
+  int unsigned tau_overflow_events;
+  int unsigned taus_sent;
   int unsigned full_events;
   int unsigned jets_sent;
   int unsigned idle_clocks;
-  int unsigned scene_seen      [SCENE_COUNT];
+  int unsigned scene_seen          [SCENE_COUNT];
 
   task automatic fail(input string what);
     failures++;
@@ -128,8 +140,9 @@ module tb_bpf_object_stage;
   endfunction
 
   // Candidates
-  function automatic point_t point(input int pt, input int eta, input int phi);
+  function automatic point_t point(input int pt, input int eta, input int phi, input int pid = 0);
     point_t result;
+    result.pid = pid;
     result.pt  = pt < 0 ? 0 : (pt > 65535 ? 65535 : pt);
     result.eta = eta < -1024 ? -1024 : (eta > 1023 ? 1023 : eta);
     while (phi > 719) phi -= 1440;
@@ -142,17 +155,24 @@ module tb_bpf_object_stage;
     return point(pt, $urandom_range(2047) - 1024, $urandom_range(1439) - 720);
   endfunction
 
+  // Charge and z0 on charged candidates only, as the sorter sends them
   function automatic bpf_cand_t make_cand(input point_t p);
     bpf_cand_t cand;
-    cand        = '0;
-    cand.valid  = 1'b1;
-    cand.pt     = bpf_pt_t'(p.pt);
-    cand.eta    = bpf_eta_t'(p.eta);
-    cand.phi    = bpf_phi_t'(p.phi);
-    cand.pid    = bpf_pid_e'($urandom_range(5, 1));
-    cand.z0     = bpf_z0_t'($urandom());
-    cand.weight = WEIGHT_W'($urandom());
-    cand.charge = 1'($urandom());
+    bpf_pid_e  pid;
+    pid = p.pid != 0 ? bpf_pid_e'(p.pid) : bpf_pid_e'(pick('{1, 1, 1, 1, 2, 3, 4, 4, 5, 5, 5}));
+    cand = '0;
+    cand.valid = 1'b1;
+    cand.pt = bpf_pt_t'(p.pt);
+    cand.eta = bpf_eta_t'(p.eta);
+    cand.phi = bpf_phi_t'(p.phi);
+    cand.pid = pid;
+    if (pid == PID_NEUTRAL || pid == PID_PHOTON) begin
+      cand.weight = WEIGHT_W'($urandom_range(256));
+    end else begin
+      cand.z0     = bpf_z0_t'($urandom());
+      cand.weight = WEIGHT_W'(256);
+      cand.charge = 1'($urandom());
+    end
     return cand;
   endfunction
 
@@ -183,12 +203,37 @@ module tb_bpf_object_stage;
   endfunction
 
   function automatic void make_ranks(input scene_e scene, input int seed, input int pt_min,
-                                     output bpf_cand_t ranks[Ranks]);
+                                     input int tau_pt_min, output bpf_cand_t ranks[Ranks]);
     point_t points       [$];
     int     null_percent;
     null_percent = pick('{0, 0, 3, 10, 30});
 
     case (scene)
+      // Charged hadrons with a few close neighbours on a grid of 200, mostly above the tau pT
+      SCENE_TAUS: begin
+        int seeds = pick('{4, 8, 9, 12, 16, 16});
+        int low = tau_pt_min > seed ? tau_pt_min : seed;
+        int cells[$];
+        if (low > 60000) low = 60000;
+        for (int i = 0; i < 70; i++) cells.push_back(i);
+        cells.shuffle();
+        for (int s = 0; s < seeds; s++) begin
+          int eta = -900 + 200 * (cells[s] % 10);
+          int phi = -700 + 200 * (cells[s] / 10);
+          int pt = low + $urandom_range(pick('{0, 40, 400, 3000}));
+          int others = $urandom_range(4);
+          points.push_back(point(pt, eta, phi, 1));
+          for (int i = 0; i < others; i++) begin
+            int deta = $urandom_range(40) - 20;
+            int dphi = $urandom_range(40) - 20;
+            int pid = pick('{1, 1, 4, 5, 5, 2, 3});
+            points.push_back(point($urandom_range(pt / 4), eta + deta, phi + dphi, pid));
+          end
+        end
+        for (int i = $urandom_range(20); i > 0; i--) points.push_back(anywhere($urandom_range(20)));
+        null_percent = pick('{0, 0, 5});
+      end
+
       SCENE_RANDOM: begin
         int top = pick('{200, 3000, 3000, 20000, 65535});
         int count = $urandom_range(Ranks);
@@ -300,17 +345,27 @@ module tb_bpf_object_stage;
         '(pick('{0, 8, 8, 40, 200, 1000, $urandom_range(2000), $urandom_range(65535), 65535}));
     cfg[bank_index].jet_pt_min = bpf_pt_t
         '(pick('{0, 60, 60, 200, 1000, $urandom_range(5000), $urandom_range(65535), 65535}));
+    cfg[bank_index].tau_signal_dr2 = TAU_DR2_W
+        '(pick('{525, 525, 0, 8403, 8404, 65535, $urandom_range(16383), $urandom_range(2000)}));
+    cfg[bank_index].tau_pt_min =
+        bpf_pt_t'(pick('{80, 80, 0, $urandom_range(400), $urandom_range(65535), 65535}));
+    cfg[bank_index].tau_pi0_pt =
+        bpf_pt_t'(pick('{10, 10, 0, $urandom_range(200), $urandom_range(65535), 65535}));
+    cfg[bank_index].tau_iso =
+        TAU_ISO_W'(pick('{64, 64, 0, 256, $urandom_range(512), $urandom_range(65535), 65535}));
     cfg[bank_index].neutral_pt_min = bpf_pt_t'($urandom());
     cfg[bank_index].vtx_pt_min = bpf_pt_t'($urandom());
   endfunction
 
-  // A bank is held from the merge strobe until the stage has written the event's objects
+  // A bank is held from the merge strobe until the stage has written the event's objects. Events
+  // lost to a reset keep their old times, later than those of the events scheduled after the
+  // reset, so they are skipped before the list is cut at the first future merge strobe.
   function automatic bit bank_busy(input int bank_index);
     for (int i = first_open; i < events.size(); i++) begin
       stage_event e = events[i];
+      if (e.cancelled) continue;
       if (e.merge_at - 1 > cycle) break;
-      if (!e.cancelled && e.tag.epoch == bank_index && cycle <= e.last_at + BankLatency + 4)
-        return 1;
+      if (e.tag.epoch == bank_index && cycle <= e.last_at + BankLatency + 4) return 1;
     end
     return 0;
   endfunction
@@ -397,14 +452,22 @@ module tb_bpf_object_stage;
     e.scene = scene_e'($urandom_range(SCENE_COUNT - 1));
     if (e.scene == SCENE_EMPTY && $urandom_range(1) != 0) e.scene = SCENE_CLUSTER;
     e.seed_pt = cfg[e.tag.epoch].jet_seed_pt;
-    e.pt_min  = cfg[e.tag.epoch].jet_pt_min;
-    make_ranks(e.scene, int'(e.seed_pt), int'(e.pt_min), e.ranks);
+    e.pt_min = cfg[e.tag.epoch].jet_pt_min;
+    e.signal_dr2 = cfg[e.tag.epoch].tau_signal_dr2;
+    e.tau_pt_min = cfg[e.tag.epoch].tau_pt_min;
+    e.pi0_pt = cfg[e.tag.epoch].tau_pi0_pt;
+    e.iso = cfg[e.tag.epoch].tau_iso;
+    make_ranks(e.scene, int'(e.seed_pt), int'(e.pt_min), int'(e.tau_pt_min), e.ranks);
     foreach (e.ranks[r]) words[r] = 64'(e.ranks[r]);
-    bpf_model_objects_from_ranks(words, e.seed_pt, e.pt_min, objects);
+    bpf_model_objects_from_ranks(words, e.seed_pt, e.pt_min, e.signal_dr2, e.tau_pt_min, e.pi0_pt,
+                                 e.iso, objects);
     foreach (objects[w]) e.expected[w] = objects[w];
     e.overflow = objects[1][34];
-    jet_count  = int'(objects[1][43:39]);
-    e.started  = 1'b1;
+    e.tau_overflow = objects[1][33];
+    if (e.tau_overflow) tau_overflow_events++;
+    taus_sent += int'(objects[1][38:35]);
+    jet_count = int'(objects[1][43:39]);
+    e.started = 1'b1;
     scene_seen[e.scene]++;
     if (e.overflow) overflow_events++;
     if (jet_count == MAX_JETS) full_events++;
@@ -428,14 +491,16 @@ module tb_bpf_object_stage;
     end
     e = overflow_q.pop_front();
     e.overflow_seen = 1'b1;
-    if (overflow !== e.overflow || overflow_tag !== e.tag) begin
+    if (overflow !== e.overflow || tau_overflow !== e.tau_overflow || overflow_tag !== e.tag) begin
       fail($sformatf(
-           "event %0d clock %0d: jet overflow %0b tag %h, expected %0b tag %h",
+           "event %0d clock %0d: jet overflow %0b tau overflow %0b tag %h, expected %0b, %0b and %h",
            e.number,
            cycle,
            overflow,
+           tau_overflow,
            overflow_tag,
            e.overflow,
+           e.tau_overflow,
            e.tag
            ));
     end
@@ -461,8 +526,10 @@ module tb_bpf_object_stage;
     for (int w = 0; w < Words; w++) begin
       if (bank[w] !== e.expected[w]) begin
         if (!e.mismatch) begin
-          $display("FAIL object_stage event %0d %s clock %0d scene %s seed_pt %0d pt_min %0d",
-                   e.number, when, cycle, e.scene.name(), e.seed_pt, e.pt_min);
+          $display(
+              "FAIL object_stage event %0d %s clock %0d scene %s seed_pt %0d pt_min %0d signal_dr2 %0d tau_pt_min %0d pi0_pt %0d iso %0d",
+              e.number, when, cycle, e.scene.name(), e.seed_pt, e.pt_min, e.signal_dr2,
+              e.tau_pt_min, e.pi0_pt, e.iso);
           if (trace) foreach (e.ranks[r]) $display("rank %0d %h", r, e.ranks[r]);
         end
         e.mismatch = 1'b1;
@@ -622,12 +689,15 @@ module tb_bpf_object_stage;
       fail($sformatf("%0d jet overflow pulses missing", overflow_q.size()));
     if (compared == 0) fail("no event compared");
     if (compared >= 100 && overflow_events == 0) fail("no event set the jet overflow flag");
+    if (compared >= 100 && tau_overflow_events == 0) fail("no event set the tau overflow flag");
+    if (compared >= 100 && taus_sent == 0) fail("no tau sent");
     if (failures != 0) begin
       $display("FAIL object_stage: %0d failures, %0d events compared", failures, compared);
     end else begin
       $display(
-          "PASS object_stage: %0d events compared, %0d lost to resets, %0d with jet overflow, %0d with 16 jets, %0d jets, %0d idle clocks",
-          compared, cancelled, overflow_events, full_events, jets_sent, idle_clocks);
+          "PASS object_stage: %0d events compared, %0d lost to resets, %0d with jet overflow, %0d with 16 jets, %0d jets, %0d taus, %0d with tau overflow, %0d idle clocks",
+          compared, cancelled, overflow_events, full_events, jets_sent, taus_sent,
+          tau_overflow_events, idle_clocks);
     end
     $finish;
   end

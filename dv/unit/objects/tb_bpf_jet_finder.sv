@@ -14,8 +14,20 @@ module tb_bpf_jet_finder;
     output int member[128]
   );
 
+  import "DPI-C" function int bpf_model_tau_sums_from_ranks(
+    input longint unsigned ranks[128],
+    input int unsigned jet_seed_pt,
+    input int unsigned tau_signal_dr2,
+    output int unsigned prongs[16],
+    output int charge[16],
+    output int unsigned charged_pt[16],
+    output int unsigned photon_pt[16],
+    output int lepton[16]
+  );
+
   localparam int unsigned Ranks = 2 * FRAME_WORDS;
   localparam int unsigned JetWidth = $clog2(MAX_JETS + 1);
+  localparam int unsigned ConeDr2 = 8403;
 
   typedef enum int {
     SCENE_RANDOM,
@@ -29,21 +41,27 @@ module tb_bpf_jet_finder;
     SCENE_EQUAL,
     SCENE_THRESHOLD,
     SCENE_REPEAT,
+    SCENE_TAU,
     SCENE_COUNT
   } scene_e;
 
+  // A pid of 0 gets a random one when the candidate is made
   typedef struct {
     int pt;
     int eta;
     int phi;
+    int pid;
   } point_t;
 
   typedef struct {
-    int       number;
-    scene_e   scene;
-    bpf_jet_t jets[MAX_JETS];
-    bit       overflow;
-    bpf_tag_t tag;
+    int            number;
+    scene_e        scene;
+    int unsigned   signal_dr2;
+    bpf_jet_t      jets[MAX_JETS];
+    bpf_tau_sums_t sums[MAX_JETS];
+    int            charge[MAX_JETS];
+    bit            overflow;
+    bpf_tag_t      tag;
   } expected_t;
 
   typedef struct {
@@ -53,21 +71,23 @@ module tb_bpf_jet_finder;
     bit seed;
   } decision_t;
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   pair_valid;
-  logic      [         5:0]               pair_index;
-  bpf_cand_t [         1:0]               pair;
-  bpf_tag_t                               pair_tag;
-  bpf_pt_t                                seed_pt;
-  logic                                   jets_valid;
-  bpf_jet_t  [MAX_JETS-1:0]               jets;
-  logic                                   overflow;
-  bpf_tag_t                               jets_tag;
-  logic      [         1:0]               decide_valid;
-  logic      [         1:0][JetWidth-1:0] decide_jet;
-  logic      [         1:0]               decide_seed;
-  logic                                   decide_parity;
+  logic                                        clk;
+  logic                                        rst_n;
+  logic                                        pair_valid;
+  logic          [          5:0]               pair_index;
+  bpf_cand_t     [          1:0]               pair;
+  bpf_tag_t                                    pair_tag;
+  bpf_pt_t                                     seed_pt;
+  logic          [TAU_DR2_W-1:0]               signal_dr2;
+  logic                                        jets_valid;
+  bpf_jet_t      [ MAX_JETS-1:0]               jets;
+  bpf_tau_sums_t [ MAX_JETS-1:0]               sums;
+  logic                                        overflow;
+  bpf_tag_t                                    jets_tag;
+  logic          [          1:0]               decide_valid;
+  logic          [          1:0][JetWidth-1:0] decide_jet;
+  logic          [          1:0]               decide_seed;
+  logic                                        decide_parity;
 
   bpf_jet_finder u_dut (
       .clk_i          (clk),
@@ -77,8 +97,10 @@ module tb_bpf_jet_finder;
       .pair_i         (pair),
       .pair_tag_i     (pair_tag),
       .seed_pt_i      (seed_pt),
+      .signal_dr2_i   (signal_dr2),
       .jets_valid_o   (jets_valid),
       .jets_o         (jets),
+      .sums_o         (sums),
       .overflow_o     (overflow),
       .jets_tag_o     (jets_tag),
       .decide_valid_o (decide_valid),
@@ -94,7 +116,9 @@ module tb_bpf_jet_finder;
   int unsigned     failures;
   int unsigned     events_done;
   int unsigned     overflow_events;
+  int unsigned     lost_events;
   int unsigned     scene_seen      [SCENE_COUNT];
+  int unsigned     sums_seen       [          8];
   longint unsigned cycle;
 
   expected_t       expected_q      [          $];
@@ -102,13 +126,13 @@ module tb_bpf_jet_finder;
   decision_t       decision_q      [          2] [$];
   int              latency;
 
-  task automatic check(input bit ok, input string what);
+  function automatic void check(input bit ok, input string what);
     checks++;
     if (!ok) begin
       failures++;
       if (failures <= 40) $display("FAIL jet_finder %s", what);
     end
-  endtask
+  endfunction
 
   // Stimulus helpers
   function automatic int wrap_phi(input int phi);
@@ -127,27 +151,68 @@ module tb_bpf_jet_finder;
     return values[$urandom_range(values.size()-1)];
   endfunction
 
-  function automatic point_t point(input int pt, input int eta, input int phi);
+  function automatic point_t point(input int pt, input int eta, input int phi, input int pid = 0);
     point_t result;
     result.pt  = pt;
     result.eta = clamp_eta(eta);
     result.phi = wrap_phi(phi);
+    result.pid = pid;
     return result;
   endfunction
 
-  // Other candidate fields are random because the finder must ignore them
+  // Candidate words as the sorter sends them, charge and z0 on charged candidates only
   function automatic bpf_cand_t make_cand(input point_t p);
     bpf_cand_t cand;
-    cand        = '0;
-    cand.valid  = 1'b1;
-    cand.pt     = bpf_pt_t'(p.pt);
-    cand.eta    = bpf_eta_t'(p.eta);
-    cand.phi    = bpf_phi_t'(p.phi);
-    cand.pid    = bpf_pid_e'($urandom_range(5, 1));
-    cand.z0     = bpf_z0_t'($urandom());
-    cand.weight = WEIGHT_W'($urandom());
-    cand.charge = 1'($urandom());
+    bpf_pid_e  pid;
+    pid        = p.pid != 0 ? bpf_pid_e'(p.pid) : bpf_pid_e'(pick('{1, 1, 1, 2, 3, 4, 4, 5, 5, 5}));
+    cand       = '0;
+    cand.valid = 1'b1;
+    cand.pt    = bpf_pt_t'(p.pt);
+    cand.eta   = bpf_eta_t'(p.eta);
+    cand.phi   = bpf_phi_t'(p.phi);
+    cand.pid   = pid;
+    if (pid == PID_NEUTRAL || pid == PID_PHOTON) begin
+      cand.weight = WEIGHT_W'($urandom_range(256));
+    end else begin
+      cand.z0     = bpf_z0_t'($urandom());
+      cand.weight = WEIGHT_W'(256);
+      cand.charge = 1'($urandom());
+    end
     return cand;
+  endfunction
+
+  // An offset (deta, dphi) with deta^2 + dphi^2 = dr2, both within the jet cone's box
+  function automatic bit find_offset(input int dr2, output int deta, output int dphi);
+    int start = $urandom_range(91);
+    for (int i = 0; i <= 91; i++) begin
+      int a = (start + i) % 92;
+      int rest = dr2 - a * a;
+      int b;
+      if (rest < 0) continue;
+      b = 0;
+      while ((b + 1) * (b + 1) <= rest) b++;
+      if (b * b == rest && b <= 91) begin
+        deta = $urandom_range(1) != 0 ? a : -a;
+        dphi = $urandom_range(1) != 0 ? b : -b;
+        if ($urandom_range(1) != 0) begin
+          int swap = deta;
+          deta = dphi;
+          dphi = swap;
+        end
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int charge_value(input logic [TAU_CHARGE_W-1:0] charge);
+    return charge[TAU_CHARGE_W-1] ? int'(charge) - (1 << TAU_CHARGE_W) : int'(charge);
+  endfunction
+
+  function automatic int dr2_between(input bpf_cand_t a, input bpf_cand_t b);
+    int deta = int'(a.eta) - int'(b.eta);
+    int dphi = wrap_phi(int'(a.phi) - int'(b.phi));
+    return deta * deta + dphi * dphi;
   endfunction
 
   // Sorted by pT, earlier points first on a tie, then spread over the ranks with nulls between
@@ -188,8 +253,23 @@ module tb_bpf_jet_finder;
     end
   endfunction
 
+  // A new signal cone with offsets on its edge and one unit outside it, where both exist
+  function automatic void tau_cone(inout int unsigned cone_dr2, output int edge_eta,
+                                   output int edge_phi, output int out_eta, output int out_phi);
+    int unsigned previous = cone_dr2;
+    for (int tries = 0; tries < 200; tries++) begin
+      cone_dr2 = pick('{$urandom_range(40), $urandom_range(600), $urandom_range(ConeDr2 - 1)});
+      if (cone_dr2 != previous && find_offset(
+              int'(cone_dr2), edge_eta, edge_phi
+          ) && find_offset(
+              int'(cone_dr2) + 1, out_eta, out_phi
+          ))
+        return;
+    end
+  endfunction
+
   function automatic void make_event(input scene_e scene, output bpf_cand_t ranks[Ranks],
-                                     output int unsigned threshold);
+                                     output int unsigned threshold, inout int unsigned cone_dr2);
     point_t points       [$];
     int     null_percent;
     int     count;
@@ -199,6 +279,64 @@ module tb_bpf_jet_finder;
     if ($urandom_range(30) == 0) threshold = 65535;
 
     case (scene)
+      // Seeds ringed by candidates on the signal cone's edge and one unit outside it, some
+      // cones overlapping, up to five charged hadrons and leptons in a cone
+      SCENE_TAU: begin
+        int seeds = $urandom_range(MAX_JETS, 3);
+        int edge_eta;
+        int edge_phi;
+        int out_eta;
+        int out_phi;
+        int others;
+        if (threshold > 60000) threshold = 8;
+        tau_cone(cone_dr2, edge_eta, edge_phi, out_eta, out_phi);
+
+        for (int s = 0; s < seeds; s++) begin
+          int spacing = $urandom_range(3) == 0 ? 100 : 200;
+          int eta = -800 + spacing * (s % 8);
+          int phi = -700 + 200 * (s / 8) + ($urandom_range(1) != 0 ? 0 : 37);
+          int pt = threshold + 3000 - 7 * s;
+          int hadrons = pick('{0, 1, 1, 2, 3, 3, 4, 5});
+          points.push_back(point(pt, eta, phi, pick('{1, 1, 1, 1, 4, 5})));
+
+          for (int i = 0; i < hadrons; i++) begin
+            int where = $urandom_range(3);
+            int deta = edge_eta;
+            int dphi = edge_phi;
+            if (where == 1) begin
+              deta = out_eta;
+              dphi = out_phi;
+            end else if (where >= 2) begin
+              void'(find_offset(int'(cone_dr2), deta, dphi));
+              deta = deta / 2;
+              dphi = dphi / 2;
+            end
+            points.push_back(point($urandom_range(pt - 1), eta + deta, phi + dphi, 1));
+          end
+
+          // Photons, neutral hadrons and leptons on the same rings, turned by 90 degrees
+          others = $urandom_range(4);
+          for (int i = 0; i < others; i++) begin
+            int where = $urandom_range(2);
+            int deta = where == 0 ? edge_eta : out_eta;
+            int dphi = where == 0 ? edge_phi : out_phi;
+            int pid = pick('{5, 5, 5, 4, 2, 3});
+            if (where == 2) begin
+              deta = $urandom_range(10) - 5;
+              dphi = $urandom_range(10) - 5;
+            end
+            points.push_back(point($urandom_range(pt - 1), eta - dphi, phi + deta, pid));
+          end
+
+          if ($urandom_range(2) == 0) begin
+            int deta = $urandom_range(120) - 60;
+            int dphi = $urandom_range(120) - 60;
+            points.push_back(point($urandom_range(pt - 1), eta + deta, phi + dphi));
+          end
+        end
+        null_percent = pick('{0, 0, 5});
+      end
+
       SCENE_RANDOM: begin
         count = $urandom_range(Ranks);
         for (int i = 0; i < count; i++) begin
@@ -379,10 +517,46 @@ module tb_bpf_jet_finder;
     place(points, null_percent, ranks);
   endfunction
 
+  // Signal cone of an event, often on or next to the distance of a constituent to its seed
+  function automatic int unsigned signal_cone(
+      input bpf_cand_t ranks[Ranks], input int unsigned threshold, input int unsigned previous);
+    longint unsigned words        [128];
+    int unsigned     jet_pt       [ 16];
+    int              jet_eta      [ 16];
+    int              jet_phi      [ 16];
+    int unsigned     jet_count    [ 16];
+    int              jet_overflow;
+    int              member       [128];
+    int              seed_rank    [ 16];
+    int              distances    [  $];
+    int unsigned     result;
+    foreach (ranks[r]) words[r] = 64'(ranks[r]);
+    void'(bpf_model_jets_from_ranks(
+        words, threshold, jet_pt, jet_eta, jet_phi, jet_count, jet_overflow, member
+    ));
+    foreach (seed_rank[j]) seed_rank[j] = -1;
+    for (int r = 0; r < Ranks; r++) begin
+      if (member[r] < 0) continue;
+      if (seed_rank[member[r]] < 0) seed_rank[member[r]] = r;
+      else distances.push_back(dr2_between(ranks[r], ranks[seed_rank[member[r]]]));
+    end
+    do begin
+      int choice = $urandom_range(9);
+      if (choice < 4 && distances.size() != 0) begin
+        result = int'(pick(distances)) + $urandom_range(2) - 1;
+        if (result > 65535) result = 0;
+      end else begin
+        int wide = $urandom_range(16383);
+        result = pick('{0, 525, 8402, 8403, 8404, 16383, 65535, wide, wide / 4, wide / 32});
+      end
+    end while (result == previous);
+    return result;
+  endfunction
+
   // Model result and the expected decisions of one event
   function automatic void expect_event(input int number, input scene_e scene,
                                        input bpf_cand_t ranks[Ranks], input int unsigned threshold,
-                                       input bpf_tag_t tag);
+                                       input int unsigned cone_dr2, input bpf_tag_t tag);
     longint unsigned words          [128];
     int unsigned     jet_pt         [ 16];
     int              jet_eta        [ 16];
@@ -391,18 +565,45 @@ module tb_bpf_jet_finder;
     int              model_overflow;
     int              member         [128];
     int              created;
+    int              summed;
+    int unsigned     prongs         [ 16];
+    int              charge         [ 16];
+    int unsigned     charged_pt     [ 16];
+    int unsigned     photon_pt      [ 16];
+    int              lepton         [ 16];
     bit              seeded         [ 16];
+    int              seed_rank      [ 16];
     expected_t       result;
     foreach (ranks[r]) words[r] = 64'(ranks[r]);
     created = bpf_model_jets_from_ranks(words, threshold, jet_pt, jet_eta, jet_phi, jet_count,
                                         model_overflow, member);
+    summed = bpf_model_tau_sums_from_ranks(words, threshold, cone_dr2, prongs, charge, charged_pt,
+                                           photon_pt, lepton);
+    check(summed == created, $sformatf(
+          "event %0d: model sums %0d jets and finds %0d", number, summed, created));
     result.number = number;
     result.scene = scene;
+    result.signal_dr2 = cone_dr2;
     result.overflow = model_overflow != 0;
     result.tag = tag;
     for (int j = 0; j < MAX_JETS; j++) begin
-      result.jets[j] = '0;
+      result.jets[j]   = '0;
+      result.sums[j]   = '0;
+      result.charge[j] = 0;
       if (j < created) begin
+        result.sums[j].prongs = TAU_PRONG_W'(prongs[j]);
+        result.sums[j].charge = TAU_CHARGE_W'(charge[j]);
+        result.sums[j].charged_pt = bpf_pt_t'(charged_pt[j]);
+        result.sums[j].photon_pt = bpf_pt_t'(photon_pt[j]);
+        result.sums[j].lepton = lepton[j] != 0;
+        result.charge[j] = charge[j];
+        if (prongs[j] == TAU_PRONG_MAX) sums_seen[0]++;
+        if (charge[j] > 3 || charge[j] < -4) sums_seen[1]++;
+        if ((prongs[j] == 1 || prongs[j] == 3) && (charge[j] == 1 || charge[j] == -1))
+          sums_seen[2]++;
+        if (lepton[j] != 0) sums_seen[3]++;
+        if (charged_pt[j] == 65535 || photon_pt[j] == 65535) sums_seen[4]++;
+        if (photon_pt[j] != 0) sums_seen[5]++;
         result.jets[j].valid = 1'b1;
         result.jets[j].pt = bpf_pt_t'(jet_pt[j]);
         result.jets[j].eta = bpf_eta_t'(jet_eta[j]);
@@ -419,8 +620,16 @@ module tb_bpf_jet_finder;
       decision.rank = r;
       decision.jet = member[r] >= 0 ? member[r] : MAX_JETS;
       decision.seed = member[r] >= 0 && !seeded[member[r]];
+      if (decision.seed) seed_rank[member[r]] = r;
       if (member[r] >= 0) seeded[member[r]] = 1'b1;
       decision_q[tag.seq[0]].push_back(decision);
+
+      // Constituents on the signal cone's edge and one unit outside it
+      if (member[r] >= 0 && !decision.seed) begin
+        int distance = dr2_between(ranks[r], ranks[seed_rank[member[r]]]);
+        if (distance == int'(cone_dr2)) sums_seen[6]++;
+        if (distance == int'(cone_dr2) + 1) sums_seen[7]++;
+      end
     end
   endfunction
 
@@ -431,18 +640,39 @@ module tb_bpf_jet_finder;
     pair <= {$urandom(), $urandom(), $urandom(), $urandom()};
     pair_tag <= bpf_tag_t'({$urandom(), $urandom()});
     seed_pt <= bpf_pt_t'($urandom());
+    signal_dr2 <= TAU_DR2_W'($urandom());
     @(posedge clk);
   endtask
 
+  // Everything in flight is lost, so the expectations go on the falling edge inside the reset
+  task automatic core_reset(input int clocks);
+    rst_n <= 1'b0;
+    pair_valid <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    lost_events += expected_q.size();
+    expected_q = {};
+    last_pair_q = {};
+    decision_q[0] = {};
+    decision_q[1] = {};
+    repeat (clocks) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
   task automatic drive_event(input bpf_cand_t ranks[Ranks], input int unsigned threshold,
-                             input bpf_tag_t tag);
+                             input int unsigned cone_dr2, input bpf_tag_t tag, input int reset_at);
     for (int i = 0; i < FRAME_WORDS; i++) begin
+      if (i == reset_at) begin
+        core_reset($urandom_range(8, 1));
+        return;
+      end
       pair_valid <= 1'b1;
       pair_index <= 6'(i);
       pair[0] <= ranks[2*i];
       pair[1] <= ranks[2*i+1];
       pair_tag <= tag;
       seed_pt <= bpf_pt_t'(threshold);
+      signal_dr2 <= TAU_DR2_W'(cone_dr2);
       @(posedge clk);
     end
   endtask
@@ -508,6 +738,28 @@ module tb_bpf_jet_finder;
                 want.overflow
                 ));
           for (int j = 0; j < MAX_JETS; j++) begin
+            check(sums[j] == want.sums[j], $sformatf(
+                  "event %0d (%s, signal dr2 %0d) jet %0d: prongs %0d charge %0d charged pt %0d photon pt %0d lepton %0d, expected prongs %0d charge %0d (%0d) charged pt %0d photon pt %0d lepton %0d",
+                  want.number,
+                  want.scene.name(),
+                  want.signal_dr2,
+                  j,
+                  sums[j].prongs,
+                  charge_value(
+                      sums[j].charge
+                  ),
+                  sums[j].charged_pt,
+                  sums[j].photon_pt,
+                  sums[j].lepton,
+                  want.sums[j].prongs,
+                  charge_value(
+                      want.sums[j].charge
+                  ),
+                  want.charge[j],
+                  want.sums[j].charged_pt,
+                  want.sums[j].photon_pt,
+                  want.sums[j].lepton
+                  ));
             check(jets[j] == want.jets[j], $sformatf(
                   "event %0d (%s) jet %0d: valid %0d pt %0d eta %0d phi %0d count %0d, expected valid %0d pt %0d eta %0d phi %0d count %0d",
                   want.number,
@@ -552,13 +804,22 @@ module tb_bpf_jet_finder;
     int          events;
     int          gap;
     int          forced_scene;
+    int          resets;
+    int          reset_period;
+    bit          after_reset;
+    int          event_seq;
     int unsigned threshold;
+    int unsigned cone_dr2;
     bpf_cand_t   ranks        [Ranks];
     bpf_tag_t    tag;
     scene_e      scene;
     if (!$value$plusargs("events=%d", events)) events = 600;
     if (!$value$plusargs("gap=%d", gap)) gap = -1;
     if (!$value$plusargs("scene=%d", forced_scene)) forced_scene = -1;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    reset_period = resets > 0 ? events / resets : 0;
+    after_reset = 1'b0;
+    event_seq = 0;
     latency = -1;
     rst_n = 1'b0;
     pair_valid = 1'b0;
@@ -566,6 +827,8 @@ module tb_bpf_jet_finder;
     pair = '0;
     pair_tag = '0;
     seed_pt = '0;
+    signal_dr2 = '0;
+    cone_dr2 = 0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) drive_idle();
@@ -577,24 +840,37 @@ module tb_bpf_jet_finder;
       else if (forced_scene >= 0) scene = scene_e'(forced_scene);
       else scene = scene_e'($urandom_range(int'(SCENE_COUNT) - 1));
       scene_seen[scene]++;
-      make_event(scene, ranks, threshold);
+      make_event(scene, ranks, threshold, cone_dr2);
+      if (scene != SCENE_TAU) cone_dr2 = signal_cone(ranks, threshold, cone_dr2);
       tag = bpf_tag_t'({$urandom(), $urandom()});
-      tag.seq[0] = number[0];
-      expect_event(number, scene, ranks, threshold, tag);
+      tag.seq = 3'(event_seq);
+      event_seq++;
+      expect_event(number, scene, ranks, threshold, cone_dr2, tag);
       if (number != 0) begin
         idle = gap >= 0 ? gap : pick('{2, 2, 2, 65, $urandom_range(70, 3)});
+        if (after_reset) idle = pick('{0, 1, $urandom_range(60, 20), $urandom_range(80)});
         repeat (idle) drive_idle();
       end
-      drive_event(ranks, threshold, tag);
+
+      // A core reset in mid-event, and the next event soon after it
+      after_reset = reset_period > 0 && number % reset_period == reset_period / 2;
+      drive_event(ranks, threshold, cone_dr2, tag, after_reset ? $urandom_range(63) : -1);
+      if (after_reset) event_seq = 0;
     end
     repeat (300) drive_idle();
 
     check(expected_q.size() == 0, $sformatf("%0d events without jets_valid_o", expected_q.size()));
     check(decision_q[0].size() == 0 && decision_q[1].size() == 0, $sformatf(
           "%0d decisions missing", decision_q[0].size() + decision_q[1].size()));
-    check(events_done == events, $sformatf("%0d of %0d events out", events_done, events));
-    $display("jet_finder: %0d events, %0d with overflow, latency %0d", events_done,
-             overflow_events, latency);
+    check(events_done + lost_events == events, $sformatf(
+          "%0d of %0d events out, %0d lost to resets", events_done, events, lost_events));
+    if (scene_seen[SCENE_TAU] >= 20) begin
+      foreach (sums_seen[i]) check(sums_seen[i] != 0, $sformatf("no jet with sums case %0d", i));
+    end
+    $display(
+        "jet_finder: %0d events, %0d lost to resets, %0d with overflow, latency %0d, jets with 4 prongs %0d, charge past 3 bits %0d, one or three prongs of charge 1 %0d, lepton %0d, saturated pT %0d, photons %0d, on the signal cone's edge %0d and outside %0d",
+        events_done, lost_events, overflow_events, latency, sums_seen[0], sums_seen[1],
+        sums_seen[2], sums_seen[3], sums_seen[4], sums_seen[5], sums_seen[6], sums_seen[7]);
     if (failures != 0 || checks == 0) begin
       $display("FAIL jet_finder: %0d of %0d checks failed", failures, checks);
     end else begin
