@@ -531,8 +531,8 @@ strobe as theirs do, and its two late error bits from the registers that fill bi
 trailers, which are complete on the clock all three trailers are formed. The bank is flops, so
 link 2 has no late error of its own.
 
-Jet overflow count
-~~~~~~~~~~~~~~~~~~
+Jet and tau overflow counts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The jet overflow flag cannot go through the error ring, because the framer takes the event's entry
 at ``W + 360``, before the jets are sorted. The stage hands the flag and its tag to the error
@@ -545,6 +545,11 @@ its out strobe, and the next strobe can come after 66. For that one clock the co
 older of the two entries. JetOverflowOnce checks that no flag arrives while one is held,
 JetOverflowAtOut that the flag held at each out strobe belongs to the event of the strobe, and
 JetOverflowTagLive that its tag is live in the error ring.
+
+The stage hands over the tau overflow flag together with the jet overflow flag, on the same strobe
+and with the same tag. The controller keeps the two as one 2-bit vector in the hold register and
+the two-entry register, so ``TAU_OVERFLOW`` counts an event on the same clock as ``JET_OVERFLOW``
+and ``EVENTS``, and saturates, clears and resets like them.
 
 Error and recovery controller (``bpf_error_ctrl``)
 --------------------------------------------------

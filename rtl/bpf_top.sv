@@ -269,6 +269,7 @@ module bpf_top
   logic jet_overflow_valid;
   logic jet_overflow;
   bpf_tag_t jet_overflow_tag;
+  logic tau_overflow;
 
   bpf_object_stage u_object_stage (
       .clk_i               (clk_i),
@@ -283,7 +284,8 @@ module bpf_top
       .bank_tag_o          (obj_bank_tag),
       .jet_overflow_valid_o(jet_overflow_valid),
       .jet_overflow_o      (jet_overflow),
-      .jet_overflow_tag_o  (jet_overflow_tag)
+      .jet_overflow_tag_o  (jet_overflow_tag),
+      .tau_overflow_o      (tau_overflow)
   );
 
   // Output framer
@@ -350,6 +352,7 @@ module bpf_top
       .jet_overflow_valid_i  (jet_overflow_valid),
       .jet_overflow_i        (jet_overflow),
       .jet_overflow_tag_i    (jet_overflow_tag),
+      .tau_overflow_i        (tau_overflow),
       .clear_i               (clear),
       .epoch_i               (epoch),
       .abort_apb_i           (abort_apb),

@@ -105,6 +105,25 @@
 #define BPF_JET_PT_MIN_PT_SHIFT         0u
 #define BPF_JET_PT_MIN_PT_MASK          0x0000FFFFu
 
+/* TAU_SIGNAL_DR2 reads back as written, and the datapath takes values above 8403 as 8403 */
+#define BPF_TAU_SIGNAL_DR2              0x088u
+#define BPF_TAU_SIGNAL_DR2_RESET        525u
+#define BPF_TAU_SIGNAL_DR2_DR2_SHIFT    0u
+#define BPF_TAU_SIGNAL_DR2_DR2_MASK     0x0000FFFFu
+#define BPF_TAU_SIGNAL_DR2_MAX          8403u
+#define BPF_TAU_PT_MIN                  0x08Cu
+#define BPF_TAU_PT_MIN_RESET            80u
+#define BPF_TAU_PT_MIN_PT_SHIFT         0u
+#define BPF_TAU_PT_MIN_PT_MASK          0x0000FFFFu
+#define BPF_TAU_PI0_PT                  0x090u
+#define BPF_TAU_PI0_PT_RESET            10u
+#define BPF_TAU_PI0_PT_PT_SHIFT         0u
+#define BPF_TAU_PI0_PT_PT_MASK          0x0000FFFFu
+#define BPF_TAU_ISO                     0x094u
+#define BPF_TAU_ISO_RESET               64u
+#define BPF_TAU_ISO_RATIO_SHIFT         0u
+#define BPF_TAU_ISO_RATIO_MASK          0x0000FFFFu
+
 /* Per resolution bin, i = 0 to 63 */
 #define BPF_RES_BINS                    64u
 #define BPF_RES_THR(i)                  (0x100u + 4u * (unsigned)(i))
@@ -163,6 +182,7 @@
 #define BPF_BC0_ERRORS                  0x748u
 #define BPF_EVENTS                      0x74Cu
 #define BPF_JET_OVERFLOW                0x750u
+#define BPF_TAU_OVERFLOW                0x754u
 
 #define BPF_COUNTER_RESET               0x00000000u
 #define BPF_COUNTER_MAX                 0xFFFFFFFFu

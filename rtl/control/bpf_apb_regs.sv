@@ -174,6 +174,10 @@ module bpf_apb_regs
         REG_NEUTRAL_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.neutral_pt_min;
         REG_JET_SEED_PT: local_rdata[PT_W-1:0] = shadow_q.jet_seed_pt;
         REG_JET_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.jet_pt_min;
+        REG_TAU_SIGNAL_DR2: local_rdata[TAU_DR2_W-1:0] = shadow_q.tau_signal_dr2;
+        REG_TAU_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.tau_pt_min;
+        REG_TAU_PI0_PT: local_rdata[PT_W-1:0] = shadow_q.tau_pi0_pt;
+        REG_TAU_ISO: local_rdata[TAU_ISO_W-1:0] = shadow_q.tau_iso;
         default: begin
           local_mapped = 1'b0;
           shadow_reg   = 1'b0;
@@ -271,6 +275,10 @@ module bpf_apb_regs
           REG_NEUTRAL_PT_MIN: shadow_q.neutral_pt_min <= pwdata_i[PT_W-1:0];
           REG_JET_SEED_PT: shadow_q.jet_seed_pt <= pwdata_i[PT_W-1:0];
           REG_JET_PT_MIN: shadow_q.jet_pt_min <= pwdata_i[PT_W-1:0];
+          REG_TAU_SIGNAL_DR2: shadow_q.tau_signal_dr2 <= pwdata_i[TAU_DR2_W-1:0];
+          REG_TAU_PT_MIN: shadow_q.tau_pt_min <= pwdata_i[PT_W-1:0];
+          REG_TAU_PI0_PT: shadow_q.tau_pi0_pt <= pwdata_i[PT_W-1:0];
+          REG_TAU_ISO: shadow_q.tau_iso <= pwdata_i[TAU_ISO_W-1:0];
           default: ;
         endcase
       end

@@ -5,8 +5,8 @@
 // reports OR their bits into the entry of their tag, and the framer gets the entry on the clock
 // after its frame strobe. Counter increments are registered once and then added, and CTRL.CLEAR
 // zeroes both the counters and the registered increments, so an increment on the clear clock is
-// lost. The jet overflow flag of an event is held from the object stage's bank write until the
-// event is sent, and counted on the same clock as EVENTS.
+// lost. The jet and tau overflow flags of an event are held from the object stage's bank write
+// until the event is sent, and counted on the same clock as EVENTS.
 
 `include "bpf_assert.svh"
 
@@ -47,6 +47,8 @@ module bpf_error_ctrl
     input  logic                                              jet_overflow_valid_i,
     input  logic                                              jet_overflow_i,
     input  bpf_tag_t                                          jet_overflow_tag_i,
+    // Valid with the jet overflow flag, on its strobe and tag
+    input  logic                                              tau_overflow_i,
     input  logic                                              clear_i,
     input  logic                                              epoch_i,
     input  logic                                              abort_apb_i,
@@ -65,9 +67,13 @@ module bpf_error_ctrl
   localparam int unsigned CountW = 32;
   localparam int unsigned IncW = 12;
   localparam int unsigned FlagBits = (2 * MAX_REGIONS > MAX_LINKS) ? 2 * MAX_REGIONS : MAX_LINKS;
+  localparam int unsigned OverflowJet = 0;
+  localparam int unsigned OverflowTau = 1;
+  localparam int unsigned OverflowFlags = 2;
 
   typedef logic [CountW-1:0] count_t;
   typedef logic [IncW-1:0] inc_t;
+  typedef logic [OverflowFlags-1:0] overflow_t;
 
   function automatic count_t saturating_add(count_t value, inc_t increment);
     logic [CountW:0] sum;
@@ -186,51 +192,55 @@ module bpf_error_ctrl
   assign err_word_valid_o = err_word_valid_q;
   assign err_word_tag_o = err_word_tag_q;
 
-  // Jet overflow of the event being sent. The next event's bank can be written before this
-  // event's trailer, so the flag moves on at the out strobe. A trailer leaves 67 clocks after its
-  // out strobe and the next strobe can come a clock earlier, so the flag of the strobe before is
-  // kept for that clock.
-  logic           jet_held_q;
-  logic           jet_flag_q;
-  bpf_tag_t       jet_tag_q;
-  logic     [1:0] jet_out_flag_q;
-  logic           jet_out_fresh_q;
-  logic           jet_sent_flag;
+  // Jet and tau overflow of the event being sent. The next event's bank can be written before
+  // this event's trailer, so the flags move on at the out strobe. A trailer leaves 67 clocks after
+  // its out strobe and the next strobe can come a clock earlier, so the flags of the strobe before
+  // are kept for that clock.
+  logic overflow_held_q;
+  overflow_t overflow_flag_q;
+  bpf_tag_t overflow_tag_q;
+  overflow_t [1:0] overflow_out_q;
+  logic overflow_out_fresh_q;
+  overflow_t overflow_in;
+  overflow_t overflow_sent;
+
+  assign overflow_in[OverflowJet] = jet_overflow_i;
+  assign overflow_in[OverflowTau] = tau_overflow_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      jet_held_q      <= 1'b0;
-      jet_flag_q      <= 1'b0;
-      jet_out_flag_q  <= '0;
-      jet_out_fresh_q <= 1'b0;
+      overflow_held_q      <= 1'b0;
+      overflow_flag_q      <= '0;
+      overflow_out_q       <= '0;
+      overflow_out_fresh_q <= 1'b0;
     end else begin
-      jet_out_fresh_q <= sched_i.out.pulse;
+      overflow_out_fresh_q <= sched_i.out.pulse;
       if (jet_overflow_valid_i) begin
-        jet_held_q <= 1'b1;
-        jet_flag_q <= jet_overflow_i;
+        overflow_held_q <= 1'b1;
+        overflow_flag_q <= overflow_in;
       end else if (sched_i.out.pulse) begin
-        jet_held_q <= 1'b0;
+        overflow_held_q <= 1'b0;
       end
       if (sched_i.out.pulse) begin
-        jet_out_flag_q <= {jet_out_flag_q[0], jet_flag_q};
+        overflow_out_q <= {overflow_out_q[0], overflow_flag_q};
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (jet_overflow_valid_i) begin
-      jet_tag_q <= jet_overflow_tag_i;
+      overflow_tag_q <= jet_overflow_tag_i;
     end
   end
 
-  assign jet_sent_flag = jet_out_fresh_q ? jet_out_flag_q[1] : jet_out_flag_q[0];
+  assign overflow_sent = overflow_out_fresh_q ? overflow_out_q[1] : overflow_out_q[0];
 
   // Registered increments
   logic [NumLinks-1:0][LINK_COUNTERS-1:0] link_inc_q;
   inc_t [NumRegions-1:0][NUM_KINDS-1:0][1:0] region_inc_q;
   inc_t [ECC_COUNTERS-1:0] ecc_inc_q;
   logic [TB_COUNTERS-1:0] tb_inc_q;
-  logic jet_inc_q;
+  overflow_t overflow_inc_q;
 
   logic [FlagBits-1:0] eb_scrub;
   logic [FlagBits-1:0] cb_scrub;
@@ -248,13 +258,13 @@ module bpf_error_ctrl
       region_inc_q <= '0;
       ecc_inc_q <= '0;
       tb_inc_q <= '0;
-      jet_inc_q <= 1'b0;
+      overflow_inc_q <= '0;
     end else if (clear_i) begin
       link_inc_q <= '0;
       region_inc_q <= '0;
       ecc_inc_q <= '0;
       tb_inc_q <= '0;
-      jet_inc_q <= 1'b0;
+      overflow_inc_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NumLinks; l++) begin
         link_inc_q[l][LINK_COUNT_CRC] <= ingress_valid_i && ingress_report_i.crc[l];
@@ -283,7 +293,7 @@ module bpf_error_ctrl
       tb_inc_q[TB_RESYNCS] <= resync_pulse_i;
       tb_inc_q[TB_BC0_ERRORS] <= bc0_error_pulse_i;
       tb_inc_q[TB_EVENTS] <= event_sent_i;
-      jet_inc_q <= event_sent_i && jet_sent_flag;
+      overflow_inc_q <= event_sent_i ? overflow_sent : '0;
     end
   end
 
@@ -292,7 +302,7 @@ module bpf_error_ctrl
   count_t [NumRegions-1:0][NUM_KINDS-1:0][1:0] region_count_q;
   count_t [ECC_COUNTERS-1:0] ecc_count_q;
   count_t [TB_COUNTERS-1:0] tb_count_q;
-  count_t jet_count_q;
+  count_t [OverflowFlags-1:0] overflow_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -300,13 +310,13 @@ module bpf_error_ctrl
       region_count_q <= '0;
       ecc_count_q <= '0;
       tb_count_q <= '0;
-      jet_count_q <= '0;
+      overflow_count_q <= '0;
     end else if (clear_i) begin
       link_count_q <= '0;
       region_count_q <= '0;
       ecc_count_q <= '0;
       tb_count_q <= '0;
-      jet_count_q <= '0;
+      overflow_count_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NumLinks; l++) begin
         for (int unsigned c = 0; c < LINK_COUNTERS; c++) begin
@@ -327,7 +337,9 @@ module bpf_error_ctrl
       for (int unsigned t = 0; t < TB_COUNTERS; t++) begin
         tb_count_q[t] <= saturating_add(tb_count_q[t], inc_t'(tb_inc_q[t]));
       end
-      jet_count_q <= saturating_add(jet_count_q, inc_t'(jet_inc_q));
+      for (int unsigned f = 0; f < OverflowFlags; f++) begin
+        overflow_count_q[f] <= saturating_add(overflow_count_q[f], inc_t'(overflow_inc_q[f]));
+      end
     end
   end
 
@@ -370,7 +382,9 @@ module bpf_error_ctrl
     end else if (rd_addr_q >= REG_TB_COUNT && rd_addr_q < REG_TB_COUNT_END) begin
       rd_data = tb_count_q[rd_addr_q[3:2]];
     end else if (rd_addr_q == REG_JET_OVERFLOW) begin
-      rd_data = jet_count_q;
+      rd_data = overflow_count_q[OverflowJet];
+    end else if (rd_addr_q == REG_TAU_OVERFLOW) begin
+      rd_data = overflow_count_q[OverflowTau];
     end
   end
 
@@ -416,9 +430,10 @@ module bpf_error_ctrl
       JetOverflowTagLive,
       jet_overflow_valid_i |-> ring_live_q[jet_overflow_tag_i.seq] && ring_tag_q[jet_overflow_tag_i.seq] == jet_overflow_tag_i,
       clk_i, rst_ni)
-  `BPF_ASSERT(JetOverflowOnce, jet_overflow_valid_i |-> !jet_held_q, clk_i, rst_ni)
-  `BPF_ASSERT(JetOverflowAtOut, sched_i.out.pulse |-> jet_held_q && jet_tag_q == sched_i.out.tag,
-              clk_i, rst_ni)
+  `BPF_ASSERT(JetOverflowOnce, jet_overflow_valid_i |-> !overflow_held_q, clk_i, rst_ni)
+  `BPF_ASSERT(JetOverflowAtOut,
+              sched_i.out.pulse |-> overflow_held_q && overflow_tag_q == sched_i.out.tag, clk_i,
+              rst_ni)
   `BPF_ASSERT(
       IngressNotOnReuse,
       ingress_valid_i && sched_i.slot_start.pulse |-> ingress_tag_i.seq != sched_i.slot_start.tag.seq,

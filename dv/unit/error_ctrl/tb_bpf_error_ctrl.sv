@@ -46,6 +46,7 @@ module tb_bpf_error_ctrl;
   logic jet_overflow_valid;
   logic jet_overflow;
   bpf_tag_t jet_overflow_tag;
+  logic tau_overflow;
   logic clear;
   logic epoch;
   logic abort_apb;
@@ -88,6 +89,7 @@ module tb_bpf_error_ctrl;
       .jet_overflow_valid_i  (jet_overflow_valid),
       .jet_overflow_i        (jet_overflow),
       .jet_overflow_tag_i    (jet_overflow_tag),
+      .tau_overflow_i        (tau_overflow),
       .clear_i               (clear),
       .epoch_i               (epoch),
       .abort_apb_i           (abort_apb),
@@ -108,7 +110,11 @@ module tb_bpf_error_ctrl;
   int unsigned reads_checked = 0;
   int unsigned saturated_seen = 0;
   int unsigned jet_reads = 0;
-  int unsigned jet_sent = 0;
+  int unsigned tau_reads = 0;
+  int unsigned objects_sent = 0;
+  int unsigned sent_jet_only = 0;
+  int unsigned sent_tau_only = 0;
+  int unsigned sent_both = 0;
 
   task automatic check(input string what, input logic condition);
     checks++;
@@ -129,6 +135,7 @@ module tb_bpf_error_ctrl;
   longint unsigned m_tb[4];
   logic [63:0] m_word[8];
   longint unsigned m_jet;
+  longint unsigned m_tau;
 
   function automatic longint unsigned add_sat(longint unsigned value, longint unsigned increment);
     return (value + increment > CountMax) ? CountMax : value + increment;
@@ -147,6 +154,7 @@ module tb_bpf_error_ctrl;
     foreach (m_tb[i]) m_tb[i] = 0;
     foreach (m_word[i]) m_word[i] = '0;
     m_jet = 0;
+    m_tau = 0;
   endtask
 
   // Expected register value, by address, from the register table
@@ -171,6 +179,7 @@ module tb_bpf_error_ctrl;
     if (addr >= 12'h720 && addr < 12'h738) return m_ecc[(int'(addr)-'h720)/4];
     if (addr >= 12'h740 && addr < 12'h750) return m_tb[(int'(addr)-'h740)/4];
     if (addr == 12'h750) return m_jet;
+    if (addr == 12'h754) return m_tau;
     return 0;
   endfunction
 
@@ -191,6 +200,7 @@ module tb_bpf_error_ctrl;
     longint unsigned out_at;
     longint unsigned sent_at;
     logic jet_flag;
+    logic tau_flag;
   } event_t;
 
   event_t events[$];
@@ -200,7 +210,8 @@ module tb_bpf_error_ctrl;
   // Object phases follow the real spacing: out strobes at least a slot apart, the trailer 67
   // clocks after the out strobe, and the object bank written in the 40 clocks before the strobe
   logic objects_phase = 1'b0;
-  int unsigned overflow_chance = 0;
+  int unsigned jet_chance = 0;
+  int unsigned tau_chance = 0;
   localparam int unsigned OutAfterFrame = T_OUT - T_FRAME;
   localparam int unsigned SentAfterOut = OUT_LEAD + OUT_WORDS - 1;
 
@@ -221,7 +232,8 @@ module tb_bpf_error_ctrl;
       e.out_at = e.frame_at + OutAfterFrame;
       e.sent_at = e.out_at + SentAfterOut;
       e.bank_at = e.out_at - 64'($urandom_range(1, 40));
-      e.jet_flag = ($urandom_range(99) < overflow_chance);
+      e.jet_flag = ($urandom_range(99) < jet_chance);
+      e.tau_flag = ($urandom_range(99) < tau_chance);
       e.tag = '{
           seq: 3'(next_seq),
           epoch: 1'($urandom_range(1)),
@@ -289,6 +301,7 @@ module tb_bpf_error_ctrl;
     jet_overflow_valid = 1'b0;
     jet_overflow = 1'b0;
     jet_overflow_tag = '0;
+    tau_overflow = 1'b0;
     clear = 1'b0;
     rd_req = 1'b0;
     rd_addr = '0;
@@ -328,11 +341,13 @@ module tb_bpf_error_ctrl;
     if (objects_phase) begin
       jet_overflow = 1'($urandom_range(1));
       jet_overflow_tag = {$urandom, $urandom};
+      tau_overflow = 1'($urandom_range(1));
       foreach (events[i]) begin
         if (events[i].bank_at == cycle) begin
           jet_overflow_valid = 1'b1;
           jet_overflow = events[i].jet_flag;
           jet_overflow_tag = events[i].tag;
+          tau_overflow = events[i].tau_flag;
         end
         if (events[i].out_at == cycle) begin
           sched.out = '{pulse: 1'b1, tag: events[i].tag};
@@ -361,7 +376,7 @@ module tb_bpf_error_ctrl;
     if (!read_request && read_gap == 0 && chance(read_chance)) begin
       rd_req  = 1'b1;
       rd_addr = bpf_addr_t'('h500 + 4 * $urandom_range(('h738 - 'h500) / 4 - 1));
-      if (objects_phase && chance(50)) rd_addr = chance(50) ? 12'h750 : 12'h74C;
+      if (objects_phase && chance(60)) rd_addr = bpf_addr_t'('h74C + 4 * $urandom_range(2));
     end
   endtask
 
@@ -440,8 +455,12 @@ module tb_bpf_error_ctrl;
     if (objects_phase && event_sent) begin
       foreach (events[i]) begin
         if (events[i].sent_at == cycle) begin
-          jet_sent++;
+          objects_sent++;
+          if (events[i].jet_flag && events[i].tau_flag) sent_both++;
+          else if (events[i].jet_flag) sent_jet_only++;
+          else if (events[i].tau_flag) sent_tau_only++;
           m_jet = add_sat(m_jet, 64'(events[i].jet_flag));
+          m_tau = add_sat(m_tau, 64'(events[i].tau_flag));
         end
       end
     end
@@ -453,6 +472,7 @@ module tb_bpf_error_ctrl;
     foreach (m_ecc[i]) m_ecc[i] = 0;
     foreach (m_tb[i]) m_tb[i] = 0;
     m_jet = 0;
+    m_tau = 0;
   endtask
 
   // Reads in flight: the value must lie between the model at the request and at the ack
@@ -464,6 +484,7 @@ module tb_bpf_error_ctrl;
 
   read_t reads[$];
   int read_latency = -1;
+  bpf_data_t last_read[bpf_addr_t];
 
   task automatic check_outputs();
     check($sformatf("error word valid %0d expected %0d", err_word_valid, expect_word_valid),
@@ -488,30 +509,35 @@ module tb_bpf_error_ctrl;
       reads_checked++;
       if (rd_data == 32'hFFFF_FFFF) saturated_seen++;
       if (r.addr == 12'h750) jet_reads++;
+      if (r.addr == 12'h754) tau_reads++;
+      last_read[r.addr] = rd_data;
       check($sformatf("read %h = %h, expected %h to %h", r.addr, rd_data, r.low, high),
             64'(rd_data) >= r.low && 64'(rd_data) <= high);
     end
   endtask
 
-  // JET_OVERFLOW counts an event on the same clock as EVENTS does
-  logic [31:0] last_jet_count = '0;
+  // JET_OVERFLOW and TAU_OVERFLOW count an event on the same clock as EVENTS does
+  logic [1:0][31:0] last_overflow_count = '0;
   logic [31:0] last_event_count = '0;
 
-  task automatic check_jet_with_events();
-    logic [31:0] jet_count;
+  task automatic check_overflow_with_events();
+    logic [1:0][31:0] overflow_count;
     logic [31:0] event_count;
-    jet_count   = dut.jet_count_q;
+    overflow_count = dut.overflow_count_q;
     event_count = dut.tb_count_q[TB_EVENTS];
-    if (jet_count == last_jet_count + 1) begin
-      check($sformatf(
-            "JET_OVERFLOW %0d to %0d while EVENTS %0d to %0d",
-            last_jet_count,
-            jet_count,
-            last_event_count,
-            event_count
-            ), event_count == last_event_count + 1 || last_event_count == 32'hFFFF_FFFF);
+    for (int f = 0; f < 2; f++) begin
+      if (overflow_count[f] == last_overflow_count[f] + 1) begin
+        check($sformatf(
+              "%s %0d to %0d while EVENTS %0d to %0d",
+              f == 0 ? "JET_OVERFLOW" : "TAU_OVERFLOW",
+              last_overflow_count[f],
+              overflow_count[f],
+              last_event_count,
+              event_count
+              ), event_count == last_event_count + 1 || last_event_count == 32'hFFFF_FFFF);
+      end
     end
-    last_jet_count   = jet_count;
+    last_overflow_count = overflow_count;
     last_event_count = event_count;
   endtask
 
@@ -530,7 +556,7 @@ module tb_bpf_error_ctrl;
     cycle++;
     #1;
     if (rst_n) check_outputs();
-    if (rst_n) check_jet_with_events();
+    if (rst_n) check_overflow_with_events();
     drive_idle();
     clear_request = 1'b0;
     read_request  = 1'b0;
@@ -551,7 +577,7 @@ module tb_bpf_error_ctrl;
   task automatic read_all();
     read_register(12'h400);
     read_register(12'h404);
-    for (int a = 'h500; a <= 'h750; a += 4) begin
+    for (int a = 'h500; a <= 'h754; a += 4) begin
       if (a >= 'h738 && a < 'h740) continue;
       read_register(bpf_addr_t'(a));
     end
@@ -583,11 +609,12 @@ module tb_bpf_error_ctrl;
   endtask
 
   task automatic objects_traffic(input int count, input int unsigned period,
-                                 input int unsigned overflows);
+                                 input int unsigned jet_percent, input int unsigned tau_percent);
     longint unsigned first = cycle + 3;
     events.delete();
-    objects_phase   = 1'b1;
-    overflow_chance = overflows;
+    objects_phase = 1'b1;
+    jet_chance = jet_percent;
+    tau_chance = tau_percent;
     plan_events(count, period, first, 50);
     run(first + 64'(count - 1) * period + 6 * period + OutAfterFrame + SentAfterOut + 3);
     repeat (4) step();
@@ -620,7 +647,9 @@ module tb_bpf_error_ctrl;
       dut.tb_count_q[i] = 32'(m_tb[i]);
     end
     m_jet = base - longint'($urandom_range(3));
-    dut.jet_count_q = 32'(m_jet);
+    m_tau = base - longint'($urandom_range(3));
+    dut.overflow_count_q[0] = 32'(m_jet);
+    dut.overflow_count_q[1] = 32'(m_tau);
   endtask
 
   initial begin
@@ -693,39 +722,95 @@ module tb_bpf_error_ctrl;
     traffic(20, 11, 80, 30);
     read_all();
 
-    // Jet overflow counts, at the real slot spacing, with reads and clears during traffic. A
-    // core reset first leaves no object flag behind from the random event_sent pulses above.
+    // Jet and tau overflow counts, at the real slot spacing, with reads and clears during
+    // traffic. A core reset first leaves no object flag behind from the random event_sent pulses
+    // above.
     reset_core();
     read_chance = 30;
-    objects_traffic(30, SLOT_CLOCKS, 50);
+    objects_traffic(30, SLOT_CLOCKS, 50, 50);
     read_all();
-    objects_traffic(20, SLOT_CLOCKS + 9, 80);
+    objects_traffic(20, SLOT_CLOCKS + 9, 80, 30);
     read_all();
-    check($sformatf("JET_OVERFLOW %0d after %0d events sent", m_jet, jet_sent),
-          m_jet > 10 && m_jet < 50 && jet_sent == 50);
-    read_chance  = 0;
+    check($sformatf(
+          "JET_OVERFLOW %0d, TAU_OVERFLOW %0d after %0d events sent", m_jet, m_tau, objects_sent),
+          m_jet > 10 && m_jet < 50 && m_tau > 5 && m_tau < 45 && objects_sent == 50);
+
+    // Tau flag alone, then both flags in every event, from zero. No read may be in flight at the
+    // clear, because the read check takes the model's values at the request and the acknowledge.
+    read_chance = 0;
+    repeat (8) step();
+    clear_request = 1'b1;
+    step();
+    repeat (4) step();
+    objects_traffic(10, SLOT_CLOCKS, 0, 100);
+    read_register(12'h750);
+    read_register(12'h754);
+    check($sformatf("tau flag alone, %0d and %0d", last_read[12'h750], last_read[12'h754]),
+          last_read[12'h750] == 0 && last_read[12'h754] == 10);
+    objects_traffic(10, SLOT_CLOCKS, 100, 100);
+    read_register(12'h750);
+    read_register(12'h754);
+    check($sformatf("both flags, %0d and %0d", last_read[12'h750], last_read[12'h754]),
+          last_read[12'h750] == 10 && last_read[12'h754] == 20);
+    check($sformatf(
+          "events sent with both flags %0d, jet only %0d, tau only %0d",
+          sent_both,
+          sent_jet_only,
+          sent_tau_only
+          ), sent_both > 10 && sent_jet_only > 0 && sent_tau_only > 10);
+
+    // A core reset between an out strobe and its trailer drops the held flags, so later
+    // event_sent pulses count nothing
+    events.delete();
+    objects_phase = 1'b1;
+    jet_chance = 100;
+    tau_chance = 100;
+    plan_events(4, SLOT_CLOCKS, cycle + 3, 50);
+    run(events[2].out_at + 10);
+    objects_phase = 1'b0;
+    check("overflow flags held before the core reset", dut.overflow_out_q != '0);
+    reset_core();
+    traffic(10, 10, 50, 30);
+    read_register(12'h750);
+    read_register(12'h754);
+    check($sformatf(
+          "no count after the core reset, %0d and %0d", last_read[12'h750], last_read[12'h754]),
+          last_read[12'h750] == 0 && last_read[12'h754] == 0);
+
+    // Clears during traffic
+    reset_core();
     clear_chance = 2;
-    objects_traffic(30, SLOT_CLOCKS, 70);
+    objects_traffic(30, SLOT_CLOCKS, 70, 70);
     clear_chance = 0;
     read_all();
+
+    // Saturation and CLEAR
     read_chance = 30;
     saturated_seen = 0;
     preload(CountMax - 2);
-    objects_traffic(12, SLOT_CLOCKS, 100);
+    objects_traffic(12, SLOT_CLOCKS, 100, 100);
     read_chance = 0;
     read_register(12'h750);
-    check($sformatf("JET_OVERFLOW saturates, %0d", m_jet), m_jet == CountMax);
+    read_register(12'h754);
+    check(
+        $sformatf(
+        "JET_OVERFLOW and TAU_OVERFLOW saturate, %h and %h", last_read[12'h750], last_read[12'h754]
+        ), last_read[12'h750] == 32'hFFFF_FFFF && last_read[12'h754] == 32'hFFFF_FFFF);
     read_all();
     check($sformatf("saturated reads seen %0d", saturated_seen), saturated_seen > 20);
     clear_request = 1'b1;
     step();
     repeat (4) step();
     read_register(12'h750);
-    check("JET_OVERFLOW cleared", m_jet == 0);
+    read_register(12'h754);
+    check("JET_OVERFLOW and TAU_OVERFLOW cleared",
+          last_read[12'h750] == 0 && last_read[12'h754] == 0);
 
-    $display("%0d checks, %0d errors, %0d error words, %0d reads, %0d of JET_OVERFLOW", checks,
-             errors, words_checked, reads_checked, jet_reads);
-    if (errors == 0 && words_checked > 100 && reads_checked > 500 && jet_reads > 20) begin
+    $display(
+        "%0d checks, %0d errors, %0d error words, %0d reads, %0d of JET_OVERFLOW, %0d of TAU_OVERFLOW",
+        checks, errors, words_checked, reads_checked, jet_reads, tau_reads);
+    if (errors == 0 && words_checked > 100 && reads_checked > 500 && jet_reads > 20 &&
+        tau_reads > 20) begin
       $display("PASS bpf_error_ctrl");
     end else begin
       $display("FAIL bpf_error_ctrl");

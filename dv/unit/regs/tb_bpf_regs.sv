@@ -125,6 +125,7 @@ module tb_bpf_regs;
       .jet_overflow_valid_i  (1'b0),
       .jet_overflow_i        (1'b0),
       .jet_overflow_tag_i    ('0),
+      .tau_overflow_i        (1'b0),
       .event_sent_i          (event_sent),
       .clear_i               (clear),
       .epoch_i               (epoch),
@@ -292,14 +293,14 @@ module tb_bpf_regs;
     if (a >= 'h400) begin
       if (a == 'h400 || a == 'h404) return KIND_CORE;
       if (a >= 'h500 && a < 'h738) return KIND_CORE;
-      if (a >= 'h740 && a <= 'h750) return KIND_CORE;
+      if (a >= 'h740 && a <= 'h754) return KIND_CORE;
       return KIND_UNMAPPED;
     end
     if (a == 'h000 || a == 'h004) return KIND_RO;
     if (a == 'h008) return KIND_CTRL;
     if (a == 'h00C) return KIND_STATUS;
     if (a >= 'h010 && a <= 'h02C) return KIND_SHADOW;
-    if (a >= 'h040 && a <= 'h084) return KIND_SHADOW;
+    if (a >= 'h040 && a <= 'h094) return KIND_SHADOW;
     if (a >= 'h100 && a < 'h200) return KIND_SHADOW;
     return KIND_UNMAPPED;
   endfunction
@@ -320,6 +321,10 @@ module tb_bpf_regs;
       'h02C:   return 32'h0000_FFFF;
       'h080:   return 32'h0000_FFFF;
       'h084:   return 32'h0000_FFFF;
+      'h088:   return 32'h0000_FFFF;
+      'h08C:   return 32'h0000_FFFF;
+      'h090:   return 32'h0000_FFFF;
+      'h094:   return 32'h0000_FFFF;
       default: return '0;
     endcase
   endfunction
@@ -340,6 +345,10 @@ module tb_bpf_regs;
       'h02C:   return 32'd4;
       'h080:   return 32'd8;
       'h084:   return 32'd60;
+      'h088:   return 32'd525;
+      'h08C:   return 32'd80;
+      'h090:   return 32'd10;
+      'h094:   return 32'd64;
       default: return '0;
     endcase
   endfunction
@@ -379,6 +388,10 @@ module tb_bpf_regs;
     c.neutral_pt_min = m_reg['h02C/4][15:0];
     c.jet_seed_pt = m_reg['h080/4][15:0];
     c.jet_pt_min = m_reg['h084/4][15:0];
+    c.tau_signal_dr2 = m_reg['h088/4][15:0];
+    c.tau_pt_min = m_reg['h08C/4][15:0];
+    c.tau_pi0_pt = m_reg['h090/4][15:0];
+    c.tau_iso = m_reg['h094/4][15:0];
     for (int i = 0; i < 8; i++) begin
       c.pu_median[i] = m_reg[('h040+4*i)/4][23:0];
       c.pu_invrms[i] = m_reg[('h060+4*i)/4][15:0];
@@ -442,6 +455,15 @@ module tb_bpf_regs;
     read_core(addr, data, error);
     check($sformatf("core read %h = %h expected %h", addr, data, expected), data == expected);
     check($sformatf("core read %h pslverr", addr), !error);
+  endtask
+
+  task automatic read_value_expect(input bpf_addr_t addr, input bpf_data_t expected);
+    bpf_data_t data;
+    logic error;
+    int waits;
+    apb_read(addr, data, error, waits);
+    check($sformatf("read %h = %h expected %h", addr, data, expected),
+          data == expected && !error && waits == 0);
   endtask
 
   function automatic bpf_data_t status_value();
@@ -545,15 +567,15 @@ module tb_bpf_regs;
     int unsigned start_waits;
     static
     bpf_addr_t
-    unmapped_core[7] = '{12'h408, 12'h4FC, 12'h738, 12'h73C, 12'h754, 12'h800, 12'hFFC};
+    unmapped_core[7] = '{12'h408, 12'h4FC, 12'h738, 12'h73C, 12'h758, 12'h800, 12'hFFC};
     static
     bpf_addr_t
-    not_writable[13] = '{
+    not_writable[15] = '{
         12'h000,
         12'h004,
         12'h030,
         12'h03C,
-        12'h088,
+        12'h098,
         12'h0FC,
         12'h200,
         12'h3FC,
@@ -561,6 +583,8 @@ module tb_bpf_regs;
         12'h404,
         12'h500,
         12'h74C,
+        12'h750,
+        12'h754,
         12'hFFC
     };
 
@@ -581,11 +605,20 @@ module tb_bpf_regs;
     read_all_local();
     read_core_expect(REG_CORE_STATUS, '0);
     read_core_expect(REG_LINK_STATE, '0);
-    for (int a = 'h500; a < 'h750; a += 4) begin
+    for (int a = 'h500; a <= 'h754; a += 4) begin
       if (reg_kind(bpf_addr_t'(a)) == KIND_CORE) read_core_expect(bpf_addr_t'(a), '0);
     end
     check("banks hold the reset values", cfg[0] == CFG_RESET && cfg[1] == CFG_RESET);
     check("epoch 0 after reset", epoch == 1'b0);
+    read_value_expect(REG_TAU_SIGNAL_DR2, 32'd525);
+    read_value_expect(REG_TAU_PT_MIN, 32'd80);
+    read_value_expect(REG_TAU_PI0_PT, 32'd10);
+    read_value_expect(REG_TAU_ISO, 32'd64);
+    for (int b = 0; b < 2; b++) begin
+      check($sformatf("tau fields of bank %0d at reset", b),
+            cfg[b].tau_signal_dr2 == 16'd525 && cfg[b].tau_pt_min == 16'd80 &&
+            cfg[b].tau_pi0_pt == 16'd10 && cfg[b].tau_iso == 16'd64);
+    end
 
     // Unmapped core addresses and writes to read-only registers
     phase = "access types";
@@ -688,6 +721,39 @@ module tb_bpf_regs;
     check("second commit active", cfg[epoch] == expected);
     check("RESYNC in the commit write", resync_pulses == 1);
 
+    // Tau registers: unused bits, a signal cone above 8403 kept as written, the lock while the
+    // commit waits for the guard, and the copy into the bank
+    phase = "tau registers";
+    write_model(REG_TAU_SIGNAL_DR2, 32'hC3C3_20D4);
+    write_model(REG_TAU_PT_MIN, 32'hFFFF_FFFF);
+    write_model(REG_TAU_PI0_PT, 32'h8000_0001);
+    write_model(REG_TAU_ISO, 32'h0001_0100);
+    read_value_expect(REG_TAU_SIGNAL_DR2, 32'h0000_20D4);
+    read_value_expect(REG_TAU_PT_MIN, 32'h0000_FFFF);
+    read_value_expect(REG_TAU_PI0_PT, 32'h0000_0001);
+    read_value_expect(REG_TAU_ISO, 32'h0000_0100);
+    expected = model_cfg();
+    start_flips = flips;
+    commit();
+    write_expect(REG_TAU_SIGNAL_DR2, 32'd100, 1'b1);
+    write_expect(REG_TAU_PT_MIN, 32'd100, 1'b1);
+    write_expect(REG_TAU_PI0_PT, 32'd100, 1'b1);
+    write_expect(REG_TAU_ISO, 32'd100, 1'b1);
+    check("tau writes inside the guard", clocks - last_flip < FlipGuard);
+    read_local_expect(REG_STATUS);
+    read_value_expect(REG_TAU_SIGNAL_DR2, 32'h0000_20D4);
+    read_value_expect(REG_TAU_PT_MIN, 32'h0000_FFFF);
+    read_value_expect(REG_TAU_PI0_PT, 32'h0000_0001);
+    read_value_expect(REG_TAU_ISO, 32'h0000_0100);
+    wait_commit();
+    check("tau fields copied into the inactive bank",
+          cfg[!epoch].tau_signal_dr2 == 16'h20D4 && cfg[!epoch].tau_pt_min == 16'hFFFF &&
+          cfg[!epoch].tau_pi0_pt == 16'h0001 && cfg[!epoch].tau_iso == 16'h0100);
+    check("inactive bank holds the tau commit", cfg[!epoch] == expected);
+    pulse_orbit_start();
+    wait_clocks(2);
+    check("tau bank active after the flip", flips == start_flips + 1 && cfg[epoch] == expected);
+
     // Counters and CLEAR across the handshake
     phase = "counters";
     for (int n = 0; n < 37; n++) begin
@@ -701,6 +767,8 @@ module tb_bpf_regs;
     wait_clocks(4);
     read_core_expect(REG_TB_COUNT + 12, 37);
     read_core_expect(REG_TB_COUNT, 13);
+    read_core_expect(REG_JET_OVERFLOW, 0);
+    read_core_expect(REG_TAU_OVERFLOW, 0);
     running = 1'b1;
     resync_active = 1'b1;
     for (int l = 0; l < NumLinks; l++) link_state[l] = bpf_link_state_e'((l + 1) % 4);
