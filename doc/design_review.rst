@@ -144,7 +144,7 @@ Event objects
 =============
 
 These cases were found in the plan of the objects link, its energy sums and CORDIC, the jet
-finder and the hadronic taus. R18 concerns the taus, which are not built yet, so it has no test.
+finder and the hadronic taus.
 
 === ============================================ ======== ===================================== ================================================
 id  failing case                                 severity fix                                   covered by
@@ -171,9 +171,10 @@ R17 An event with every link masked has a zero   medium   The direction of a zer
     positive returns about 400 phi units and              CORDIC step, sign rule, pre-rotation  met_axes, met_edges and met_zero, make
     atan2 returns -720, so no model written               and rounding.                         model-check
     from the text can match.
-R18 A 2-bit charged-hadron count that sticks at  medium   The count runs to 4, meaning more     none yet, the taus are not built
-    3 makes a jet with five charged hadrons of            than 3, in the tau rules still to be
-    charge sum +1 a three-prong tau.                      specified.
+R18 A 2-bit charged-hadron count that sticks at  medium   The count runs to 4, meaning more     tb_obj_tau_prongs and tb_obj_tau_prongs_large
+    3 makes a jet with five charged hadrons of            than 3.                               (two, four and five charged hadrons in the
+    charge sum +1 a three-prong tau.                                                            signal cone), jet_finder_tau, tau_prongs, the
+                                                                                                finder's assertion ProngsAtMostFour
 R19 Two frame banks were planned for a span said low      One bank, written after the event's   ``BankNotWhileRead`` and ``BankAtOut`` in
     to exceed 66 clocks, but only words 0 to 25           stream ends, with an assertion on     ``bpf_object_stage``, on in every
     are live, and the framer has read them by             the margin, doubled if L grows.       top-level test

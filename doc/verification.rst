@@ -1192,21 +1192,22 @@ Every top-level test compares link 2 with the model on every clock, valid, ctrl 
 to the event comparison of links 0 and 1. The tests below are aimed at the objects link. For
 each event the testbench also keeps the model's 66 objects words and checks them against our own
 reading of the Event objects section, worked out from the event's output ranks on links 0 and 1
-and the jet thresholds of the event's epoch. The jets, ``HT``, the jet count, the overflow flag
-and the scalar sum must match exactly. The missing transverse energy must lie within 2 units plus
+and the jet and tau registers of the event's epoch. The jets, the taus, ``HT``, the jet and tau
+counts, both overflow flags and the scalar sum must match exactly. The missing transverse energy must lie within 2 units plus
 ``SS / 65536`` of the double-precision vector sum, and its direction within one phi unit wherever
 the specification bounds it. The trailer must carry the event's epoch, slot, crossing, orbit and
-the late error bits of the model's links 0 and 1, with a CRC computed in the testbench. Words 18
+the late error bits of the model's links 0 and 1, with a CRC computed in the testbench. Words 26
 to 64 and the reserved bits must be zero. When an output buffer error has nulled a rank, only the
 frame is checked, because the objects still count the lost rank.
 
 A case of the list below counts for an event only when all 66 words of its objects frame matched
 the model on time. The case is found from the model's output ranks and objects of that event, so
 an input that misses its case does not count. Each test fails when one of its cases is not
-reached. Every test also reads ``JET_OVERFLOW`` once only empty events are in flight and expects
-the number of events sent with the overflow flag. Each case is also a test plan cover point named
-after it (``OC_JET_OVERFLOW`` gives ``cp_obj_jet_overflow``), hit at the end of a test that
-counted the case, and ``make coverage`` fails when one of these 50 points is never hit.
+reached. Every test also reads ``JET_OVERFLOW`` and ``TAU_OVERFLOW`` once only empty events are
+in flight and expects the number of events sent with each overflow flag. Each case is also a test
+plan cover point named after it (``OC_JET_OVERFLOW`` gives ``cp_obj_jet_overflow``), hit at the
+end of a test that counted the case, and ``make coverage`` fails when one of these 83 points is
+never hit.
 
 ========================== ===========================================================================
 test                       case and checks
@@ -1298,6 +1299,122 @@ OC_OVERFLOW_CLEARED        ``JET_OVERFLOW`` read as 0 after ``CTRL.CLEAR``
 required case reached. The random tests drew ``JET_SEED_PT`` 30 and ``JET_PT_MIN`` 302 (small)
 and 114 and 91 (large). The longest runs are ``tb_obj_skipped_slot`` and
 ``tb_obj_threshold_swap``, which cross an orbit start and took 24 and 26 s of simulation.
+
+Hadronic taus
+-------------
+
+The tau tests build each scene from tracks, EM clusters, hadronic clusters and muons around a
+seed, one scene per event from slot 8 on, with empty events in between and after. Every track has
+quality 4 and z0 0, so the vertex is at 0 and every track is kept. All three link limits are 1,
+so a cluster two units from a track stays a photon or a neutral hadron, and an electron or a muon
+is a track with an EM cluster or a muon on its own position. Every ``PU_MEDIAN`` is 0xF00000 and
+every ``PU_INVRMS`` 0xFFFF. This gives every neutral with a track within dR 0.4 the weight 256,
+so photons and neutral hadrons keep their ET as pT and a photon can be placed at an exact pT.
+
+Each scene also names the taus it is built for, and the test fails when link 2 sends other taus
+for that event, even when the design and the model agree. The taus are written as one token per
+tau word in sort order: the decay mode, the sign of the charge and an ``i`` when the isolation bit
+is set, followed by ``overflow`` when the tau overflow flag is set. For example ``1-i 0+`` is an
+isolated negative tau with a neutral pion followed by a positive one-prong tau that is not
+isolated, and an empty list means no tau.
+
+========================== ===========================================================================
+test                       scenes and checks
+========================== ===========================================================================
+tb_obj_tau_prongs          Reset values. One prong, then photons of pT 9 and 10 next to it. The
+                           example of the Hadronic taus section (tau pT 96, isolation 44, decay mode
+                           1, negative, isolation bit clear). Three prongs of charge sum +1 (with a neutral hadron in
+                           the cone that puts the isolation exactly on the bound), -1, +3 and -3,
+                           and three prongs with a fourth hadron outside the signal cone. Two, four
+                           and five hadrons, where the first three of the four and all five add up
+                           to +1, so a count that stops at 3 would make a tau. An electron, and a
+                           muon, next to a one-prong tau. A photon seed with its hadron two ranks
+                           behind it.
+tb_obj_tau_thresholds      ``TAU_SIGNAL_DR2`` 60000, ``TAU_PT_MIN`` 100, ``TAU_PI0_PT`` 25,
+                           ``TAU_ISO`` 40 and ``JET_PT_MIN`` 250. Tau pT 100 and 99, from one
+                           hadron and from a hadron with a photon. Photons of 24 and 25. Isolation
+                           20 and 21 at tau pT 128. Three prongs with one prong at dr2 8402, which
+                           is in the signal cone only when the register acts as 8403. Charged and
+                           photon pT adding up above 65535, the only scene whose jet is sent.
+tb_obj_tau_cone_edge       ``TAU_SIGNAL_DR2`` 400. Hadrons at dr2 400 and 401 along eta and along
+                           phi, photons at 400 and 401, and a hadron 82 in phi from an older seed
+                           and 18 from a younger one, which counts for the older jet only.
+tb_obj_tau_overflow        Reset values. 8, 9, 16 and 17 one-prong taus in slots 10 to 13, 8 taus
+                           and a jet of two hadrons in slot 14, 17 neutral seeds in slot 15, then 9
+                           and 12 taus in slots 40 and 41. ``TAU_OVERFLOW`` is read while slot 11
+                           leaves, and must read exactly 3 (``JET_OVERFLOW`` 2) once slot 15 has
+                           left. ``CTRL.CLEAR`` before slot 40 must bring it to 0, and it must read
+                           2 at the end.
+tb_obj_tau_order           Reset values. Two jets whose taus come in the other order. Two taus of
+                           equal pT 150, whose jets are sent in the other order, in creation order.
+                           Five jets created in falling seed pT whose taus rise. One tau between
+                           jets that are not taus.
+tb_obj_tau_seam            Reset values. Three prongs with the seed at phi 715 and a prong at -715,
+                           photons across the seam on either side, and hadrons at dr2 400 (in) and
+                           529 (out) across the seam from a seed at phi -720.
+tb_obj_tau_swap            ``TAU_SIGNAL_DR2`` 400, ``TAU_PT_MIN`` 80, ``TAU_PI0_PT`` 10 and
+                           ``TAU_ISO`` 64, then 60000, 120, 30 and 10 committed 1,500 clocks after
+                           the first bc0 while slots 20 to 39 hold a scene of two taus. The commit
+                           must complete before slot 39 starts. Slots 588 to 599 hold the same
+                           scene, which gives two taus with the first bank and one with the second.
+                           The last event of orbit 0 and the first of orbit 1 must both match, with
+                           different epochs.
+========================== ===========================================================================
+
+Every test above also runs on the large build under the same name with ``_large`` appended, and
+the scenes sit at eta 0 or at eta -100 and 100, inside row 1 of the large build.
+
+In the cases below a near tau is a jet that passes every tau rule except the one the case is
+about. The distances are those to the jet's seed, and ``D`` is ``min(TAU_SIGNAL_DR2, 8403)``.
+
+========================== ============================================================= =====================
+case                       reached when                                                  test
+========================== ============================================================= =====================
+OC_TAU_ONE_PRONG           a tau of decay mode 0                                         tb_obj_tau_prongs
+OC_TAU_PI0_BELOW           a one-prong tau with photon pT ``TAU_PI0_PT - 1``             tb_obj_tau_prongs
+OC_TAU_PI0_EXACT           a tau with photon pT ``TAU_PI0_PT`` and one prong             tb_obj_tau_prongs
+OC_TAU_THREE_PLUS          a three-prong tau of charge sum +1                            tb_obj_tau_prongs
+OC_TAU_THREE_MINUS         a three-prong tau of charge sum -1                            tb_obj_tau_prongs
+OC_TAU_CHARGE_P3           a near tau with three hadrons of charge sum +3                tb_obj_tau_prongs
+OC_TAU_CHARGE_M3           a near tau with three hadrons of charge sum -3                tb_obj_tau_prongs
+OC_TAU_TWO_HADRONS         a near tau with two hadrons                                   tb_obj_tau_prongs
+OC_TAU_FOUR_HADRONS        a near tau with four hadrons, the first three adding up to    tb_obj_tau_prongs
+                           +1 or -1
+OC_TAU_FIVE_HADRONS        a near tau with five hadrons of charge sum +1 or -1           tb_obj_tau_prongs
+OC_TAU_ELECTRON            a near tau with an electron in the signal cone                tb_obj_tau_prongs
+OC_TAU_MUON                a near tau with a muon in the signal cone                     tb_obj_tau_prongs
+OC_TAU_NEUTRAL             a tau with a neutral hadron in its signal cone                tb_obj_tau_prongs
+OC_TAU_OUTER_HADRON        a tau with a hadron of its jet outside the signal cone        tb_obj_tau_prongs
+OC_TAU_CONE_EDGE           a hadron of a jet at dr2 ``D``                                tb_obj_tau_cone_edge
+OC_TAU_CONE_OUTSIDE        a hadron of a jet at dr2 ``D + 1``                            tb_obj_tau_cone_edge
+OC_TAU_OTHER_CONE          a hadron of one jet within ``D`` of another jet's seed        tb_obj_tau_cone_edge
+OC_TAU_ISO_EXACT           a tau with ``256 x I = TAU_ISO x PT`` and ``I > 0``           tb_obj_tau_thresholds
+OC_TAU_ISO_OVER            a tau whose isolation is one unit over the bound              tb_obj_tau_thresholds
+OC_TAU_PT_MIN_EXACT        a tau of pT ``TAU_PT_MIN``                                    tb_obj_tau_thresholds
+OC_TAU_PT_MIN_BELOW        a near tau of pT ``TAU_PT_MIN - 1``                           tb_obj_tau_thresholds
+OC_TAU_PT_SATURATED        a tau whose charged and photon pT add up above 65535          tb_obj_tau_thresholds
+OC_TAU_WIDE_CONE           ``TAU_SIGNAL_DR2`` above 8403 and a prong of a tau at dr2     tb_obj_tau_thresholds
+                           above 8191
+OC_TAU_UNSENT_JET          a tau whose jet is below ``JET_PT_MIN``                       tb_obj_tau_thresholds
+OC_TAU_EIGHT               exactly 8 taus                                                tb_obj_tau_overflow
+OC_TAU_OVERFLOW            the tau overflow flag                                         tb_obj_tau_overflow
+OC_TAU_OVERFLOW_READ       ``TAU_OVERFLOW`` read equal to the events sent with the flag  tb_obj_tau_overflow
+OC_TAU_OVERFLOW_CLEARED    ``TAU_OVERFLOW`` read as 0 after ``CTRL.CLEAR``               tb_obj_tau_overflow
+OC_TAU_ORDER               a tau sent before another whose jet has the higher pT         tb_obj_tau_order
+OC_TAU_EQUAL_PT            two taus sent with equal pT                                   tb_obj_tau_order
+OC_TAU_PHOTON_SEED         a tau whose seed is a photon                                  tb_obj_tau_prongs
+OC_TAU_SEAM                a prong in the signal cone across the phi seam from its seed  tb_obj_tau_seam
+OC_TAU_BANK_MATTERS        the other bank's tau registers would give other taus          tb_obj_tau_swap
+========================== ============================================================= =====================
+
+``make test TEST_FILTER='tb_obj_*'`` passed all 25 objects tests, the 14 tau tests among them, with
+no difference on any link, the taus of every scene as built and every required case reached. The
+generated events of ``tb_obj_random`` and ``tb_obj_random_large`` matched our reading of the tau
+rules as well, and reached 16 of the tau cases, the tau overflow flag among them.
+``tb_obj_tau_swap`` crosses an orbit start and took 29 s (small) and 57 s (large) of simulation,
+and the other tau tests took 3 to 11 s. ``tb_register_map``, ``tb_unused_bits``,
+``tb_cover_apb``, ``tb_core_reset_state``, ``tb_core_read_at_reset`` and ``tb_large_apb_reset``
+passed with the tau registers in the testbench's register map.
 
 Formal proofs
 =============

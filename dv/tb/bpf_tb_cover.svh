@@ -376,15 +376,15 @@ function automatic bit apb_mapped(int unsigned addr);
   if (addr >= REG_RES_THR && addr < REG_RES_THR + 256) return 1;
   if (addr == REG_CORE_STATUS || addr == REG_LINK_STATE) return 1;
   if (addr >= REG_LINK_COUNT && addr < 'h734 + 4) return 1;
-  if (addr == REG_JET_SEED_PT || addr == REG_JET_PT_MIN) return 1;
-  return addr >= REG_SKIPPED && addr <= REG_JET_OVERFLOW;
+  if (addr >= REG_JET_SEED_PT && addr <= REG_TAU_ISO) return 1;
+  return addr >= REG_SKIPPED && addr <= REG_TAU_OVERFLOW;
 endfunction
 
 function automatic bit apb_shadow(int unsigned addr);
   return (addr >= REG_LINK_MASK && addr <= REG_NEUTRAL_PT_MIN) ||
       (addr >= REG_PU_MEDIAN && addr < REG_PU_INVRMS + 32) ||
-      (addr >= REG_RES_THR && addr < REG_RES_THR + 256) || addr == REG_JET_SEED_PT ||
-      addr == REG_JET_PT_MIN;
+      (addr >= REG_RES_THR && addr < REG_RES_THR + 256) ||
+      (addr >= REG_JET_SEED_PT && addr <= REG_TAU_ISO);
 endfunction
 
 function automatic void apb_completed_transfer(

@@ -55,6 +55,39 @@ typedef enum int {
   OC_AFTER_RESET,
   OC_OVERFLOW_READ,
   OC_OVERFLOW_CLEARED,
+  OC_TAU_ONE_PRONG,
+  OC_TAU_PI0_BELOW,
+  OC_TAU_PI0_EXACT,
+  OC_TAU_THREE_PLUS,
+  OC_TAU_THREE_MINUS,
+  OC_TAU_CHARGE_P3,
+  OC_TAU_CHARGE_M3,
+  OC_TAU_TWO_HADRONS,
+  OC_TAU_FOUR_HADRONS,
+  OC_TAU_FIVE_HADRONS,
+  OC_TAU_ELECTRON,
+  OC_TAU_MUON,
+  OC_TAU_NEUTRAL,
+  OC_TAU_OUTER_HADRON,
+  OC_TAU_CONE_EDGE,
+  OC_TAU_CONE_OUTSIDE,
+  OC_TAU_OTHER_CONE,
+  OC_TAU_ISO_EXACT,
+  OC_TAU_ISO_OVER,
+  OC_TAU_PT_MIN_EXACT,
+  OC_TAU_PT_MIN_BELOW,
+  OC_TAU_PT_SATURATED,
+  OC_TAU_WIDE_CONE,
+  OC_TAU_UNSENT_JET,
+  OC_TAU_EIGHT,
+  OC_TAU_OVERFLOW,
+  OC_TAU_OVERFLOW_READ,
+  OC_TAU_OVERFLOW_CLEARED,
+  OC_TAU_ORDER,
+  OC_TAU_EQUAL_PT,
+  OC_TAU_PHOTON_SEED,
+  OC_TAU_SEAM,
+  OC_TAU_BANK_MATTERS,
   OC_CASES
 } obj_case_e;
 
@@ -112,9 +145,52 @@ function automatic void cover_object_points(bit [OC_CASES-1:0] hits);
   cp_obj_after_reset : cover (hits[OC_AFTER_RESET]);
   cp_obj_overflow_read : cover (hits[OC_OVERFLOW_READ]);
   cp_obj_overflow_cleared : cover (hits[OC_OVERFLOW_CLEARED]);
+  cp_obj_tau_one_prong : cover (hits[OC_TAU_ONE_PRONG]);
+  cp_obj_tau_pi0_below : cover (hits[OC_TAU_PI0_BELOW]);
+  cp_obj_tau_pi0_exact : cover (hits[OC_TAU_PI0_EXACT]);
+  cp_obj_tau_three_plus : cover (hits[OC_TAU_THREE_PLUS]);
+  cp_obj_tau_three_minus : cover (hits[OC_TAU_THREE_MINUS]);
+  cp_obj_tau_charge_p3 : cover (hits[OC_TAU_CHARGE_P3]);
+  cp_obj_tau_charge_m3 : cover (hits[OC_TAU_CHARGE_M3]);
+  cp_obj_tau_two_hadrons : cover (hits[OC_TAU_TWO_HADRONS]);
+  cp_obj_tau_four_hadrons : cover (hits[OC_TAU_FOUR_HADRONS]);
+  cp_obj_tau_five_hadrons : cover (hits[OC_TAU_FIVE_HADRONS]);
+  cp_obj_tau_electron : cover (hits[OC_TAU_ELECTRON]);
+  cp_obj_tau_muon : cover (hits[OC_TAU_MUON]);
+  cp_obj_tau_neutral : cover (hits[OC_TAU_NEUTRAL]);
+  cp_obj_tau_outer_hadron : cover (hits[OC_TAU_OUTER_HADRON]);
+  cp_obj_tau_cone_edge : cover (hits[OC_TAU_CONE_EDGE]);
+  cp_obj_tau_cone_outside : cover (hits[OC_TAU_CONE_OUTSIDE]);
+  cp_obj_tau_other_cone : cover (hits[OC_TAU_OTHER_CONE]);
+  cp_obj_tau_iso_exact : cover (hits[OC_TAU_ISO_EXACT]);
+  cp_obj_tau_iso_over : cover (hits[OC_TAU_ISO_OVER]);
+  cp_obj_tau_pt_min_exact : cover (hits[OC_TAU_PT_MIN_EXACT]);
+  cp_obj_tau_pt_min_below : cover (hits[OC_TAU_PT_MIN_BELOW]);
+  cp_obj_tau_pt_saturated : cover (hits[OC_TAU_PT_SATURATED]);
+  cp_obj_tau_wide_cone : cover (hits[OC_TAU_WIDE_CONE]);
+  cp_obj_tau_unsent_jet : cover (hits[OC_TAU_UNSENT_JET]);
+  cp_obj_tau_eight : cover (hits[OC_TAU_EIGHT]);
+  cp_obj_tau_overflow : cover (hits[OC_TAU_OVERFLOW]);
+  cp_obj_tau_overflow_read : cover (hits[OC_TAU_OVERFLOW_READ]);
+  cp_obj_tau_overflow_cleared : cover (hits[OC_TAU_OVERFLOW_CLEARED]);
+  cp_obj_tau_order : cover (hits[OC_TAU_ORDER]);
+  cp_obj_tau_equal_pt : cover (hits[OC_TAU_EQUAL_PT]);
+  cp_obj_tau_photon_seed : cover (hits[OC_TAU_PHOTON_SEED]);
+  cp_obj_tau_seam : cover (hits[OC_TAU_SEAM]);
+  cp_obj_tau_bank_matters : cover (hits[OC_TAU_BANK_MATTERS]);
 endfunction
 
-// Jets of one event by the rules of the interface
+// Tau registers of one bank
+typedef struct packed {
+  int unsigned signal_dr2;
+  int unsigned pt_min;
+  int unsigned pi0_pt;
+  int unsigned iso;
+} obj_tau_config_t;
+
+localparam obj_tau_config_t OBJ_TAU_RESET = '{525, 80, 10, 64};
+
+// Jets and taus of one event by the rules of the interface
 class obj_jets;
   int created;
   bit overflow;
@@ -128,6 +204,29 @@ class obj_jets;
   int sent;
   int order[16];
   int unsigned ht;
+
+  // Signal cone sums. The hadron count is not capped, and first_charge adds up the first three.
+  obj_tau_config_t tau_config;
+  int cone;
+  int dr2[128];
+  int hadrons[16];
+  int charge[16];
+  int first_charge[16];
+  longint unsigned charged_pt[16];
+  longint unsigned photon_pt[16];
+  bit electron[16];
+  bit muon[16];
+  bit neutral[16];
+
+  bit is_tau[16];
+  int unsigned tau_pt[16];
+  int unsigned photons[16];
+  int isolation[16];
+  int mode[16];
+  bit iso_bit[16];
+  int taus;
+  int tau_order[16];
+  bit tau_overflow;
 endclass
 
 class obj_record;
@@ -155,6 +254,8 @@ int unsigned obj_seed_bank[2] = '{8, 8};
 int unsigned obj_min_bank[2] = '{60, 60};
 int unsigned obj_shadow_seed = 8;
 int unsigned obj_shadow_min = 60;
+obj_tau_config_t obj_tau_bank[2] = '{OBJ_TAU_RESET, OBJ_TAU_RESET};
+obj_tau_config_t obj_shadow_tau = OBJ_TAU_RESET;
 
 obj_record obj_open[$];
 obj_record obj_done[$];
@@ -164,6 +265,8 @@ obj_case_e obj_required[$];
 int obj_model_errors = 0;
 int obj_model_checked = 0;
 int obj_overflow_count = 0;
+int obj_tau_overflow_count = 0;
+string obj_tau_intent[int];
 int obj_reset_clocks = 0;
 bit obj_last_valid = 0;
 bit obj_last_ctrl = 0;
@@ -201,19 +304,35 @@ function automatic bit obj_in_cone(int eta_a, int phi_a, int eta_b, int phi_b);
   return obj_abs(deta) <= 91 && obj_abs(dphi) <= 91 && deta * deta + dphi * dphi <= 8403;
 endfunction
 
-// One pass over the ranks, then the jets sent in pT order
+function automatic int obj_dr2(int eta_a, int phi_a, int eta_b, int phi_b);
+  int deta;
+  int dphi;
+  deta = eta_a - eta_b;
+  dphi = obj_wrap(phi_a - phi_b);
+  return deta * deta + dphi * dphi;
+endfunction
+
+function automatic int unsigned obj_saturate(longint unsigned value);
+  return value > 65535 ? 65535 : int'(value);
+endfunction
+
+// One pass over the ranks, then the jets sent in pT order and the taus
 function automatic obj_jets obj_find_jets(const ref word_t ranks[128], input int unsigned seed_pt,
-                                          input int unsigned pt_min);
+                                          input int unsigned pt_min,
+                                          input obj_tau_config_t tau_config);
   obj_jets jets;
   jets = new();
   jets.created = 0;
   jets.overflow = 0;
+  jets.tau_config = tau_config;
+  jets.cone = tau_config.signal_dr2 > 8403 ? 8403 : int'(tau_config.signal_dr2);
   for (int r = 0; r < 128; r++) begin
     int pt;
     int eta;
     int phi;
     int joined;
     jets.member[r] = -2;
+    jets.dr2[r] = -1;
     if (!ranks[r][63]) continue;
     pt = int'(ranks[r][62:47]);
     eta = obj_eta(ranks[r]);
@@ -229,6 +348,14 @@ function automatic obj_jets obj_find_jets(const ref word_t ranks[128], input int
       jets.raw_pt[joined] = 0;
       jets.count[joined] = 0;
       jets.seed_rank[joined] = r;
+      jets.hadrons[joined] = 0;
+      jets.charge[joined] = 0;
+      jets.first_charge[joined] = 0;
+      jets.charged_pt[joined] = 0;
+      jets.photon_pt[joined] = 0;
+      jets.electron[joined] = 0;
+      jets.muon[joined] = 0;
+      jets.neutral[joined] = 0;
     end
     jets.member[r] = joined;
     if (joined < 0) begin
@@ -237,6 +364,23 @@ function automatic obj_jets obj_find_jets(const ref word_t ranks[128], input int
     end
     jets.raw_pt[joined] += longint'(pt);
     jets.count[joined]++;
+
+    // Signal cone
+    jets.dr2[r] = obj_dr2(eta, phi, jets.eta[joined], jets.phi[joined]);
+    if (jets.dr2[r] > jets.cone) continue;
+    case (int'(ranks[r][24:22]))
+      1: begin
+        jets.hadrons[joined]++;
+        jets.charge[joined] += ranks[r][2] ? 1 : -1;
+        if (jets.hadrons[joined] <= 3) jets.first_charge[joined] += ranks[r][2] ? 1 : -1;
+        jets.charged_pt[joined] += longint'(pt);
+      end
+      2: jets.electron[joined] = 1;
+      3: jets.muon[joined] = 1;
+      4: jets.neutral[joined] = 1;
+      5: jets.photon_pt[joined] += longint'(pt);
+      default: ;
+    endcase
   end
 
   jets.sent = 0;
@@ -260,6 +404,35 @@ function automatic obj_jets obj_find_jets(const ref word_t ranks[128], input int
     end
     jets.order[k+1] = moving;
   end
+
+  // Taus in creation order, then sorted by tau pT
+  jets.taus = 0;
+  for (int j = 0; j < jets.created; j++) begin
+    int unsigned charged;
+    charged = obj_saturate(jets.charged_pt[j]);
+    jets.photons[j] = obj_saturate(jets.photon_pt[j]);
+    jets.tau_pt[j] = obj_saturate(longint'(charged) + longint'(jets.photons[j]));
+    jets.isolation[j] = int'(jets.pt[j]) - int'(jets.tau_pt[j]);
+    jets.is_tau[j] = (jets.hadrons[j] == 1 || jets.hadrons[j] == 3) &&
+        (jets.charge[j] == 1 || jets.charge[j] == -1) && !jets.electron[j] && !jets.muon[j] &&
+        jets.tau_pt[j] >= tau_config.pt_min;
+    jets.mode[j] = jets.hadrons[j] == 3 ? 2 : jets.photons[j] >= tau_config.pi0_pt ? 1 : 0;
+    jets.iso_bit[j] = 256 * longint'(jets.isolation[j]) <=
+        longint'(tau_config.iso) * longint'(jets.tau_pt[j]);
+    if (jets.is_tau[j]) jets.tau_order[jets.taus++] = j;
+  end
+  for (int i = 1; i < jets.taus; i++) begin
+    int moving;
+    int k;
+    moving = jets.tau_order[i];
+    k = i - 1;
+    while (k >= 0 && jets.tau_pt[jets.tau_order[k]] < jets.tau_pt[moving]) begin
+      jets.tau_order[k+1] = jets.tau_order[k];
+      k--;
+    end
+    jets.tau_order[k+1] = moving;
+  end
+  jets.tau_overflow = jets.taus > 8;
   return jets;
 endfunction
 
@@ -268,7 +441,26 @@ function automatic word_t obj_word1(obj_jets jets);
   word = '0;
   word[63:44] = 20'(jets.ht);
   word[43:39] = 5'(jets.sent);
+  word[38:35] = 4'(jets.taus > 8 ? 8 : jets.taus);
   word[34] = jets.overflow;
+  word[33] = jets.tau_overflow;
+  return word;
+endfunction
+
+function automatic word_t obj_tau_word(obj_jets jets, int position);
+  word_t word;
+  int j;
+  word = '0;
+  if (position >= jets.taus || position >= 8) return word;
+  j = jets.tau_order[position];
+  word[63] = 1'b1;
+  word[62:47] = 16'(jets.tau_pt[j]);
+  word[46:36] = 11'(jets.eta[j]);
+  word[35:25] = 11'(jets.phi[j]);
+  word[24:23] = 2'(jets.mode[j]);
+  word[22] = jets.charge[j] > 0;
+  word[21] = jets.iso_bit[j];
+  word[20:5] = 16'(jets.isolation[j]);
   return word;
 endfunction
 
@@ -323,8 +515,8 @@ function automatic void obj_check_model(obj_record rec);
       int'(trailer[6:0]) != (rec.orbit & 127)) begin
     obj_model_fail(rec, 65, "trailer tag");
   end
-  for (int w = 18; w < 65; w++) if (rec.expected[w] != 0) obj_model_fail(rec, w, "reserved word");
-  if (rec.expected[0][36:20] != 0 || (rec.expected[1][38:0] & ~(39'd1 << 34)) != 0)
+  for (int w = 26; w < 65; w++) if (rec.expected[w] != 0) obj_model_fail(rec, w, "reserved word");
+  if (rec.expected[0][36:20] != 0 || rec.expected[1][32:0] != 0)
     obj_model_fail(rec, 0, "reserved bits");
 
   // Ranks lost in the output buffer still count, so only the frame is checked then
@@ -338,6 +530,10 @@ function automatic void obj_check_model(obj_record rec);
   for (int p = 0; p < 16; p++) begin
     want = obj_jet_word(rec.jets, p);
     if (rec.expected[2+p] != want) obj_model_fail(rec, 2 + p, $sformatf("expected %016h", want));
+  end
+  for (int p = 0; p < 8; p++) begin
+    want = obj_tau_word(rec.jets, p);
+    if (rec.expected[18+p] != want) obj_model_fail(rec, 18 + p, $sformatf("expected %016h", want));
   end
 
   x = 0.0;
@@ -498,12 +694,22 @@ function automatic void obj_classify(obj_record rec, obj_record previous);
   // The same ranks under the other bank's thresholds
   if (obj_seed_bank[0] != obj_seed_bank[1] || obj_min_bank[0] != obj_min_bank[1]) begin
     obj_jets other;
-    other = obj_find_jets(rec.ranks, obj_seed_bank[1-rec.epoch], obj_min_bank[1-rec.epoch]);
+    other = obj_find_jets(rec.ranks, obj_seed_bank[1-rec.epoch], obj_min_bank[1-rec.epoch],
+                          jets.tau_config);
     if (obj_word1(other) != obj_word1(jets)) obj_set(rec, OC_BANK_MATTERS);
     for (int p = 0; p < 16; p++) begin
       if (obj_jet_word(other, p) != obj_jet_word(jets, p)) obj_set(rec, OC_BANK_MATTERS);
     end
   end
+  if (obj_tau_bank[0] != obj_tau_bank[1]) begin
+    obj_jets other;
+    other = obj_find_jets(rec.ranks, seed_pt, pt_min, obj_tau_bank[1-rec.epoch]);
+    if (obj_word1(other) != obj_word1(jets)) obj_set(rec, OC_TAU_BANK_MATTERS);
+    for (int p = 0; p < 8; p++) begin
+      if (obj_tau_word(other, p) != obj_tau_word(jets, p)) obj_set(rec, OC_TAU_BANK_MATTERS);
+    end
+  end
+  obj_classify_taus(rec);
 
   // The event before, one slot earlier
   if (previous != null && previous.start + SLOT_CLOCKS == rec.start) begin
@@ -535,6 +741,97 @@ function automatic void obj_classify(obj_record rec, obj_record previous);
   end
 endfunction
 
+// Tau cases. A near tau passes every tau rule except the one its case is about.
+function automatic void obj_classify_taus(obj_record rec);
+  obj_jets jets;
+  obj_tau_config_t settings;
+  jets = rec.jets;
+  settings = jets.tau_config;
+
+  for (int j = 0; j < jets.created; j++) begin
+    int hadrons;
+    int charge;
+    bit prongs;
+    bit unit_charge;
+    bit leptons;
+    bit near;
+    longint product;
+    hadrons = jets.hadrons[j];
+    charge = jets.charge[j];
+    prongs = hadrons == 1 || hadrons == 3;
+    unit_charge = charge == 1 || charge == -1;
+    leptons = jets.electron[j] || jets.muon[j];
+    near = jets.tau_pt[j] >= settings.pt_min && !leptons;
+    product = longint'(settings.iso) * longint'(jets.tau_pt[j]);
+    if (jets.is_tau[j]) begin
+      if (jets.mode[j] == 0) obj_set(rec, OC_TAU_ONE_PRONG);
+      if (hadrons == 1 && settings.pi0_pt > 0 && jets.photons[j] == settings.pi0_pt - 1)
+        obj_set(rec, OC_TAU_PI0_BELOW);
+      if (hadrons == 1 && jets.photons[j] == settings.pi0_pt) obj_set(rec, OC_TAU_PI0_EXACT);
+      if (hadrons == 3 && charge == 1) obj_set(rec, OC_TAU_THREE_PLUS);
+      if (hadrons == 3 && charge == -1) obj_set(rec, OC_TAU_THREE_MINUS);
+      if (jets.neutral[j]) obj_set(rec, OC_TAU_NEUTRAL);
+      if (jets.isolation[j] > 0 && 256 * longint'(jets.isolation[j]) == product)
+        obj_set(rec, OC_TAU_ISO_EXACT);
+      if (256 * longint'(jets.isolation[j]) > product &&
+          256 * longint'(jets.isolation[j] - 1) <= product)
+        obj_set(rec, OC_TAU_ISO_OVER);
+      if (jets.tau_pt[j] == settings.pt_min) obj_set(rec, OC_TAU_PT_MIN_EXACT);
+      if (jets.charged_pt[j] + jets.photon_pt[j] > 65535) obj_set(rec, OC_TAU_PT_SATURATED);
+      if (jets.pt[j] < obj_min_bank[rec.epoch]) obj_set(rec, OC_TAU_UNSENT_JET);
+      if (rec.ranks[jets.seed_rank[j]][24:22] == 5) obj_set(rec, OC_TAU_PHOTON_SEED);
+    end
+    if (hadrons == 3 && charge == 3 && near) obj_set(rec, OC_TAU_CHARGE_P3);
+    if (hadrons == 3 && charge == -3 && near) obj_set(rec, OC_TAU_CHARGE_M3);
+    if (hadrons == 2 && near) obj_set(rec, OC_TAU_TWO_HADRONS);
+    if (hadrons == 4 && obj_abs(jets.first_charge[j]) == 1 && near)
+      obj_set(rec, OC_TAU_FOUR_HADRONS);
+    if (hadrons == 5 && obj_abs(charge) == 1 && near) obj_set(rec, OC_TAU_FIVE_HADRONS);
+    if (prongs && unit_charge && jets.tau_pt[j] >= settings.pt_min) begin
+      if (jets.electron[j] && !jets.muon[j]) obj_set(rec, OC_TAU_ELECTRON);
+      if (jets.muon[j] && !jets.electron[j]) obj_set(rec, OC_TAU_MUON);
+    end
+    if (prongs && unit_charge && !leptons && jets.tau_pt[j] + 1 == settings.pt_min)
+      obj_set(rec, OC_TAU_PT_MIN_BELOW);
+  end
+
+  // Charged hadrons by their distance to the seeds
+  for (int r = 0; r < 128; r++) begin
+    int j;
+    int eta;
+    int phi;
+    j = jets.member[r];
+    if (j < 0 || rec.ranks[r][24:22] != 1) continue;
+    eta = obj_eta(rec.ranks[r]);
+    phi = obj_phi(rec.ranks[r]);
+    if (jets.dr2[r] == jets.cone) obj_set(rec, OC_TAU_CONE_EDGE);
+    if (jets.dr2[r] == jets.cone + 1) obj_set(rec, OC_TAU_CONE_OUTSIDE);
+    if (jets.is_tau[j] && jets.dr2[r] > jets.cone) obj_set(rec, OC_TAU_OUTER_HADRON);
+    if (jets.is_tau[j] && settings.signal_dr2 > 8403 && jets.dr2[r] > 8191)
+      obj_set(rec, OC_TAU_WIDE_CONE);
+    if (jets.is_tau[j] && jets.dr2[r] <= jets.cone && obj_abs(phi - jets.phi[j]) > 720)
+      obj_set(rec, OC_TAU_SEAM);
+    for (int k = 0; k < jets.created; k++) begin
+      if (k != j && obj_dr2(eta, phi, jets.eta[k], jets.phi[k]) <= jets.cone)
+        obj_set(rec, OC_TAU_OTHER_CONE);
+    end
+  end
+
+  // Tau count and order
+  if (jets.taus == 8) obj_set(rec, OC_TAU_EIGHT);
+  if (jets.tau_overflow) obj_set(rec, OC_TAU_OVERFLOW);
+  for (int a = 0; a < jets.taus && a < 8; a++) begin
+    for (int b = a + 1; b < jets.taus && b < 8; b++) begin
+      int first;
+      int second;
+      first  = jets.tau_order[a];
+      second = jets.tau_order[b];
+      if (jets.pt[first] < jets.pt[second]) obj_set(rec, OC_TAU_ORDER);
+      if (jets.tau_pt[first] == jets.tau_pt[second]) obj_set(rec, OC_TAU_EQUAL_PT);
+    end
+  end
+endfunction
+
 // Model side: a record per event as it is popped
 
 function automatic void objects_popped(expected_event e);
@@ -558,7 +855,8 @@ function automatic void objects_popped(expected_event e);
   rec.bad = 0;
   rec.matched = 0;
   rec.cases = '0;
-  rec.jets = obj_find_jets(rec.ranks, obj_seed_bank[rec.epoch], obj_min_bank[rec.epoch]);
+  rec.jets = obj_find_jets(rec.ranks, obj_seed_bank[rec.epoch], obj_min_bank[rec.epoch],
+                           obj_tau_bank[rec.epoch]);
   obj_check_model(rec);
   obj_classify(rec, obj_previous);
   obj_previous = rec;
@@ -589,6 +887,7 @@ function automatic void objects_clock(longint now, int valid, longint unsigned d
     void'(obj_open.pop_front());
     rec.matched = rec.clocks == OUT_WORDS && rec.bad == 0;
     if (rec.expected[1][34]) obj_overflow_count++;
+    if (rec.expected[1][33]) obj_tau_overflow_count++;
     if (rec.matched) begin
       for (int c = 0; c < OC_CASES; c++) obj_hits[c] += int'(rec.cases[c]);
     end
@@ -600,6 +899,8 @@ endfunction
 function automatic void objects_reset_clock(longint now);
   obj_open.delete();
   obj_previous = null;
+  obj_overflow_count = 0;
+  obj_tau_overflow_count = 0;
   if (now == 0) return;
   if (obj_last_valid && !obj_last_ctrl && reset_from.size() > 1) obj_hits[OC_RESET_CUT]++;
   if (!out_valid[2]) obj_reset_clocks++;
@@ -618,6 +919,19 @@ task automatic obj_program(input int unsigned seed_pt, input int unsigned pt_min
   apb_check(REG_JET_PT_MIN);
 endtask
 
+task automatic obj_program_tau(input obj_tau_config_t settings);
+  if (settings.signal_dr2 != obj_shadow_tau.signal_dr2)
+    apb_write(REG_TAU_SIGNAL_DR2, settings.signal_dr2);
+  if (settings.pt_min != obj_shadow_tau.pt_min) apb_write(REG_TAU_PT_MIN, settings.pt_min);
+  if (settings.pi0_pt != obj_shadow_tau.pi0_pt) apb_write(REG_TAU_PI0_PT, settings.pi0_pt);
+  if (settings.iso != obj_shadow_tau.iso) apb_write(REG_TAU_ISO, settings.iso);
+  obj_shadow_tau = settings;
+  apb_check(REG_TAU_SIGNAL_DR2);
+  apb_check(REG_TAU_PT_MIN);
+  apb_check(REG_TAU_PI0_PT);
+  apb_check(REG_TAU_ISO);
+endtask
+
 // Commit; the copy lands in the bank that is not in force
 task automatic obj_commit();
   int unsigned status;
@@ -626,22 +940,31 @@ task automatic obj_commit();
   status = bpf_model_apb_read(REG_CORE_STATUS, error);
   obj_seed_bank[1-status[0]] = obj_shadow_seed;
   obj_min_bank[1-status[0]] = obj_shadow_min;
+  obj_tau_bank[1-status[0]] = obj_shadow_tau;
 endtask
 
 function automatic void obj_banks_reset();
   obj_seed_bank = '{8, 8};
   obj_min_bank  = '{60, 60};
+  obj_tau_bank  = '{OBJ_TAU_RESET, OBJ_TAU_RESET};
 endfunction
 
 // The standard start with the jet thresholds in the first commit
 task automatic obj_start(input tb_config cfg, input int orbits, input int unsigned seed_pt,
                          input int unsigned pt_min);
+  obj_start_taus(cfg, orbits, seed_pt, pt_min, OBJ_TAU_RESET);
+endtask
+
+task automatic obj_start_taus(input tb_config cfg, input int orbits, input int unsigned seed_pt,
+                              input int unsigned pt_min, input obj_tau_config_t tau_config);
   power_on();
   apb_check(REG_ID);
   apb_check(REG_JET_OVERFLOW);
+  apb_check(REG_TAU_OVERFLOW);
   shadow_now = new();
   program_config(cfg, 0);
   obj_program(seed_pt, pt_min);
+  obj_program_tau(tau_config);
   obj_commit();
   src_frame_offset = effective_offset(cfg.frame_offset);
   src_bx_offset = effective_bx(cfg.bx_offset);
@@ -658,6 +981,63 @@ function automatic obj_record obj_record_of(int index);
   foreach (obj_done[i]) if (obj_done[i].index == index) return obj_done[i];
   return null;
 endfunction
+
+function automatic string obj_join(const ref string tokens[$]);
+  string text;
+  text = "";
+  foreach (tokens[i]) begin
+    if (i > 0) text = {text, " "};
+    text = {text, tokens[i]};
+  end
+  return text;
+endfunction
+
+// Taus of an event as link 2 sent them, one token per tau word: the decay mode, the charge sign
+// and an i for the isolation bit, then overflow for the tau overflow flag
+function automatic string obj_tau_summary(obj_record rec);
+  string tokens[$];
+  int count;
+  count = int'(rec.seen[1][38:35]);
+  for (int t = 0; t < count && t < 8; t++) begin
+    word_t word;
+    string token;
+    word  = rec.seen[18+t];
+    token = $sformatf("%0d", word[24:23]);
+    if (word[22]) token = {token, "+"};
+    else token = {token, "-"};
+    if (word[21]) token = {token, "i"};
+    tokens.push_back(token);
+  end
+  if (rec.seen[1][33]) tokens.push_back("overflow");
+  return obj_join(tokens);
+endfunction
+
+// The taus a directed event is built to give, in the summary's form
+function automatic void obj_intend(int index, string taus);
+  obj_tau_intent[index] = taus;
+endfunction
+
+task automatic obj_check_intents();
+  foreach (obj_tau_intent[index]) begin
+    obj_record rec;
+    string seen;
+    rec = obj_record_of(index);
+    if (rec == null || !rec.matched) begin
+      fail($sformatf("source slot %0d: no matching objects frame", index));
+      continue;
+    end
+    seen = obj_tau_summary(rec);
+    if (seen != obj_tau_intent[index]) begin
+      fail($sformatf(
+           "source slot %0d (slot %0d): taus '%s', the scene is built for '%s'",
+           index,
+           rec.slot,
+           seen,
+           obj_tau_intent[index]
+           ));
+    end
+  end
+endtask
 
 // Closing checks: JET_OVERFLOW once settled, the cases and the late bits of the trailers
 task automatic obj_finish();
@@ -676,6 +1056,16 @@ task automatic obj_finish();
          obj_overflow_count
          ));
   end
+  apb_read(REG_TAU_OVERFLOW, value, error);
+  if (error || value != obj_tau_overflow_count) begin
+    fail($sformatf(
+         "TAU_OVERFLOW reads %0d (PSLVERR %0d), %0d events with the flag sent",
+         value,
+         error,
+         obj_tau_overflow_count
+         ));
+  end
+  obj_check_intents();
 
   // Late error bits of link 2 repeat those of links 0 and 1 at the ports
   foreach (obj_done[i]) begin
@@ -939,6 +1329,7 @@ task automatic test_obj_overflow_counter();
 
   apb_write(REG_CTRL, CTRL_CLEAR);
   obj_overflow_count = 0;
+  obj_tau_overflow_count = 0;
   wait_clocks(100);
   apb_read(REG_JET_OVERFLOW, value, error);
   if (error || value != 0) fail($sformatf("JET_OVERFLOW reads %0d after the clear", value));
@@ -1123,6 +1514,464 @@ task automatic test_obj_skipped_slot();
   obj_finish();
 endtask
 
+// Tau scenes
+
+// A track of quality 4 at z0 0, kept by the vertex that the tracks of the event make
+function automatic void obj_charged(int index, int pt, int eta, int phi, bit positive);
+  add_directed(index, KIND_TRACK, {1'b1, 16'(pt), 11'(eta), 11'(phi), 10'd0, positive, 3'd4, 11'd0
+               });
+endfunction
+
+function automatic void obj_electron(int index, int pt, int eta, int phi, bit positive);
+  obj_charged(index, pt, eta, phi, positive);
+  obj_em(index, pt, eta, phi);
+endfunction
+
+function automatic void obj_muon(int index, int pt, int eta, int phi, bit positive);
+  obj_charged(index, pt, eta, phi, positive);
+  add_directed(index, KIND_MUON, muon_word(pt, eta, phi));
+endfunction
+
+// Link limits of 1 let a cluster two units from a track stay a photon or a neutral hadron. The
+// median far below any alpha and the largest inverse RMS give every neutral with a track
+// nearby the weight 256, so photons and neutral hadrons keep their ET as pT.
+function automatic tb_config obj_tau_setup();
+  tb_config cfg;
+  cfg = new();
+  cfg.limit_had = 1;
+  cfg.limit_em = 1;
+  cfg.limit_mu = 1;
+  foreach (cfg.median[i]) cfg.median[i] = 'hF00000;
+  foreach (cfg.invrms[i]) cfg.invrms[i] = 'hFFFF;
+  return cfg;
+endfunction
+
+// Prongs, photons and leptons in the default signal cone (dr2 up to 525), one scene per event
+function automatic int obj_prong_plan(int first);
+  int index;
+  index = first;
+
+  // One prong, then photons just below and at TAU_PI0_PT
+  obj_charged(index, 100, 0, 0, 1);
+  obj_intend(index++, "0+i");
+  obj_charged(index, 100, 0, 0, 0);
+  obj_em(index, 9, 10, 5);
+  obj_intend(index++, "0-i");
+  obj_charged(index, 100, 0, 0, 0);
+  obj_em(index, 10, 10, 5);
+  obj_intend(index++, "1-i");
+
+  // The example of the interface: tau pT 96, isolation 44, isolation bit clear
+  obj_charged(index, 60, 0, 0, 0);
+  obj_em(index, 20, 10, 8);
+  obj_em(index, 16, -9, 10);
+  obj_had(index, 44, 40, 0);
+  obj_intend(index++, "1-");
+
+  // Three prongs; the neutral hadron in the cone puts the isolation exactly at the bound
+  obj_charged(index, 50, 0, 0, 1);
+  obj_charged(index, 40, 10, 5, 1);
+  obj_charged(index, 30, -8, 12, 0);
+  obj_had(index, 30, -12, -12);
+  obj_intend(index++, "2+i");
+  obj_charged(index, 50, 0, 0, 0);
+  obj_charged(index, 40, 10, 5, 1);
+  obj_charged(index, 30, -8, 12, 0);
+  obj_intend(index++, "2-i");
+  obj_charged(index, 50, 0, 0, 1);
+  obj_charged(index, 40, 10, 5, 1);
+  obj_charged(index, 30, -8, 12, 1);
+  obj_intend(index++, "");
+  obj_charged(index, 50, 0, 0, 0);
+  obj_charged(index, 40, 10, 5, 0);
+  obj_charged(index, 30, -8, 12, 0);
+  obj_intend(index++, "");
+
+  // A fourth hadron outside the signal cone but in the jet
+  obj_charged(index, 50, 0, 0, 1);
+  obj_charged(index, 40, 10, 5, 0);
+  obj_charged(index, 30, -8, 12, 0);
+  obj_charged(index, 25, 50, 0, 1);
+  obj_intend(index++, "2-i");
+
+  // Two, four and five hadrons. The first three of the four, and all five, add up to +1.
+  obj_charged(index, 60, 0, 0, 1);
+  obj_charged(index, 40, 10, 5, 1);
+  obj_intend(index++, "");
+  obj_charged(index, 40, 0, 0, 1);
+  obj_charged(index, 35, 10, 5, 1);
+  obj_charged(index, 30, -8, 12, 0);
+  obj_charged(index, 25, 5, -15, 1);
+  obj_intend(index++, "");
+  obj_charged(index, 40, 0, 0, 1);
+  obj_charged(index, 35, 10, 5, 0);
+  obj_charged(index, 30, -8, 12, 1);
+  obj_charged(index, 25, 5, -15, 0);
+  obj_charged(index, 20, -15, -5, 1);
+  obj_intend(index++, "");
+
+  // An electron and a muon next to a one-prong tau
+  obj_charged(index, 80, 0, 0, 1);
+  obj_electron(index, 30, 10, 5, 0);
+  obj_intend(index++, "");
+  obj_charged(index, 80, 0, 0, 0);
+  obj_muon(index, 30, 10, 5, 1);
+  obj_intend(index++, "");
+
+  // A photon seed with its hadron two ranks behind
+  obj_em(index, 120, 0, 0);
+  obj_em(index, 60, -6, -8);
+  obj_charged(index, 50, 8, 6, 1);
+  obj_intend(index++, "1+i");
+  return index;
+endfunction
+
+// Register values that differ from the reset values, with the signal cone written as 60000
+localparam obj_tau_config_t OBJ_TAU_THRESHOLDS = '{60000, 100, 25, 40};
+
+function automatic int obj_threshold_plan(int first);
+  int index;
+  index = first;
+
+  // Tau pT at TAU_PT_MIN and one unit below, from one hadron and from a hadron and a photon
+  obj_charged(index, 100, 0, 0, 1);
+  obj_intend(index++, "0+i");
+  obj_charged(index, 99, 0, 0, 0);
+  obj_intend(index++, "");
+  obj_charged(index, 70, 0, 0, 0);
+  obj_em(index, 30, 10, 5);
+  obj_intend(index++, "1-i");
+  obj_charged(index, 70, 0, 0, 1);
+  obj_em(index, 29, 10, 5);
+  obj_intend(index++, "");
+
+  // Photons one unit below and at TAU_PI0_PT
+  obj_charged(index, 120, 0, 0, 1);
+  obj_em(index, 24, 10, 5);
+  obj_intend(index++, "0+i");
+  obj_charged(index, 120, 0, 0, 0);
+  obj_em(index, 25, 10, 5);
+  obj_intend(index++, "1-i");
+
+  // Isolation 20 at tau pT 128 is exactly 40/256, and 21 is one unit over
+  obj_charged(index, 128, 0, 0, 1);
+  obj_had(index, 20, 30, 0);
+  obj_intend(index++, "0+i");
+  obj_charged(index, 128, 0, 0, 0);
+  obj_had(index, 21, 30, 0);
+  obj_intend(index++, "0-");
+
+  // A prong at dr2 8402, in the signal cone only when the register acts as 8403
+  obj_charged(index, 60, 0, 0, 1);
+  obj_charged(index, 40, 91, 11, 1);
+  obj_charged(index, 30, 10, 5, 0);
+  obj_intend(index++, "2+i");
+
+  // Charged and photon pT add up above 65535
+  obj_charged(index, 65000, 0, 0, 1);
+  obj_em(index, 60000, 10, 5);
+  obj_intend(index++, "1+i");
+  return index;
+endfunction
+
+// TAU_SIGNAL_DR2 400: dr2 400 is on the edge and 401 outside
+localparam obj_tau_config_t OBJ_TAU_EDGE = '{400, 80, 10, 64};
+
+function automatic int obj_edge_plan(int first);
+  int index;
+  index = first;
+
+  // Hadrons on the edge and one unit outside
+  obj_charged(index, 100, 0, 0, 1);
+  obj_charged(index, 30, 20, 0, 1);
+  obj_charged(index, 20, -10, 10, 0);
+  obj_intend(index++, "2+i");
+  obj_charged(index, 100, 0, 0, 1);
+  obj_charged(index, 30, 20, 1, 1);
+  obj_intend(index++, "0+");
+  obj_charged(index, 100, 0, 0, 1);
+  obj_charged(index, 30, 0, -20, 0);
+  obj_charged(index, 20, -20, 0, 0);
+  obj_intend(index++, "2-i");
+  obj_charged(index, 100, 0, 0, 0);
+  obj_charged(index, 30, -1, -20, 1);
+  obj_intend(index++, "0-");
+
+  // Photons on the edge and one unit outside
+  obj_charged(index, 100, 0, 0, 0);
+  obj_em(index, 10, 0, 20);
+  obj_intend(index++, "1-i");
+  obj_charged(index, 100, 0, 0, 0);
+  obj_em(index, 10, 1, 20);
+  obj_intend(index++, "0-i");
+
+  // The hadron at phi 82 joins the older jet, though it lies in the signal cone of the other
+  obj_charged(index, 200, 0, 0, 1);
+  obj_charged(index, 150, 0, 100, 0);
+  obj_charged(index, 40, 0, 82, 0);
+  obj_intend(index++, "0+i 0-i");
+  return index;
+endfunction
+
+// One-prong taus at the positions of obj_isolated, tau pT falling by 10 from 300
+function automatic void obj_tau_isolated(int index, int count);
+  for (int i = 0; i < count; i++) begin
+    int eta;
+    int phi;
+    eta = i < 9 ? -100 : 100;
+    phi = i < 9 ? -720 + 160 * i : -640 + 160 * (i - 9);
+    obj_charged(index, 300 - 10 * i, eta, phi, i % 2 == 0);
+  end
+endfunction
+
+function automatic string obj_tau_tokens(int count, bit overflow);
+  string tokens[$];
+  for (int t = 0; t < count && t < 8; t++) begin
+    if (t % 2) tokens.push_back("0-i");
+    else tokens.push_back("0+i");
+  end
+  if (overflow) tokens.push_back("overflow");
+  return obj_join(tokens);
+endfunction
+
+function automatic void obj_overflow_plan(int index, int taus);
+  obj_tau_isolated(index, taus);
+  obj_intend(index, obj_tau_tokens(taus, taus > 8));
+endfunction
+
+// Taus sorted differently from their jets: by jet pT, by creation and with equal tau pT
+function automatic int obj_order_plan(int first);
+  int index;
+  index = first;
+
+  // Jet 0 is first by jet pT, jet 1 by tau pT
+  obj_charged(index, 200, 0, 0, 1);
+  obj_had(index, 100, 0, 40);
+  obj_charged(index, 150, 0, 300, 0);
+  obj_em(index, 80, 8, 305);
+  obj_intend(index++, "1-i 0+");
+
+  // Equal tau pT 150 keeps creation order, against the order of the jets
+  obj_charged(index, 150, 0, 0, 1);
+  obj_charged(index, 140, 0, -300, 0);
+  obj_em(index, 10, 5, -306);
+  obj_had(index, 50, 0, -260);
+  obj_intend(index++, "0+i 1-");
+
+  // Five jets created in falling seed pT, whose taus rise
+  for (int i = 0; i < 5; i++) begin
+    obj_charged(index, 200 - 10 * i, 0, -600 + 300 * i, i % 2 == 0);
+    if (i > 0) obj_em(index, 25 * i, 6, -600 + 300 * i + 6);
+  end
+  obj_intend(index++, "1+i 1-i 1+i 1-i 0+i");
+
+  // A tau between jets that are not taus
+  obj_charged(index, 300, 0, 0, 1);
+  obj_charged(index, 200, 5, 5, 1);
+  obj_charged(index, 250, 0, 300, 0);
+  obj_charged(index, 120, 0, -300, 1);
+  obj_charged(index, 100, 6, -306, 0);
+  obj_intend(index++, "0-i");
+  return index;
+endfunction
+
+// Taus whose signal cones cross phi 720
+function automatic int obj_seam_plan(int first);
+  int index;
+  index = first;
+  obj_charged(index, 100, 0, 715, 1);
+  obj_charged(index, 40, 5, -715, 0);
+  obj_charged(index, 30, -8, 710, 1);
+  obj_intend(index++, "2+i");
+  obj_charged(index, 100, 0, -718, 0);
+  obj_em(index, 15, 6, 712);
+  obj_intend(index++, "1-i");
+  obj_charged(index, 90, 0, 719, 1);
+  obj_em(index, 10, 0, -716);
+  obj_intend(index++, "1+i");
+
+  // dr2 400 across the seam is in the default cone and dr2 529 is not
+  obj_charged(index, 100, 0, -720, 1);
+  obj_charged(index, 20, 0, 700, 0);
+  obj_intend(index++, "");
+  obj_charged(index, 100, 0, -720, 1);
+  obj_charged(index, 20, 0, 697, 0);
+  obj_intend(index++, "0+i");
+  return index;
+endfunction
+
+// Bank A: one-prong tau of pT 100 with the photon outside its cone, and a tau of pT 90. Bank B:
+// the photon joins the cone below the neutral pion threshold, and pT 90 is too low.
+localparam obj_tau_config_t OBJ_TAU_BANK_A = '{400, 80, 10, 64};
+localparam obj_tau_config_t OBJ_TAU_BANK_B = '{60000, 120, 30, 10};
+
+function automatic void obj_tau_swap_event(int index, bit new_bank);
+  obj_charged(index, 100, 0, 0, 1);
+  obj_em(index, 20, 0, 25);
+  obj_charged(index, 90, 0, 300, 0);
+  obj_intend(index, new_bank ? "0+i" : "0+i 0-i");
+endfunction
+
+function automatic void obj_require_range(obj_case_e first, obj_case_e last);
+  for (int c = first; c <= last; c++) obj_require(obj_case_e'(c));
+endfunction
+
+task automatic obj_tau_run(input obj_tau_config_t tau_config, input int last,
+                           input int unsigned pt_min);
+  tb_config cfg;
+  cfg = obj_tau_setup();
+  for (int i = last; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  obj_start_taus(cfg, 1, 8, pt_min, tau_config);
+  min_events = last;
+  finish_checks_at(slot_end(last + 2));
+  obj_finish();
+endtask
+
+// Tests
+
+task automatic test_obj_tau_prongs();
+  obj_require_range(OC_TAU_ONE_PRONG, OC_TAU_OUTER_HADRON);
+  obj_require(OC_TAU_ISO_EXACT);
+  obj_require(OC_TAU_PHOTON_SEED);
+  obj_tau_run(OBJ_TAU_RESET, obj_prong_plan(8), 60);
+endtask
+
+// JET_PT_MIN 250 leaves every jet of these events unsent
+task automatic test_obj_tau_thresholds();
+  obj_require(OC_TAU_PI0_BELOW);
+  obj_require(OC_TAU_PI0_EXACT);
+  obj_require(OC_TAU_THREE_PLUS);
+  obj_require_range(OC_TAU_ISO_EXACT, OC_TAU_UNSENT_JET);
+  obj_tau_run(OBJ_TAU_THRESHOLDS, obj_threshold_plan(8), 250);
+endtask
+
+task automatic test_obj_tau_cone_edge();
+  obj_require(OC_TAU_PI0_EXACT);
+  obj_require(OC_TAU_THREE_PLUS);
+  obj_require(OC_TAU_THREE_MINUS);
+  obj_require_range(OC_TAU_OUTER_HADRON, OC_TAU_OTHER_CONE);
+  obj_tau_run(OBJ_TAU_EDGE, obj_edge_plan(8), 60);
+endtask
+
+task automatic test_obj_tau_order();
+  obj_require(OC_TAU_ORDER);
+  obj_require(OC_TAU_EQUAL_PT);
+  obj_tau_run(OBJ_TAU_RESET, obj_order_plan(8), 60);
+endtask
+
+task automatic test_obj_tau_seam();
+  obj_require(OC_TAU_SEAM);
+  obj_require(OC_TAU_THREE_PLUS);
+  obj_require(OC_TAU_PI0_EXACT);
+  obj_tau_run(OBJ_TAU_RESET, obj_seam_plan(8), 60);
+endtask
+
+// Eight and nine taus, sixteen, and sixteen with a seventeenth seed; nine jets of which eight
+// are taus, and seventeen neutral seeds. TAU_OVERFLOW is read during traffic, once settled,
+// after CTRL.CLEAR and at the end.
+task automatic test_obj_tau_overflow();
+  tb_config cfg;
+  int unsigned value;
+  bit error;
+  cfg = obj_tau_setup();
+  obj_overflow_plan(10, 8);
+  obj_overflow_plan(11, 9);
+  obj_overflow_plan(12, 16);
+  obj_overflow_plan(13, 17);
+  obj_tau_isolated(14, 8);
+  obj_charged(14, 100, -100, 560, 1);
+  obj_charged(14, 20, -90, 560, 1);
+  obj_intend(14, obj_tau_tokens(8, 0));
+  obj_isolated(15, 17);
+  obj_intend(15, "");
+  obj_overflow_plan(40, 9);
+  obj_overflow_plan(41, 12);
+  for (int i = 16; i < 40; i++) mode_plan[i] = GEN_EMPTY;
+  for (int i = 42; i < 400; i++) mode_plan[i] = GEN_EMPTY;
+  obj_start_taus(cfg, 1, 8, 60, OBJ_TAU_RESET);
+  min_events = 35;
+  obj_require(OC_TAU_EIGHT);
+  obj_require(OC_TAU_OVERFLOW);
+  obj_require(OC_TAU_OVERFLOW_READ);
+  obj_require(OC_TAU_OVERFLOW_CLEARED);
+  obj_require(OC_JET_OVERFLOW);
+
+  wait_clock(planned_start(12) + DESKEW + LATENCY + 20);
+  apb_check(REG_TAU_OVERFLOW);
+
+  // Settled after the trailer of slot 15
+  wait_clock(planned_start(16) + DESKEW + LATENCY + 20);
+  apb_read(REG_TAU_OVERFLOW, value, error);
+  if (error || value != obj_tau_overflow_count || value != 3) begin
+    fail($sformatf(
+         "TAU_OVERFLOW reads %0d, %0d events with the flag sent, 3 planned",
+         value,
+         obj_tau_overflow_count
+         ));
+  end else obj_hits[OC_TAU_OVERFLOW_READ]++;
+  apb_read(REG_JET_OVERFLOW, value, error);
+  if (error || value != obj_overflow_count || value != 2) begin
+    fail($sformatf(
+         "JET_OVERFLOW reads %0d, %0d events with the flag sent, 2 planned",
+         value,
+         obj_overflow_count
+         ));
+  end
+
+  apb_write(REG_CTRL, CTRL_CLEAR);
+  obj_overflow_count = 0;
+  obj_tau_overflow_count = 0;
+  wait_clocks(100);
+  apb_read(REG_TAU_OVERFLOW, value, error);
+  if (error || value != 0) fail($sformatf("TAU_OVERFLOW reads %0d after the clear", value));
+  else obj_hits[OC_TAU_OVERFLOW_CLEARED]++;
+  if (cycle > planned_start(40) + DESKEW + LATENCY) fail("clear not done before slot 40 is sent");
+
+  finish_checks_at(slot_end(44));
+  obj_finish();
+  if (obj_tau_overflow_count != 2)
+    fail($sformatf("%0d tau overflow events after the clear, 2 planned", obj_tau_overflow_count));
+endtask
+
+// New values of all four tau registers committed during traffic, in force from the orbit start.
+// Slots 20 to 39 are in flight around the commit, and slots 588 to 599 straddle the flip.
+task automatic test_obj_tau_swap();
+  tb_config  cfg;
+  longint    flip;
+  obj_record last_old;
+  obj_record first_new;
+  cfg = obj_tau_setup();
+  default_mode = GEN_EMPTY;
+  for (int i = 0; i < 12; i++) mode_plan[i] = GEN_PHYSICS;
+  for (int i = 20; i < 40; i++) obj_tau_swap_event(i, 0);
+  for (int i = 588; i < 600; i++) obj_tau_swap_event(i, i >= SLOTS_PER_ORBIT);
+  obj_start_taus(cfg, 2, 8, 60, OBJ_TAU_BANK_A);
+  flip = orbit_plan[1].start;
+  min_events = 500;
+  obj_require(OC_EPOCH_FLIP);
+  obj_require(OC_TAU_BANK_MATTERS);
+  obj_require(OC_TAU_ONE_PRONG);
+
+  wait_clock(first_bc0 + 1500);
+  obj_program_tau(OBJ_TAU_BANK_B);
+  obj_commit();
+  if (cycle > flip - 1000) fail("commit completed too close to the orbit start");
+  if (cycle > planned_start(39)) fail("commit completed after the scenes of slots 20 to 39");
+  finish_checks_at(slot_end(SLOTS_PER_ORBIT + 8));
+
+  last_old  = obj_record_of(SLOTS_PER_ORBIT - 1);
+  first_new = obj_record_of(SLOTS_PER_ORBIT);
+  if (last_old == null || first_new == null) begin
+    fail("no objects of the two slots around the flip");
+  end else begin
+    if (last_old.epoch == first_new.epoch) fail("the epoch does not change at the orbit start");
+    if (!last_old.cases[OC_TAU_BANK_MATTERS] || !first_new.cases[OC_TAU_BANK_MATTERS])
+      fail("the tau registers make no difference to the events around the flip");
+    if (!first_new.cases[OC_EPOCH_FLIP]) fail("the first event of the new epoch is not counted");
+  end
+  obj_finish();
+endtask
+
 task automatic objects_run_test(input string name, output bit known);
   known = 1;
   case (name)
@@ -1134,6 +1983,13 @@ task automatic objects_run_test(input string name, output bit known);
     "tb_obj_threshold_swap": test_obj_threshold_swap();
     "tb_obj_core_reset": test_obj_core_reset();
     "tb_obj_skipped_slot": test_obj_skipped_slot();
+    "tb_obj_tau_prongs", "tb_obj_tau_prongs_large": test_obj_tau_prongs();
+    "tb_obj_tau_thresholds", "tb_obj_tau_thresholds_large": test_obj_tau_thresholds();
+    "tb_obj_tau_cone_edge", "tb_obj_tau_cone_edge_large": test_obj_tau_cone_edge();
+    "tb_obj_tau_overflow", "tb_obj_tau_overflow_large": test_obj_tau_overflow();
+    "tb_obj_tau_order", "tb_obj_tau_order_large": test_obj_tau_order();
+    "tb_obj_tau_seam", "tb_obj_tau_seam_large": test_obj_tau_seam();
+    "tb_obj_tau_swap", "tb_obj_tau_swap_large": test_obj_tau_swap();
     default: known = 0;
   endcase
 endtask

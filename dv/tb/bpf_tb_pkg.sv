@@ -105,6 +105,11 @@ package bpf_tb_pkg;
   localparam int unsigned REG_JET_OVERFLOW = 'h750;
   localparam int unsigned REG_JET_SEED_PT = 'h080;
   localparam int unsigned REG_JET_PT_MIN = 'h084;
+  localparam int unsigned REG_TAU_SIGNAL_DR2 = 'h088;
+  localparam int unsigned REG_TAU_PT_MIN = 'h08C;
+  localparam int unsigned REG_TAU_PI0_PT = 'h090;
+  localparam int unsigned REG_TAU_ISO = 'h094;
+  localparam int unsigned REG_TAU_OVERFLOW = 'h754;
 
   localparam int unsigned CTRL_COMMIT = 1;
   localparam int unsigned CTRL_RESYNC = 2;

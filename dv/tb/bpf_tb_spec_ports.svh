@@ -4,8 +4,8 @@
 
 function automatic bit ports_apb_register(int unsigned addr);
   return addr <= REG_NEUTRAL_PT_MIN || (addr >= REG_PU_MEDIAN && addr < REG_PU_INVRMS + 32) ||
-      (addr >= REG_RES_THR && addr < REG_RES_THR + 256) || addr == REG_JET_SEED_PT ||
-      addr == REG_JET_PT_MIN;
+      (addr >= REG_RES_THR && addr < REG_RES_THR + 256) ||
+      (addr >= REG_JET_SEED_PT && addr <= REG_TAU_ISO);
 endfunction
 
 // 1 for a core register of the build, 2 for a counter of a link or region that the build lacks,
@@ -19,7 +19,7 @@ function automatic int ports_core_register(int unsigned addr);
     return (addr - REG_REGION_COUNT) / 32 < NR ? 1 : 2;
   end
   if (addr >= 'h720 && addr <= 'h734) return 1;
-  if (addr >= REG_SKIPPED && addr <= REG_JET_OVERFLOW) return 1;
+  if (addr >= REG_SKIPPED && addr <= REG_TAU_OVERFLOW) return 1;
   return 0;
 endfunction
 
