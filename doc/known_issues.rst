@@ -5,22 +5,20 @@ Known issues
 Failing tests
 =============
 
-One test of ``make test`` fails, ``object_stage_reset_early``. A test that fails is listed here
-and in ``dv/known_failures.txt``, which keeps it running on every ``make test`` as ``XFAIL``
-without failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a
-known failure of ``make formal``, the mutants M28 and M62 survive their tests and are waived in
-``make mutants``,
-and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when
-their flops start from X (all under Known weaknesses). Layouts that stopped or did not finish are
-listed under Units not laid out.
+No test of ``make test`` fails, and ``dv/known_failures.txt`` lists none. A test that fails is
+listed here and in that file, which keeps it running on every ``make test`` as ``XFAIL`` without
+failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
+failure of ``make formal``, the mutants M28 and M62 survive their tests and are waived in ``make
+mutants``, and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top
+fail when their flops start from X (all under Known weaknesses). Layouts that stopped or did not
+finish are listed under Units not laid out.
 
-* ``object_stage_reset_early`` (``+verilator+seed+4``) drives the objects stage alone and starts
-  events 20 to 60 clocks after a core reset. On event 46, with ``JET_SEED_PT`` 25272 and
-  ``JET_PT_MIN`` 1000, the jets differ from the model (word 1 ``82cad80400000000`` expected,
-  ``7085c80400000000`` seen, ranks 0 to 25 left out of the jets), while the energy sums match. We
-  have not found whether the stage or the testbench is at fault. In the block the first pairs
-  come at least 370 clocks after a core reset, and with that quiet time the stage's reset tests
-  pass at every seed tried (``object_stage_reset``, ``object_stage_reset_seed10``).
+The objects stage test ``object_stage_reset_early`` used to fail here. Its testbench looked for a
+free configuration bank by scanning the events in flight and stopped at the first event whose
+merge strobe was still ahead, which after a core reset could be an event lost to the reset. It then
+rewrote the bank of an event already in the stage, so the stage saw new thresholds part-way
+through that event. The scan now skips the lost events, and the test passes at every seed tried
+(35). No RTL changed.
 
 Missed targets
 ==============
@@ -50,7 +48,6 @@ Missed targets
   tests of ``make coverage`` took 1,655 s and ``make mutants`` 676 s. The new tests of the objects
   link, the larger top-level testbenches (605 s to build the large one) and the 12 new mutant
   rows account for most of the 16 minutes over the last release's run.
-* The target that every test passes is missed for ``object_stage_reset_early`` (Failing tests).
 * ``make formal`` misses its target that every proof passes, for the long proof
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
@@ -59,9 +56,8 @@ Missed targets
 Features and sign-off steps not built yet
 =========================================
 
-Hadronic taus are not built. The objects frame reserves words 18 to 25, the tau count and the
-tau overflow flag for them, and they are null. The tau rules (signal cone, decay modes,
-isolation, sort) are not specified yet.
+Displaced-track handling and the forward-region build without tracks are not built yet. The event
+objects (missing transverse energy, jets and hadronic taus) are complete.
 
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
@@ -80,6 +76,28 @@ Known weaknesses
 * The top-level register map and unused-bit tests (``tb_register_map``, ``tb_unused_bits``) do
   not yet list ``JET_SEED_PT`` and ``JET_PT_MIN``. Their reset values, widths and read-back are
   checked by the ``regs_*`` unit tests and the model's self-test only.
+* The top-level tau tests place their own objects under special settings (link limits of 1,
+  ``PU_MEDIAN`` 0xF00000 and ``PU_INVRMS`` 0xFFFF), so that photons and neutral hadrons keep their
+  energy as pT and every edge lands exactly. Under the usual pile-up settings only the random
+  objects tests and ``make model-check`` see taus, and they reach 16 of the 33 tau cases at the
+  top level. ``TAU_SIGNAL_DR2`` above 8403 is tried at the top level with 60000 only. The unit
+  tests of the finder also use 8404, 16383 and 65535.
+* The tau decision and the tau sorter have no reset in their own testbench. The objects stage and
+  jet finder testbenches reset the core in mid-event.
+* The jet finder's proof takes the signal cone limits 0 and 65535 only, and it checks the prong
+  count, charge and lepton bit of the tau sums but not their pT sums. The limits in between and the
+  pT sums are checked in the harness's random runs and the finder's unit tests, because either one
+  takes the bounded check past five minutes. The proof now takes about 210 s, against about 50 s
+  before the taus.
+* The tau decision does not clamp the isolation at zero. It relies on the jet pT never being below
+  the tau pT, which holds because both saturate the same sums, and ``IsolationNotNegative``
+  checks it.
+* Candidate words with an id of 0, 6 or 7 never leave the block, and the specification gives them
+  no part in the tau sums. The model and ``make model-check`` count them in none, and no test
+  feeds them to the stage.
+* The model's ``TAU_OVERFLOW`` saturation is not tested, for the same reason as
+  ``JET_OVERFLOW``'s. The RTL counter is tested at saturation from a preload in ``error_ctrl_*``,
+  which reads and presets the counters through hierarchical references.
 * The model's ``JET_OVERFLOW`` saturation at 0xFFFFFFFF is not tested, because it would take about
   4 x 10^9 events. The RTL counter is tested at saturation from a preload in ``error_ctrl_*``.
 * The jet finder's proof is bounded at depth 20 with two pairs per event (Verification, Formal

@@ -63,8 +63,9 @@ and all 132 output words with the trailers and their CRC. In about 40 % of the e
 random ranks as lost and compares the output ranks of ``bpf_model_event_lost``. The pile-up weight
 is worked out bit for bit from steps 2 to 6 with the tables built from their formulas, so the
 exact integer weight is checked here and its distance from double precision by ``make weights``.
-The script counts 27 cases of the rules, such as a halo eviction, a tie of distances, a saturated
-weight and a lost word placed in the first 128, and fails when a run never reaches one of them.
+The script counts 50 cases of the rules, such as a halo eviction, a tie of distances, a saturated
+weight, a lost word placed in the first 128, a tau with a neutral pion and a tau pT tie, and fails
+when a run never reaches one of them.
 Every difference fails the check unless it matches the script's list of known model differences,
 which is empty.
 
@@ -75,13 +76,33 @@ errors other than lost ranks and the registers are not covered by it. ``bpf_mode
 leaves the error word and the trailers as they were without the loss, so the ``ecc`` bit and the
 trailer CRC of such an event are not compared.
 
-At the default seed ``make model-check`` compared 1,000 events with 217,705 objects and found no
-difference. Runs of the script at seeds 8 to 12 with 2,000 events per build (20,000 events,
-4.3 million objects) found none either. To show that the check can fail, we ran it against four
+The objects of link 2 are compared word by word, the tau words and the tau fields of word 1
+included, and a difference names the word and its fields. Every eighth generated event comes from
+a generator rich in taus (a jet seeded by a charged hadron with one or three charged hadrons and
+photons in its signal cone). The tau registers take random values with the other shadow
+registers, ``TAU_SIGNAL_DR2`` above 8403 among them. Exact tau edges rarely come out of the whole
+chain, so 29 directed tau cases in each build run under a register set in which every input object
+becomes a candidate of its own pT (the pile-up weight forced to 1, and links only between objects
+on the same spot). Each case must reach its situation, for example the nine-taus case its overflow
+flag. The same rank lists, with and without null ranks, and 2,000 random lists rich in taus go
+straight into ``bpf_model_objects_from_ranks`` and are compared in all 26 words. The clocked run
+commits the four tau registers, checks that writes after the copy do not reach the next orbit,
+and reads ``TAU_OVERFLOW``.
+
+At the default seed ``make model-check`` compared 1,000 events with 169,854
+objects and 3,667 taus and found no difference. Over all its frames it saw 6,890 taus of one prong,
+1,681 with a neutral pion and 2,002 of three prongs, and 432 frames with the tau overflow flag.
+Before the taus were added, runs of the script at seeds 8 to 12 with 2,000 events per build
+(20,000 events, 4.3 million objects) found none either. To show that the check can fail, we ran it against four
 copies of the model outside the tree, each with one rule changed: the upper edge of the extended
 eta range of row 1 taken as inclusive, the link limits clamped at 31, the neighbour bound lowered
 to ``dr2 <= 8401`` and the sort pT of a lost rank 0 set to 65534. It failed on every copy, in 251,
-110, 2 and 52 of the 1,000 events.
+110, 2 and 52 of the 1,000 events. For the taus we changed one rule at a time in the script's own
+copy (the signal cone edge taken as exclusive, the isolation bound, the two thresholds, the tie
+order, no overflow, no lepton veto, the pi0 bound off by one, the charge bit inverted, a pT that
+wraps instead of saturating and the wrong bank), and each of the 11 changes was found, both as a
+difference from the model and as a directed case that missed its situation. Eleven copies of the
+model with one tau rule or register changed each failed the model's self-test.
 
 Top-level testbench
 ===================
@@ -282,21 +303,33 @@ dv/unit/framer        output timing, words and trailer CRC, output buffer ECC an
                       and link 2 from a random objects bank with its null words, ctrl bits,
                       trailer fields and CRC
 dv/unit/error_ctrl    error word bits, counters, saturation, clear against increment, and
-                      ``JET_OVERFLOW`` counted on the clock of ``EVENTS``
+                      ``JET_OVERFLOW`` and ``TAU_OVERFLOW`` counted on the clock of ``EVENTS``,
+                      each flag alone and both in one event
 dv/unit/met           the energy sums and CORDIC against the model's missing transverse energy,
                       bit for bit: random events back to back and with bubbles, the axes and one
                       unit either side of every quadrant edge, the zero vector, near-zero sums,
                       128 candidates at pT 65535 and the cancelling case of 126 candidates
-dv/unit/objects       the jet finder against the model's one-pass jets at two candidates per
-                      clock: random streams, seeds on every clock, back-to-back events, clusters,
-                      the cone edges and the seam
+dv/unit/objects       the jet finder against the model's one-pass jets and signal-cone sums at
+                      two candidates per clock: random streams, seeds on every clock,
+                      back-to-back events, clusters, the cone edges, the seam, a new tau signal
+                      cone on every event, candidates on the signal cone's edge and one unit
+                      outside it, four and five charged hadrons, leptons, and core resets in
+                      mid-event
+dv/unit/tau           the tau decision and the tau sorter against the model's taus: isolation
+                      on its bound and one over, tau pT at ``TAU_PT_MIN`` and one below, photon
+                      pT at ``TAU_PI0_PT`` and one below, 0 to 13 charged hadrons with every
+                      charge, leptons, saturated sums, equal tau pT, 9 to 16 taus, ``TAU_ISO`` 0
+                      and 65535, back-to-back events with new thresholds, constant latency and
+                      tags
 dv/unit/jet_sorter    the jet sorter against a stable sort written in the testbench: ties,
                       ``JET_PT_MIN`` edges, no jets, 16 jets at pT 65535, a new threshold on
-                      every clock
-dv/unit/object_stage  the whole objects stage against the model's objects of the event's ranks:
-                      both configuration banks and random epochs, back-to-back events, idle
-                      clocks between pairs, and a core reset in mid-event
-dv/unit/regs          register map, PSLVERR, commit and epoch, each reset alone, first access,
+                      every clock (the sorting network it shares with the tau sorter included)
+dv/unit/object_stage  the whole objects stage against the model's objects of the event's ranks,
+                      all 26 words and ``tau_overflow_o``: both configuration banks with random
+                      jet and tau thresholds and random epochs, back-to-back events, idle
+                      clocks between pairs, a scene rich in taus, and a core reset in mid-event
+dv/unit/regs          register map (the jet and tau registers and ``TAU_OVERFLOW`` included),
+                      PSLVERR, commit and epoch, each reset alone, first access,
                       and the read bridge's request two core clocks behind the APB side's
 dv/unit/model         the reference model's self-test on hand-worked cases
 dv/formal             the formal harnesses under random stimulus, properties as assertions
@@ -1616,7 +1649,7 @@ Not proved
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 64 deliberate test bugs, drawn with ``shuf`` by
+``dv/mutants/mutants.tsv`` holds 76 deliberate test bugs, drawn with ``shuf`` by
 ``scripts/mutants.py draw`` over the RTL of the units, 27 of them on lines that the script classes
 as control logic, each with a fault from a fixed list of operators. Each row gives the file, the
 line, the old and the new text and the test that catches it. ``make mutants`` runs every named
@@ -1644,7 +1677,7 @@ A build error or a wall-clock time-out is never a kill. A row that does not buil
 is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
 which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
 the table holds 52. Each class takes what it lacks of 26 rows, control rows first, up to the 52
-in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 64 rows run in
+in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 76 rows run in
 CI.
 
 Four rows of the table name a test other than the unit test they were drawn with. M19 only
@@ -1857,6 +1890,45 @@ M62 is waived. The in-pair cone flag is read only when the first candidate of th
 created a jet, so that candidate is valid, and a null second candidate then has its jet forced to
 none. No output, sum, count or decision port can change. An eqy proof of the finder failed at the
 partition of the cone's valid input, which is the register the fault changes.
+
+Rows of the tau units
+---------------------
+
+M70 to M81 are the rows of the taus, drawn one module at a time with ``scripts/mutants.py draw
+--rows <n> <module>``: four each for the tau decision and the tau sorter, and two each for the
+jet finder and the cone, which gained the signal-cone sums. The draw now leaves out code between
+```ifndef SYNTHESIS`` and its ```endif``, such as the integer reference of the decision's
+``TauMatchesRules``, and the conditions of generate blocks that hold only an elaboration check or
+assertions (``g_bad_*`` and ``g_*_check``), because synthesis drops both and a fault there only
+breaks a check. The decision and the sorter run against ``tau_mixed``. The sorting network moved
+out of the jet sorter into ``bpf_sort_network``, which both sorters use, and M65, M68 and M69
+moved with their lines and still run against ``jet_sorter_random``. M67's line now writes the
+bank once all three results are in.
+
+=== ============= ========================================================== =======================
+row module        fault                                                      outcome
+=== ============= ========================================================== =======================
+M70 tau decision  no jet ever leaves as a tau                                killed
+M71 tau decision  a jet is a candidate when it is valid or has no lepton     killed
+M72 tau decision  a candidate is a tau at any pT, or any jet at TAU_PT_MIN   killed
+M73 tau decision  the three-prong mode is given to every other prong count   killed
+M74 tau sorter    no tau enters the network as valid                         killed
+M75 tau sorter    exactly 8 taus set the overflow flag                       killed
+M76 tau sorter    the tau count is limited at 8 also at exactly 8            proved equal
+M77 tau sorter    the inverted creation index starts at 17, which wraps      killed
+M78 jet finder    a 17th jet is created when 16 exist                        killed
+M79 jet finder    every candidate but an electron counts as a lepton         killed
+M80 cone          the signal flag is set for every valid candidate           killed
+M81 cone          the wrapped dphi is taken at 91 as well                    killed
+=== ============= ========================================================== =======================
+
+M76 gives 8 for exactly 8 taus either way, so it survives ``tau_mixed`` and is proved equal to
+the design by ``dv/mutants/proofs/M76/tau_sorter.eqy``. The proof reads the sorting network as a
+black box of its ports, which is the same file in both trees, and lets the overflow flag's logic
+join the count's partition, because synthesis builds the count from the flag in one tree and not
+in the other. Without that the partition of ``tau_count_o`` fails on a free overflow flag. The
+outcomes above are of ``make mutants MUTANTS=objects`` on this tree, with M76's proof run on its
+own.
 
 Cover points
 ============

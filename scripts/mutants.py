@@ -67,11 +67,13 @@ CONTROL_WORDS = re.compile(
     r"parity|lock|verdict|error|err|skip|resync|epoch|missing|pending|flip|guard|last|live|"
     r"settle|notice|ready|sel|mask|active|window|remaining|complete|commit|push|pop|case|if \(")
 # Reset branches, constant loads and loop headers give faults that only break reset or
-# index out of range, so they are left out of the draw
+# index out of range, so they are left out of the draw. So are the conditions of generate blocks
+# that hold only an elaboration check or assertions (g_bad_*, g_*_check), which synthesis drops.
 SKIP_LINE = re.compile(
     r"^\s*(//|`|localparam|parameter|typedef|input|output|import|module|endmodule|"
     r"function|endfunction|for\s*\(|assign\s+\w+\s*=\s*'0)|rst_ni|presetn|"
-    r"<=\s*(1'b[01]|'0|'1);|\|->|\|=>|\$past|BPF_(ASSERT|COVER)|\$(error|fatal|display)")
+    r"<=\s*(1'b[01]|'0|'1);|\|->|\|=>|\$past|BPF_(ASSERT|COVER)|\$(error|fatal|display)|"
+    r"begin\s*:\s*g_(bad_|\w*_check\b)")
 
 # Outcomes. Only killed rows, survivors proved equivalent and waived survivors pass the run.
 KILLED = "killed"
@@ -103,9 +105,17 @@ def candidate_lines(units, operators):
             if path.name.endswith("_pkg.sv"):
                 continue
             rel = path.relative_to(ROOT).as_posix()
+            # Simulation-only code, such as the reference of an assertion, is not the design
+            simulation_only = 0
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                directive = text.strip()
+                if directive.startswith("`ifndef SYNTHESIS") or (
+                        simulation_only and directive.startswith(("`ifdef", "`ifndef"))):
+                    simulation_only += 1
+                elif simulation_only and directive.startswith("`endif"):
+                    simulation_only -= 1
                 code = text.split("//", 1)[0]
-                if not code.strip() or SKIP_LINE.search(text):
+                if simulation_only or not code.strip() or SKIP_LINE.search(text):
                     continue
                 if not any(re.search(pattern, code) for _, pattern, _ in operators):
                     continue
@@ -317,6 +327,8 @@ def prove(row, copy, work, timeout):
     place.mkdir(parents=True)
     (place / "gold").symlink_to(ROOT / "rtl")
     (place / "gate").symlink_to(copy / "rtl")
+    # Sources of the proof itself, such as a black box of an unchanged child
+    (place / "proof").symlink_to(PROOFS / row["id"])
     for proof in proofs:
         try:
             result = subprocess.run(["eqy", "-f", "-j", "2", "-d", proof.stem, str(proof)],
