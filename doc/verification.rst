@@ -1516,7 +1516,13 @@ The properties are these.
   proof at step 15, and dropping the clear from the table's cone tests fails it at step 20.
   Cones off the grid, more candidates and jets, and pT saturation are left to the random runs of
   the harness at 64 pairs (``formal_jet_finder_random``, ``formal_jet_finder_reset``) and to the
-  unit tests.
+  unit tests. The candidates also carry a kind and a charge, every event takes its own signal
+  cone limit, and the prong count, charge and lepton bit of every jet's tau sums must equal those
+  of the iterative jets (``TauCountsMatchIterative``). The proof takes the limits 0 and 65535 only,
+  and the pT sums of the signal cone (``TauPtMatchIterative``) and the limits 2116 and 4231 are
+  checked in the random runs alone, because either one took the bounded check past five minutes.
+  With the tau sums the proof took 208 s (``make formal FORMAL_FILTER=bpf_jet_finder``), against
+  about 50 s before. Sampling the limit one stage early fails it at step 11.
 
 * bpf_merge_fifo: the head always equals the head of a reference queue, so words leave in order and
   none is lost or duplicated, and an empty queue shows zero. Every pop of a word is reported once
