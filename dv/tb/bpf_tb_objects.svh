@@ -915,6 +915,10 @@ task automatic obj_program(input int unsigned seed_pt, input int unsigned pt_min
   if (pt_min != obj_shadow_min) apb_write(REG_JET_PT_MIN, pt_min);
   obj_shadow_seed = seed_pt;
   obj_shadow_min  = pt_min;
+  if (shadow_now != null) begin
+    shadow_now.jet_seed_pt = seed_pt;
+    shadow_now.jet_pt_min  = pt_min;
+  end
   apb_check(REG_JET_SEED_PT);
   apb_check(REG_JET_PT_MIN);
 endtask
@@ -926,21 +930,38 @@ task automatic obj_program_tau(input obj_tau_config_t settings);
   if (settings.pi0_pt != obj_shadow_tau.pi0_pt) apb_write(REG_TAU_PI0_PT, settings.pi0_pt);
   if (settings.iso != obj_shadow_tau.iso) apb_write(REG_TAU_ISO, settings.iso);
   obj_shadow_tau = settings;
+  if (shadow_now != null) begin
+    shadow_now.tau_signal_dr2 = settings.signal_dr2;
+    shadow_now.tau_pt_min = settings.pt_min;
+    shadow_now.tau_pi0_pt = settings.pi0_pt;
+    shadow_now.tau_iso = settings.iso;
+  end
   apb_check(REG_TAU_SIGNAL_DR2);
   apb_check(REG_TAU_PT_MIN);
   apb_check(REG_TAU_PI0_PT);
   apb_check(REG_TAU_ISO);
 endtask
 
-// Commit; the copy lands in the bank that is not in force
-task automatic obj_commit();
+// Thresholds of a set written from the shadow register list
+function automatic void obj_follow_shadow(tb_config cfg);
+  obj_shadow_seed = cfg.jet_seed_pt;
+  obj_shadow_min  = cfg.jet_pt_min;
+  obj_shadow_tau  = '{cfg.tau_signal_dr2, cfg.tau_pt_min, cfg.tau_pi0_pt, cfg.tau_iso};
+endfunction
+
+// After a completed commit; the copy lands in the bank that is not in force
+function automatic void obj_follow_commit();
   int unsigned status;
   int error;
-  commit_config();
   status = bpf_model_apb_read(REG_CORE_STATUS, error);
   obj_seed_bank[1-status[0]] = obj_shadow_seed;
   obj_min_bank[1-status[0]] = obj_shadow_min;
   obj_tau_bank[1-status[0]] = obj_shadow_tau;
+endfunction
+
+task automatic obj_commit();
+  commit_config();
+  obj_follow_commit();
 endtask
 
 function automatic void obj_banks_reset();

@@ -143,6 +143,12 @@ package bpf_tb_pkg;
     int unsigned limit_mu = 'h14;
     int unsigned zcut = 20;
     int unsigned neutral_pt_min = 4;
+    int unsigned jet_seed_pt = 8;
+    int unsigned jet_pt_min = 60;
+    int unsigned tau_signal_dr2 = 525;
+    int unsigned tau_pt_min = 80;
+    int unsigned tau_pi0_pt = 10;
+    int unsigned tau_iso = 64;
     int unsigned median[8];
     int unsigned invrms[8];
     int unsigned res_thr[64];
@@ -169,6 +175,12 @@ package bpf_tb_pkg;
       copy.limit_mu = limit_mu;
       copy.zcut = zcut;
       copy.neutral_pt_min = neutral_pt_min;
+      copy.jet_seed_pt = jet_seed_pt;
+      copy.jet_pt_min = jet_pt_min;
+      copy.tau_signal_dr2 = tau_signal_dr2;
+      copy.tau_pt_min = tau_pt_min;
+      copy.tau_pi0_pt = tau_pi0_pt;
+      copy.tau_iso = tau_iso;
       copy.median = median;
       copy.invrms = invrms;
       copy.res_thr = res_thr;
@@ -207,6 +219,20 @@ package bpf_tb_pkg;
         addrs.push_back(REG_RES_THR + 4 * i);
         values.push_back(res_thr[i]);
       end
+
+      // Jet and tau thresholds
+      addrs.push_back(REG_JET_SEED_PT);
+      values.push_back(jet_seed_pt);
+      addrs.push_back(REG_JET_PT_MIN);
+      values.push_back(jet_pt_min);
+      addrs.push_back(REG_TAU_SIGNAL_DR2);
+      values.push_back(tau_signal_dr2);
+      addrs.push_back(REG_TAU_PT_MIN);
+      values.push_back(tau_pt_min);
+      addrs.push_back(REG_TAU_PI0_PT);
+      values.push_back(tau_pi0_pt);
+      addrs.push_back(REG_TAU_ISO);
+      values.push_back(tau_iso);
     endfunction
   endclass
 

@@ -52,6 +52,12 @@ task automatic test_unused_bits();
   cfg.neutral_pt_min = 6;
   cfg.median[7] = 'hF80000;
   foreach (cfg.res_thr[i]) cfg.res_thr[i] = 16 + i % 8;
+  cfg.jet_seed_pt = 12;
+  cfg.jet_pt_min = 48;
+  cfg.tau_signal_dr2 = 600;
+  cfg.tau_pt_min = 72;
+  cfg.tau_pi0_pt = 14;
+  cfg.tau_iso = 80;
   bpf_gen_set("pileup_x10", 50);
   default_mode = GEN_EMPTY;
   for (int i = 0; i < 1300; i++) if (i < 48 || i % 16 == 0) mode_plan[i] = GEN_PHYSICS;
@@ -92,11 +98,13 @@ task automatic test_unused_bits();
   cfg.registers(addrs, values);
   foreach (addrs[i]) apb_write(addrs[i], values[i] | rules_unused_bits(addrs[i]));
   shadow_now = cfg.clone();
+  obj_follow_shadow(cfg);
   for (int i = 0; i < 8; i++) bpf_gen_set($sformatf("median%0d", i), int'(cfg.median[i]));
   foreach (addrs[i]) read_expect(addrs[i], values[i], "shadow register with unused bits written");
 
   apb_write(REG_CTRL, CTRL_COMMIT | 32'hFFFF_FFF8);
   commit_wait();
+  obj_follow_commit();
   read_expect(REG_STATUS, 0, "STATUS after the commit");
 
   // Traffic over two orbits
