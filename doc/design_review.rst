@@ -151,9 +151,11 @@ id  failing case                                 severity fix                   
 === ============================================ ======== ===================================== ================================================
 R13 Event k's last pairs arrive at about W + 359 high     Every entry of the finder's pipeline  tb_obj_directed and tb_obj_directed_large
     and event k+1's first 3 clocks later. With            carries its event's parity, and the   (back-to-back events with overlapping
-    one seed table, k+1's leading candidate joins         seed table and the accumulators come  seeds), jet_finder_back_to_back, and the
-    a stale jet of k, or, if the table is                 in two sets selected by it.           finder's assertion that no seed flag
-    cleared, k's last ranks lose their jet.                                                     crosses parities
+    one seed table, k+1's leading candidate joins         seed table and the accumulators come  seeds), jet_finder_back_to_back,
+    a stale jet of k, or, if the table is                 in two sets selected by it, the tau   jet_finder_tau_back_to_back (the tau sums
+    cleared, k's last ranks lose their jet.               sums among them.                      and a new signal cone on every event), and
+                                                                                                the finder's assertion that no seed flag
+                                                                                                crosses parities
 R14 126 candidates of maximum pT at phi 715,     high     The magnitude bound is 2 units plus   ``make weights`` (the NumPy check of the
     -245 and 235 plus one of 33 units at phi 0            SS / 65536, the direction bound holds model's MET on generated events and on
     come out at 86 units against 33 with a                where MET is at least 32 units and    this case), met_cancel

@@ -5,7 +5,9 @@ Butuan-PF is a Level-1 trigger particle-flow and pile-up correlator for a hadron
 particle-flow candidates in parallel region engines, finds the primary vertex, weights neutral
 candidates against pile-up and sends the top 128 candidates out on two links at a fixed latency,
 with every input error flagged. A third link carries the event objects computed from those
-candidates: missing transverse energy, the scalar pT sum, up to 16 seeded-cone jets and HT. It is written in SystemVerilog for the ASAP7 flow at 440.88 MHz.
+candidates: missing transverse energy, the scalar pT sum, up to 16 seeded-cone jets with HT, and
+up to 8 hadronic taus with their decay mode, charge and isolation. It is written in SystemVerilog
+for the ASAP7 flow at 440.88 MHz.
 
 ```
  links --> link ingress --> rows --+--> regionizer --> region stores --> region engines --> candidate buffers
@@ -16,7 +18,7 @@ candidates: missing transverse energy, the scalar pT sum, up to 16 seeded-cone j
  error reports from every unit --> error controller --> error word --> output framer <------------+
                                                                             ^                         |
                                                                             +---- event objects <-----+
-                                                                                  (MET, jets, HT)
+                                                                              (MET, jets, HT, taus)
  output framer --> links 0 and 1 (candidates), link 2 (event objects)
 ```
 
@@ -96,6 +98,7 @@ no test of that build is aimed at the feature.
 | output framer and output buffers | `tb_offsets`, `tb_mem_single`, `tb_mem_double` | `tb_large_output_full`, `tb_large_mem_single`, `tb_large_mem_double` |
 | error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear`, `tb_mem_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced`, `tb_large_bc0_early`, `tb_large_mem_double` |
 | event objects and the objects link | `tb_obj_directed`, `tb_obj_random`, `tb_obj_overflow_counter`, `tb_obj_cand_null`, `tb_obj_outbuf_flip`, `tb_obj_threshold_swap`, `tb_obj_core_reset`, `tb_obj_skipped_slot` | `tb_obj_directed_large`, `tb_obj_random_large`, `tb_obj_outbuf_flip_large` |
+| hadronic taus | `tb_obj_tau_prongs`, `tb_obj_tau_thresholds`, `tb_obj_tau_cone_edge`, `tb_obj_tau_overflow`, `tb_obj_tau_order`, `tb_obj_tau_seam`, `tb_obj_tau_swap` | the same seven with `_large` |
 | register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses`, `tb_register_map`, `tb_core_reset_state`, `tb_core_read_at_reset`, `tb_abort_apb_no_flip` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
 
 The targets are those of the requirements. The synthesis, gate-level and layout figures were
@@ -149,8 +152,8 @@ The following is not done in this release:
   issues, sections Missed targets and Units not laid out),
 - syntheses of both whole tops with the event objects stage (the figures are of the tree before
   it, known issues, section Missed targets),
-- hadronic taus, whose frame words are reserved and null (known issues, section Features and
-  sign-off steps not built yet),
+- displaced-track handling and the forward-region build without tracks (known issues, section
+  Features and sign-off steps not built yet),
 - the area of the pile-up pair lane (known issues, section Missed targets),
 - the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
   gate-level run of the large build and a single hierarchical synthesis of the large top (known
