@@ -73,9 +73,10 @@ Known weaknesses
   the zero vector.
 * The small build fills at most 96 ranks, so ``tb_obj_directed`` reaches the 128 candidates at
   maximum pT only in its large-build twin.
-* The top-level register map and unused-bit tests (``tb_register_map``, ``tb_unused_bits``) do
-  not yet list ``JET_SEED_PT`` and ``JET_PT_MIN``. Their reset values, widths and read-back are
-  checked by the ``regs_*`` unit tests and the model's self-test only.
+* ``tb_register_map`` and ``tb_unused_bits`` write the six jet and tau registers with values of
+  their own, and with ones in bits 31 to 16, and read them back against the model. The write sweep
+  of ``tb_register_map`` skips every shadow register, these included, as it always has. The
+  register tests run in the small build only.
 * The top-level tau tests place their own objects under special settings (link limits of 1,
   ``PU_MEDIAN`` 0xF00000 and ``PU_INVRMS`` 0xFFFF), so that photons and neutral hadrons keep their
   energy as pT and every edge lands exactly. Under the usual pile-up settings only the random
