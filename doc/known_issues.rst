@@ -39,6 +39,18 @@ Missed targets
   DRC figure of a finished layout exists. The stage is 114,080 cells at the product's 16 jets
   (``make synth SYNTH_TOP=bpf_object_stage``, +606.8 ps at WC), and its detailed routing needs
   the machine to itself, as the reduced region engine did.
+* The layouts of the tau decision and the tau sorter did not finish. Both are whole units at the
+  product's 16 jets (32,496 and 29,924 cells after ``make synth``, +683.6 ps and +1,002.7 ps of
+  setup slack at WC before placement), too large to run side by side, so they ran one after the
+  other. The sorter's run (``make pnr PNR_TOP=bpf_tau_sorter JOBS=3``) passed floorplan,
+  placement, clock tree synthesis (2,515 hold buffers) and global routing (no overflow, no setup
+  violation, worst hold +30.0 ps after repair, before routing). It was stopped for time after
+  85 min of detailed routing at a peak of 12.2 GB, in its fourth pass, with the violations falling
+  (8,500, 832, 423). The decision's layout was not started, beyond the flow's synthesis step. A
+  run resumed at detailed routing may finish the sorter. No setup, hold or DRC figure of a
+  finished layout exists for either.
+* ``bpf_object_stage`` was not synthesized again with the taus. Its figure (114,080 cells,
+  +606.8 ps) is of the stage before them, and the two tau units were synthesized alone.
 * The whole small top was not synthesized again with the objects stage. The run (``make synth
   SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) takes about 2 h 40 min alone, and it was stopped after
   2 h beside the layout and the tests to give the layout its memory. The README's figure of the
@@ -450,7 +462,8 @@ Units not laid out
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
 section of the microarchitecture). The pile-up weighting has no passing layout cut out alone, though it
-passes inside the reduced region engine, and the objects stage has no finished layout. Every unit that is too
+passes inside the reduced region engine, and the objects stage and the two tau units have no
+finished layout. Every unit that is too
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
@@ -474,6 +487,11 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    its second pass, 12,494 violations open. Resumed
                                                                                    at detailed routing, it stopped in pin access
                                                                                    without a result (Missed targets).
+``bpf_tau_sorter``     either whole, at 40 %                               29,924  Stopped for time in its fourth detailed routing
+                                                                                   pass at 12.2 GB, 423 violations open (Missed
+                                                                                   targets).
+``bpf_tau_decide``     either whole                                        32,496  Not run beyond the flow's synthesis step, because
+                                                                                   it could not run beside the sorter's routing.
 ====================== ====== ============================================ ======= ==================================================
 
 The link stage and the pile-up weighting cut out alone have over 11,000 ports each, so with the
