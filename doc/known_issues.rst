@@ -36,9 +36,10 @@ Missed targets
   global routing. The first run's detailed routing was killed for memory at a peak of 17.7 GB in
   its second pass, with 12,494 violations open, beside a synthesis of the whole top. The second
   run, resumed at detailed routing, stopped in pin access without a result. No setup, hold or
-  DRC figure of a finished layout exists. The stage is 114,080 cells at the product's 16 jets
-  (``make synth SYNTH_TOP=bpf_object_stage``, +606.8 ps at WC), and its detailed routing needs
-  the machine to itself, as the reduced region engine did.
+  DRC figure of a finished layout exists. These runs were of the stage before the taus. With
+  the taus the stage is 191,176 cells at the product's 16 jets (``make synth
+  SYNTH_TOP=bpf_object_stage``, +598.4 ps at WC), and its detailed routing needs the machine to
+  itself, as the reduced region engine did.
 * The layouts of the tau decision and the tau sorter did not finish. Both are whole units at the
   product's 16 jets (32,496 and 29,924 cells after ``make synth``, +683.6 ps and +1,002.7 ps of
   setup slack at WC before placement), too large to run side by side, so they ran one after the
@@ -49,8 +50,6 @@ Missed targets
   (8,500, 832, 423). The decision's layout was not started, beyond the flow's synthesis step. A
   run resumed at detailed routing may finish the sorter. No setup, hold or DRC figure of a
   finished layout exists for either.
-* ``bpf_object_stage`` was not synthesized again with the taus. Its figure (114,080 cells,
-  +606.8 ps) is of the stage before them, and the two tau units were synthesized alone.
 * The whole small top was not synthesized again with the objects stage. The run (``make synth
   SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) takes about 2 h 40 min alone, and it was stopped after
   2 h beside the layout and the tests to give the layout its memory. The README's figure of the

@@ -117,7 +117,7 @@ time figures are of the CI run on this tree.
 | pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00227 | `make test TEST_FILTER='pu_*'` |
 | core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps, before the objects stage | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
 | core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, before the objects stage | `make synth-parts` with the large-build list and parameters |
-| core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +606.8 ps, 114,080 cells, before the taus | `make synth SYNTH_TOP=bpf_object_stage` |
+| core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +598.4 ps, 191,176 cells | `make synth SYNTH_TOP=bpf_object_stage` |
 | core clock, tau decision alone | 440.88 MHz (2.268 ns), setup met at WC | +683.6 ps, 32,496 cells | `make synth SYNTH_TOP=bpf_tau_decide` |
 | core clock, tau sorter alone | 440.88 MHz (2.268 ns), setup met at WC | +1,002.7 ps, 29,924 cells | `make synth SYNTH_TOP=bpf_tau_sorter` |
 | layout of the objects stage | routed, DRC clean, setup and hold met at both corners | not finished at `JETS` 4 (59,214 cells), missed | `make pnr PNR_TOP=bpf_object_stage PNR_PARAMS="JETS 4"` |
@@ -154,7 +154,6 @@ The following is not done in this release:
   the event objects stage (not finished at its reduced size), of the tau decision and tau sorter
   (the sorter's not finished, the decision's not run) and of the block as a whole (known issues,
   sections Missed targets and Units not laid out),
-- a synthesis of the objects stage with the taus (the figure is of the stage before them),
 - syntheses of both whole tops with the event objects stage (the figures are of the tree before
   it, known issues, section Missed targets),
 - displaced-track handling and the forward-region build without tracks (known issues, section
@@ -257,7 +256,7 @@ region engine) on the shared machine, at a peak of at most 2.1 GB, and the regio
 | bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
 | bpf_vertex_finder | small | 148,918 | +579 ps |
 | bpf_global_sorter | large | 174,198 | +692 ps |
-| bpf_object_stage (energy sums, CORDIC, jet finder, jet sorter, frame bank), before the taus | either | 114,080 | +607 ps, from `cfg_i` through the jet threshold into the sorter's count tree |
+| bpf_object_stage (energy sums, CORDIC, jet finder with tau sums, jet sorter, tau decision, tau sorter, frame bank) | either | 191,176 (29,692.4 um2) | +598 ps, inside the tau decision into the isolation product. Before the taus the stage had 114,080 cells and +607 ps |
 | bpf_tau_decide (16 jets, 16 isolation multipliers) | either | 32,496 (4,492 flops, 4,856.0 um2) | +684 ps, from `sums_i` through the tau pT add into `first_q`. The isolation product has +789 ps |
 | bpf_tau_sorter (16 candidates, 8 sent) | either | 29,924 (9,861 flops, 5,396.9 um2) | +1,003 ps, from `taus_i` into the count of valid inputs |
 | bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
