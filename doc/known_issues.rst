@@ -55,10 +55,12 @@ Missed targets
   2 h beside the layout and the tests to give the layout its memory. The README's figure of the
   small top predates the stage.
 * ``make mutants`` now waives two survivors, M28 and M62, the most it allows.
-* CI misses its aim of half an hour. The last run of ``.ci/run`` took 39 min 26 s, of which the
-  tests of ``make coverage`` took 1,655 s and ``make mutants`` 676 s. The new tests of the objects
-  link, the larger top-level testbenches (605 s to build the large one) and the 12 new mutant
-  rows account for most of the 16 minutes over the last release's run.
+* CI misses its aim of half an hour. The last run of ``.ci/run`` took 57 min 56 s, of which the
+  tests of ``make coverage`` took 2,387 s and ``make mutants`` 1,031 s for 76 rows. A layout of
+  12 GB on 3 threads and then a synthesis of the objects stage ran beside it, and the tau tests
+  (14 top-level, 11 tau unit and 3 finder tests) and the 12 new mutant rows add to it. In that run
+  the large testbench took 936 s to build, over its aim of 15 minutes, against 605 s in the run
+  before the taus.
 * ``make formal`` misses its target that every proof passes, for the long proof
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal

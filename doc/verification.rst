@@ -1820,7 +1820,7 @@ M01, which its proof, since retired with the row, moved from waived to equivalen
 changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
 table, with M32 and M33 in place of M01 and M14 and with M34 to M55, runs in every run of
 ``.ci/run``. The README (section Measured results) gives the time and the classes of the last CI
-run, which had all 64 rows.
+run, which had all 76 rows.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows

@@ -106,7 +106,8 @@ measured before the link lane stopped giving up a delivered buffer half on a hea
 while the link is down. That change adds one input to the clear of the half in `bpf_link_lane`,
 and those figures were not measured again. The whole-top synthesis and gate-level figures also
 predate the event objects stage, which has figures of its own below. The test, coverage, mutant, testbench build and CI
-time figures are of the CI run on this tree.
+time figures are of the CI run of `.ci/run` on this tree before its last commits, which changed
+documents only.
 
 | target | required | measured | measured by |
 |---|---|---|---|
@@ -125,13 +126,13 @@ time figures are of the CI run on this tree.
 | missing transverse energy, model | within 2 units plus SS / 65536, direction within 1 unit where bounded | worst 0.347 of the magnitude bound, 0.506 units of direction | `make weights` |
 | missing transverse energy, RTL | equal to the model | equal on every event of the `met_*` tests | `make test TEST_FILTER='met_*'` |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
-| tests | all pass | 381 passed, 1 known failure (`object_stage_reset_early`), missed | `make coverage` |
-| line and branch coverage | 90 % each, every test plan cover point hit | 99.2 % of 3,074 lines, 98.7 % of 940 branches, 105 of 105 points | `make coverage` |
+| tests | all pass | 410 of 410 pass | `make coverage` |
+| line and branch coverage | 90 % each, every test plan cover point hit | 99.3 % of 3,304 lines, 98.8 % of 1,004 branches, 138 of 138 points | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 61 killed, 1 proved equal, 2 waived | `make mutants` |
+| mutants | killed, proved equal, or at most two waived | 72 killed, 2 proved equal, 2 waived | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| build of the large testbench | 15 minutes | 605 s | `.ci/run` |
-| CI time | half an hour | 39 min 26 s, missed | `.ci/run` |
+| build of the large testbench | 15 minutes | 936 s, missed in this run, beside a layout using 12 GB | `.ci/run` |
+| CI time | half an hour | 57 min 56 s, missed | `.ci/run` |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
 meet setup. The small build was synthesized hierarchically and timed flat (`make synth
@@ -172,18 +173,19 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 381 of 382 pass: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). `object_stage_reset_early` fails as a listed known failure (known issues, section Failing tests), so the target is missed. In the CI run below `tb_register_map` also failed, because the testbench did not yet know the new registers. The next commit added them, and `tb_register_map`, `tb_unused_bits`, `tb_cover_apb` and two objects tests passed on it (`make test TEST_FILTER=...`) | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.2 % (3,050 of 3,074), branches 98.7 % (928 of 940), after the exclusions in `dv/coverage/`, and 105 of 105 cover points hit. The largest holes are the jet sorter's constant functions, which run only at elaboration | `make coverage` |
-| formal proofs | all pass | 9 of 9 in the default run pass, among them the jet finder against the iterative algorithm (bmc, depth 20), in 159 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 61 killed, 1 proved equal with eqy (M31), 2 waived (M28, M62), 0 survived, in 676 s for 64 rows | `make mutants` |
+| tests | all pass | 410 of 410 pass: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). No test is listed as a known failure | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.3 % (3,280 of 3,304), branches 98.8 % (992 of 1,004), after the exclusions in `dv/coverage/`, and 138 of 138 cover points hit. The largest holes are the sorting network's constant functions, which run only at elaboration | `make coverage` |
+| formal proofs | all pass | 9 of 9 in the default run pass, among them the jet finder against the iterative algorithm with its tau sums (bmc, depth 20), in 191 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| mutants | killed, proved equal, or at most two waived | 72 killed, 2 proved equal with eqy (M31, M76), 2 waived (M28, M62), 0 survived, in 1,031 s for 76 rows | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 39 min 26 s on a clean clone with an empty HOME, missed. The tests of `make coverage` took 1,655 s, with lint, elaboration, `make weights`, `make model-check` and `make formal` beside them, and `make mutants` then took 676 s for its 64 rows, beside a top-level test build. The run was of the tree before the register map fix above, and its coverage target failed on `tb_register_map` | `.ci/run` |
+| CI time | aim of half an hour | 57 min 56 s on a clean clone with an empty HOME, missed. The tests of `make coverage` took 2,387 s, with lint, elaboration, `make weights`, `make model-check` and `make formal` beside them, and `make mutants` then took 1,031 s for its 76 rows. The layout of the tau sorter (12 GB, 3 threads) and then a synthesis of the objects stage ran on the machine during the tests | `.ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
 design with the usual optimisation and the testbench's initial process, one coroutine of about
 140,000 lines, at `-O0`. In the CI run above the large testbench, with user coverage alone, built
-in 605 s of wall time and 1,303 s of CPU time, against an aim of 15 minutes, and the small testbench
-with full coverage in 350 s. On an idle machine, before the new tests' code was added, the two
+in 936 s of wall time and 1,498 s of CPU time, against an aim of 15 minutes, and the small testbench
+with full coverage in 728 s, both beside the layout named above. The run before the taus built them
+in 605 s and 350 s. On an idle machine, before the new tests' code was added, the two
 took 185 s and 91 s. The test runner starts the builds with the most compile jobs first,
 runs the tests of a finished build ahead of the builds still waiting, and compiles the objects
 that every build shares once.
