@@ -377,25 +377,30 @@ module bpf_jet_finder
   bpf_pt_t [JETS-1:0]                         jet_pt_next;
   logic    [JETS-1:0][CountW-1:0]             jet_members_next;
 
+  function automatic bpf_pt_t add_saturated(bpf_pt_t total, logic [1:0] add, bpf_pt_t [1:0] pt,
+                                            logic [PT_W:0] pair_pt);
+    logic [  PT_W:0] addend;
+    logic [SumW-1:0] sum;
+
+    case (add)
+      2'b11:   addend = pair_pt;
+      2'b01:   addend = (PT_W + 1)'(pt[0]);
+      2'b10:   addend = (PT_W + 1)'(pt[1]);
+      default: addend = '0;
+    endcase
+    sum = SumW'(total) + SumW'(addend);
+    return (sum > SumW'(PtMax)) ? bpf_pt_t'(PtMax) : bpf_pt_t'(sum);
+  endfunction
+
   always_comb begin
     for (int index = 0; index < JETS; index++) begin
-      logic [  PT_W:0] addend;
-      logic [SumW-1:0] sum;
-
       for (int half = 0; half < 2; half++) begin
         jet_add[index][half] = sum_valid_q && sum_cand_q[half]
             && (sum_jet_q[half] == jet_index_t'(index));
       end
 
-      case (jet_add[index])
-        2'b11:   addend = sum_pair_pt_q;
-        2'b01:   addend = (PT_W + 1)'(sum_pt_q[0]);
-        2'b10:   addend = (PT_W + 1)'(sum_pt_q[1]);
-        default: addend = '0;
-      endcase
-
-      sum = SumW'(jet_pt_q[sum_parity_q][index]) + SumW'(addend);
-      jet_pt_next[index] = (sum > SumW'(PtMax)) ? bpf_pt_t'(PtMax) : bpf_pt_t'(sum);
+      jet_pt_next[index] =
+          add_saturated(jet_pt_q[sum_parity_q][index], jet_add[index], sum_pt_q, sum_pair_pt_q);
       jet_members_next[index] = jet_members_q[sum_parity_q][index] + CountW'(jet_add[index][0])
           + CountW'(jet_add[index][1]);
     end
@@ -426,21 +431,6 @@ module bpf_jet_finder
   logic          [JETS-1:0][     1:0] charged_add;
   logic          [JETS-1:0][     1:0] photon_add;
   bpf_tau_sums_t [JETS-1:0]           tau_sums_next;
-
-  function automatic bpf_pt_t add_saturated(bpf_pt_t total, logic [1:0] add, bpf_pt_t [1:0] pt,
-                                            logic [PT_W:0] pair_pt);
-    logic [  PT_W:0] addend;
-    logic [SumW-1:0] sum;
-
-    case (add)
-      2'b11:   addend = pair_pt;
-      2'b01:   addend = (PT_W + 1)'(pt[0]);
-      2'b10:   addend = (PT_W + 1)'(pt[1]);
-      default: addend = '0;
-    endcase
-    sum = SumW'(total) + SumW'(addend);
-    return (sum > SumW'(PtMax)) ? bpf_pt_t'(PtMax) : bpf_pt_t'(sum);
-  endfunction
 
   always_comb begin
     for (int index = 0; index < JETS; index++) begin
