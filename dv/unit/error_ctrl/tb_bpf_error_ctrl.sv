@@ -541,26 +541,40 @@ module tb_bpf_error_ctrl;
     last_event_count = event_count;
   endtask
 
-  // One clock: drive at the falling edge, model and check at the rising edge
+  // One clock: drive at the falling edge, model and check at the rising edge. The clock runs in
+  // a process of its own, and step() only asks for it, because Verilator inlines a task at every
+  // call and this body with the model took most of the testbench's build time.
+  int unsigned steps_asked = 0;
+  int unsigned steps_done = 0;
+
   task automatic step();
-    @(negedge clk);
-    drive_cycle();
-    if (rd_req) begin
-      reads.push_back('{addr: rd_addr, low: model_read(rd_addr), requested: cycle});
-      read_gap = 3;
-    end else if (read_gap != 0) begin
-      read_gap--;
-    end
-    @(posedge clk);
-    if (rst_n) model_clock();
-    cycle++;
-    #1;
-    if (rst_n) check_outputs();
-    if (rst_n) check_overflow_with_events();
-    drive_idle();
-    clear_request = 1'b0;
-    read_request  = 1'b0;
+    steps_asked++;
+    wait (steps_done == steps_asked);
   endtask
+
+  initial begin : clock_steps
+    forever begin
+      wait (steps_asked != steps_done);
+      @(negedge clk);
+      drive_cycle();
+      if (rd_req) begin
+        reads.push_back('{addr: rd_addr, low: model_read(rd_addr), requested: cycle});
+        read_gap = 3;
+      end else if (read_gap != 0) begin
+        read_gap--;
+      end
+      @(posedge clk);
+      if (rst_n) model_clock();
+      cycle++;
+      #1;
+      if (rst_n) check_outputs();
+      if (rst_n) check_overflow_with_events();
+      drive_idle();
+      clear_request = 1'b0;
+      read_request  = 1'b0;
+      steps_done++;
+    end
+  end
 
   task automatic run(input longint unsigned last);
     while (cycle < last) step();
