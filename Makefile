@@ -7,10 +7,13 @@
 # Build arguments are paths from the repository root: *.f file lists, *.sv sources,
 # *.c/*.cc/*.cpp DPI sources and *.mk makefiles, which Verilator's makefile reads after its own
 # (settings of single objects). Anything else goes to Verilator as it is (-GWIDTH=8,
-# +define+NAME). A build compiles its C++ on two jobs unless its line gives -j N. The runner keeps
-# the compile jobs of running builds plus the running tests within JOBS. It starts the builds with
-# the most jobs first, then those with the most tests, and the tests of a build once it is done,
-# every waiting build ahead of every waiting test. The objects of Verilator's run-time library
+# +define+NAME). A build compiles its C++ on two jobs unless its line gives -j N, and never on more
+# jobs than JOBS. Most unit testbenches compile their C++ without optimization (-MAKEFLAGS
+# OPT_FAST=-O0 and the like), which halves their build and costs little in their short runs. The
+# runner keeps the compile jobs of running builds plus the running tests within JOBS. It starts
+# the builds with the most jobs first, then those with the most tests, and the tests of a build
+# once it is done, every waiting build ahead of every waiting test. The objects of Verilator's
+# run-time library
 # and of the DPI sources are compiled once per run for all builds with the same flags. The runner
 # prints the wall and CPU time of every build, and writes the start and end of every build and
 # run to timeline.txt in its output folder.

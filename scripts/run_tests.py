@@ -180,13 +180,17 @@ def build_one(key, build, out_dir, timeout, cores, kind, rank, timeline):
     folder, name = key
     build_dir = out_dir / folder.relative_to(ROOT) / name
     build_dir.mkdir(parents=True, exist_ok=True)
-    jobs = build_jobs(build)
+    # A build line's own -j never asks for more cores than the run has
+    jobs = min(build_jobs(build), cores.count)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "--Mdir", str(build_dir / "obj"),
                "--top-module", build["top"], "-o", "sim"]
     command += COVERAGE_FLAGS[kind]
     command += [f"+incdir+{ROOT / path}" for path in INCDIRS + [folder.relative_to(ROOT)]]
     command += sorted(str(path) for path in (ROOT / "lint").glob("*.vlt"))
-    for arg in build["args"]:
+    args = build["args"]
+    for index, arg in enumerate(args):
+        if arg == "-j" or (index > 0 and args[index - 1] == "-j"):
+            continue
         if arg.endswith(".f"):
             command += ["-f", arg]
         elif arg.endswith(".mk"):
