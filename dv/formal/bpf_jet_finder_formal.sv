@@ -20,6 +20,8 @@ module bpf_jet_finder_formal #(
     output logic [31:0] checks_o
 );
   import bpf_pkg::*;
+  import bpf_objects_tb_pkg::cand_word;
+  import bpf_objects_tb_pkg::wrap_phi;
 
   localparam int unsigned Jets = 2;
   localparam int unsigned Live = 4;
@@ -61,13 +63,20 @@ module bpf_jet_finder_formal #(
   bpf_cand_t [ 1:0] pair;
   logic      [ 3:0] pt_of           [2];
   logic             valid_of        [2];
+  bpf_eta_t         eta_of          [2];
+  bpf_phi_t         phi_of          [2];
+  bpf_pid_e         pid_of          [2];
+  logic             pair_seam;
+
+  function automatic bpf_eta_t grid_eta(input logic [1:0] step);
+    return bpf_eta_t'(46 * int'($signed(step)));
+  endfunction
 
   function automatic bpf_phi_t grid_phi(input logic [1:0] step, input logic seam);
-    int value;
-    value = 46 * int'($signed(step)) + (seam ? 720 : 0);
-    if (value > 719) value -= 1440;
-    return bpf_phi_t'(value);
+    return bpf_phi_t'(wrap_phi(46 * int'($signed(step)) + (seam ? 720 : 0)));
   endfunction
+
+  assign pair_seam = pair_index == 6'd0 ? stim_i[20] : seam_q;
 
   always_comb begin
     pt_of[0] = (pair_index == 6'd0) ? stim_i[3:0] : last_pt_q - (last_pt_q < stim_i[3:2] ? last_pt_q : 4'(stim_i[3:2]));
@@ -75,19 +84,18 @@ module bpf_jet_finder_formal #(
     valid_of[0] = pair_valid && pair_index < 6'(Live / 2) && stim_i[6];
     valid_of[1] = pair_valid && pair_index < 6'(Live / 2) && stim_i[7];
     for (int lane = 0; lane < 2; lane++) begin
+      eta_of[lane] = grid_eta(stim_i[8+4*lane+:2]);
+      phi_of[lane] = grid_phi(stim_i[10+4*lane+:2], pair_seam);
+      case (stim_i[16+2*lane+:2])
+        2'd0: pid_of[lane] = PID_HADRON;
+        2'd1: pid_of[lane] = PID_PHOTON;
+        2'd2: pid_of[lane] = PID_NEUTRAL;
+        default: pid_of[lane] = stim_i[28+lane] ? PID_MUON : PID_ELECTRON;
+      endcase
       pair[lane] = '0;
       if (valid_of[lane]) begin
-        pair[lane].valid = 1'b1;
-        pair[lane].pt = bpf_pt_t'(pt_of[lane]);
-        pair[lane].eta = bpf_eta_t'(46 * int'($signed(stim_i[8+4*lane+:2])));
-        pair[lane].phi = grid_phi(stim_i[10+4*lane+:2], pair_index == 6'd0 ? stim_i[20] : seam_q);
-        pair[lane].charge = stim_i[24+lane];
-        case (stim_i[16+2*lane+:2])
-          2'd0: pair[lane].pid = PID_HADRON;
-          2'd1: pair[lane].pid = PID_PHOTON;
-          2'd2: pair[lane].pid = PID_NEUTRAL;
-          default: pair[lane].pid = stim_i[28+lane] ? PID_MUON : PID_ELECTRON;
-        endcase
+        pair[lane] = cand_word(bpf_pt_t'(pt_of[lane]), eta_of[lane], phi_of[lane], pid_of[lane],
+                               stim_i[24+lane]);
       end
     end
   end

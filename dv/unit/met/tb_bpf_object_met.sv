@@ -3,6 +3,10 @@
 module tb_bpf_object_met;
   import bpf_pkg::*;
   import bpf_model_dpi_pkg::bpf_model_met;
+  import bpf_objects_tb_pkg::point_t;
+  import bpf_objects_tb_pkg::pick;
+  import bpf_objects_tb_pkg::wrap_phi;
+  import bpf_objects_tb_pkg::scatter;
 
   localparam int unsigned Ranks = 2 * FRAME_WORDS;
   localparam int MaxLatency = 30;
@@ -19,11 +23,6 @@ module tb_bpf_object_met;
     SCENE_CANCEL,
     SCENE_COUNT
   } scene_e;
-
-  typedef struct {
-    int pt;
-    int phi;
-  } point_t;
 
   typedef struct {
     int          number;
@@ -80,16 +79,6 @@ module tb_bpf_object_met;
   endfunction
 
   // Stimulus helpers
-  function automatic int pick(input int values[$]);
-    return values[$urandom_range(values.size()-1)];
-  endfunction
-
-  function automatic int wrap_phi(input int phi);
-    if (phi > PHI_MAX) return phi - PHI_PERIOD;
-    if (phi < PHI_MIN) return phi + PHI_PERIOD;
-    return phi;
-  endfunction
-
   function automatic int random_pt();
     case ($urandom_range(
         3
@@ -101,43 +90,14 @@ module tb_bpf_object_met;
     endcase
   endfunction
 
+  // Phi as drawn, also outside -720 to 719
   function automatic point_t point(input int pt, input int phi);
     point_t result;
     result.pt  = pt;
+    result.eta = 0;
     result.phi = phi;
+    result.pid = 0;
     return result;
-  endfunction
-
-  // Fields other than valid, pT and phi are random because the unit must ignore them
-  function automatic bpf_cand_t make_cand(input point_t p);
-    bpf_cand_t cand;
-    cand        = '0;
-    cand.valid  = 1'b1;
-    cand.pt     = bpf_pt_t'(p.pt);
-    cand.eta    = bpf_eta_t'($urandom());
-    cand.phi    = bpf_phi_t'(p.phi);
-    cand.pid    = bpf_pid_e'($urandom_range(5, 1));
-    cand.z0     = bpf_z0_t'($urandom());
-    cand.weight = WEIGHT_W'($urandom());
-    cand.charge = 1'($urandom());
-    return cand;
-  endfunction
-
-  // Points on random ranks, nulls elsewhere, with junk behind valid 0 in some events
-  function automatic void place(input point_t points[$], output bpf_cand_t ranks[Ranks]);
-    int slots[$];
-    bit junk;
-    junk = $urandom_range(1) != 0;
-    foreach (ranks[r]) begin
-      ranks[r] = '0;
-      if (junk) begin
-        ranks[r] = bpf_cand_t'({$urandom(), $urandom()});
-        ranks[r].valid = 1'b0;
-      end
-    end
-    for (int r = 0; r < Ranks; r++) slots.push_back(r);
-    slots.shuffle();
-    foreach (points[i]) ranks[slots[i]] = make_cand(points[i]);
   endfunction
 
   // One unit either side of every quadrant edge, and phi values outside -720 to 719
@@ -232,7 +192,7 @@ module tb_bpf_object_met;
 
       default: ;
     endcase
-    place(points, ranks);
+    scatter(points, ranks);
   endfunction
 
   function automatic void expect_event(input int number, input scene_e scene,

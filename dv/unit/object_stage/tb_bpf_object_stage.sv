@@ -3,6 +3,7 @@
 module tb_bpf_object_stage;
   import bpf_pkg::*;
   import bpf_model_dpi_pkg::bpf_model_objects_from_ranks;
+  import bpf_objects_tb_pkg::*;
 
   localparam int unsigned Ranks = 2 * FRAME_WORDS;
   localparam int unsigned Words = OBJ_LIVE_WORDS;
@@ -15,6 +16,7 @@ module tb_bpf_object_stage;
   localparam int OutSmall = T_OUT - T_MERGE - LeadSmall - (FRAME_WORDS - 1);
   localparam int BankLatency = 28;
   localparam int NextPairMin = 3;
+  localparam int HadronWeight = 4;
 
   typedef enum int {
     SCENE_RANDOM,
@@ -27,14 +29,6 @@ module tb_bpf_object_stage;
     SCENE_TAUS,
     SCENE_COUNT
   } scene_e;
-
-  // A pid of 0 gets a random one when the candidate is made
-  typedef struct {
-    int pt;
-    int eta;
-    int phi;
-    int pid;
-  } point_t;
 
   class stage_event;
     int              number;
@@ -135,71 +129,9 @@ module tb_bpf_object_stage;
     if (failures <= 40) $display("FAIL object_stage %s", what);
   endtask
 
-  function automatic int pick(input int values[$]);
-    return values[$urandom_range(values.size()-1)];
-  endfunction
-
   // Candidates
-  function automatic point_t point(input int pt, input int eta, input int phi, input int pid = 0);
-    point_t result;
-    result.pid = pid;
-    result.pt  = pt < 0 ? 0 : (pt > 65535 ? 65535 : pt);
-    result.eta = eta < -1024 ? -1024 : (eta > 1023 ? 1023 : eta);
-    while (phi > 719) phi -= 1440;
-    while (phi < -720) phi += 1440;
-    result.phi = phi;
-    return result;
-  endfunction
-
   function automatic point_t anywhere(input int pt);
-    return point(pt, $urandom_range(2047) - 1024, $urandom_range(1439) - 720);
-  endfunction
-
-  // Charge and z0 on charged candidates only, as the sorter sends them
-  function automatic bpf_cand_t make_cand(input point_t p);
-    bpf_cand_t cand;
-    bpf_pid_e  pid;
-    pid = p.pid != 0 ? bpf_pid_e'(p.pid) : bpf_pid_e'(pick('{1, 1, 1, 1, 2, 3, 4, 4, 5, 5, 5}));
-    cand = '0;
-    cand.valid = 1'b1;
-    cand.pt = bpf_pt_t'(p.pt);
-    cand.eta = bpf_eta_t'(p.eta);
-    cand.phi = bpf_phi_t'(p.phi);
-    cand.pid = pid;
-    if (pid == PID_NEUTRAL || pid == PID_PHOTON) begin
-      cand.weight = WEIGHT_W'($urandom_range(256));
-    end else begin
-      cand.z0     = bpf_z0_t'($urandom());
-      cand.weight = WEIGHT_W'(256);
-      cand.charge = 1'($urandom());
-    end
-    return cand;
-  endfunction
-
-  // Descending pT as the sorter sends them, with nulls dropped in between
-  function automatic void place(input point_t points[$], input int null_percent,
-                                output bpf_cand_t ranks[Ranks]);
-    point_t sorted[$];
-    int     next;
-    sorted = points;
-    for (int i = 1; i < sorted.size(); i++) begin
-      point_t moving = sorted[i];
-      int j = i - 1;
-      while (j >= 0 && sorted[j].pt < moving.pt) begin
-        sorted[j+1] = sorted[j];
-        j--;
-      end
-      sorted[j+1] = moving;
-    end
-
-    next = 0;
-    for (int r = 0; r < Ranks; r++) begin
-      ranks[r] = '0;
-      if (next < sorted.size() && $urandom_range(99) >= null_percent) begin
-        ranks[r] = make_cand(sorted[next]);
-        next++;
-      end
-    end
+    return saturated_point(pt, $urandom_range(2047) - 1024, $urandom_range(1439) - 720);
   endfunction
 
   function automatic void make_ranks(input scene_e scene, input int seed, input int pt_min,
@@ -222,12 +154,12 @@ module tb_bpf_object_stage;
           int phi = -700 + 200 * (cells[s] / 10);
           int pt = low + $urandom_range(pick('{0, 40, 400, 3000}));
           int others = $urandom_range(4);
-          points.push_back(point(pt, eta, phi, 1));
+          points.push_back(saturated_point(pt, eta, phi, 1));
           for (int i = 0; i < others; i++) begin
             int deta = $urandom_range(40) - 20;
             int dphi = $urandom_range(40) - 20;
             int pid = pick('{1, 1, 4, 5, 5, 2, 3});
-            points.push_back(point($urandom_range(pt / 4), eta + deta, phi + dphi, pid));
+            points.push_back(saturated_point($urandom_range(pt / 4), eta + deta, phi + dphi, pid));
           end
         end
         for (int i = $urandom_range(20); i > 0; i--) points.push_back(anywhere($urandom_range(20)));
@@ -245,13 +177,10 @@ module tb_bpf_object_stage;
         int spread = pick('{30, 91, 130, 200});
         int eta[$];
         int phi[$];
-        for (int c = 0; c < centres; c++) begin
-          eta.push_back($urandom_range(1800) - 900);
-          phi.push_back($urandom_range(1439) - 720);
-        end
+        random_centres(centres, 900, eta, phi);
         for (int i = 0; i < Ranks; i++) begin
           int c = $urandom_range(centres - 1);
-          points.push_back(point(
+          points.push_back(saturated_point(
                            seed - seed / 2 + $urandom_range(
                                seed / 2 + 600
                            ),
@@ -274,9 +203,9 @@ module tb_bpf_object_stage;
           int eta = -900 + 200 * (cells[s] % 10);
           int phi = -700 + 200 * (cells[s] / 10);
           int pt = seed + $urandom_range(3000);
-          points.push_back(point(pt, eta, phi));
+          points.push_back(saturated_point(pt, eta, phi));
           if ($urandom_range(2) == 0) begin
-            points.push_back(point(
+            points.push_back(saturated_point(
                              pt - $urandom_range(
                                  50
                              ),
@@ -307,13 +236,10 @@ module tb_bpf_object_stage;
         int drop = pick('{0, 9000, 40000});
         int eta[$];
         int phi[$];
-        for (int c = 0; c < centres; c++) begin
-          eta.push_back($urandom_range(1800) - 900);
-          phi.push_back($urandom_range(1439) - 720);
-        end
+        random_centres(centres, 900, eta, phi);
         for (int i = 0; i < Ranks; i++) begin
           int c = $urandom_range(centres - 1);
-          points.push_back(point(
+          points.push_back(saturated_point(
                            65535 - $urandom_range(
                                drop
                            ),
@@ -336,7 +262,7 @@ module tb_bpf_object_stage;
       default: ;
     endcase
 
-    place(points, null_percent, ranks);
+    place_thinned(points, null_percent, HadronWeight, ranks);
   endfunction
 
   // Configuration banks

@@ -2,6 +2,7 @@
 
 module tb_bpf_jet_finder;
   import bpf_pkg::*;
+  import bpf_objects_tb_pkg::*;
 
   import "DPI-C" function int bpf_model_jets_from_ranks(
     input longint unsigned ranks[128],
@@ -28,6 +29,7 @@ module tb_bpf_jet_finder;
   localparam int unsigned Ranks = 2 * FRAME_WORDS;
   localparam int unsigned JetWidth = $clog2(MAX_JETS + 1);
   localparam int unsigned ConeDr2 = 8403;
+  localparam int HadronWeight = 3;
 
   typedef enum int {
     SCENE_RANDOM,
@@ -44,14 +46,6 @@ module tb_bpf_jet_finder;
     SCENE_TAU,
     SCENE_COUNT
   } scene_e;
-
-  // A pid of 0 gets a random one when the candidate is made
-  typedef struct {
-    int pt;
-    int eta;
-    int phi;
-    int pid;
-  } point_t;
 
   typedef struct {
     int            number;
@@ -134,53 +128,6 @@ module tb_bpf_jet_finder;
     end
   endfunction
 
-  // Stimulus helpers
-  function automatic int wrap_phi(input int phi);
-    if (phi > 719) return phi - 1440;
-    if (phi < -720) return phi + 1440;
-    return phi;
-  endfunction
-
-  function automatic int clamp_eta(input int eta);
-    if (eta > 1023) return 1023;
-    if (eta < -1024) return -1024;
-    return eta;
-  endfunction
-
-  function automatic int pick(input int values[$]);
-    return values[$urandom_range(values.size()-1)];
-  endfunction
-
-  function automatic point_t point(input int pt, input int eta, input int phi, input int pid = 0);
-    point_t result;
-    result.pt  = pt;
-    result.eta = clamp_eta(eta);
-    result.phi = wrap_phi(phi);
-    result.pid = pid;
-    return result;
-  endfunction
-
-  // Candidate words as the sorter sends them, charge and z0 on charged candidates only
-  function automatic bpf_cand_t make_cand(input point_t p);
-    bpf_cand_t cand;
-    bpf_pid_e  pid;
-    pid        = p.pid != 0 ? bpf_pid_e'(p.pid) : bpf_pid_e'(pick('{1, 1, 1, 2, 3, 4, 4, 5, 5, 5}));
-    cand       = '0;
-    cand.valid = 1'b1;
-    cand.pt    = bpf_pt_t'(p.pt);
-    cand.eta   = bpf_eta_t'(p.eta);
-    cand.phi   = bpf_phi_t'(p.phi);
-    cand.pid   = pid;
-    if (pid == PID_NEUTRAL || pid == PID_PHOTON) begin
-      cand.weight = WEIGHT_W'($urandom_range(256));
-    end else begin
-      cand.z0     = bpf_z0_t'($urandom());
-      cand.weight = WEIGHT_W'(256);
-      cand.charge = 1'($urandom());
-    end
-    return cand;
-  endfunction
-
   // An offset (deta, dphi) with deta^2 + dphi^2 = dr2, both within the jet cone's box
   function automatic bit find_offset(input int dr2, output int deta, output int dphi);
     int start = $urandom_range(91);
@@ -213,35 +160,6 @@ module tb_bpf_jet_finder;
     int deta = int'(a.eta) - int'(b.eta);
     int dphi = wrap_phi(int'(a.phi) - int'(b.phi));
     return deta * deta + dphi * dphi;
-  endfunction
-
-  // Sorted by pT, earlier points first on a tie, then spread over the ranks with nulls between
-  function automatic void place(input point_t points[$], input int null_percent,
-                                output bpf_cand_t ranks[Ranks]);
-    int     slots [$];
-    int     chosen[$];
-    point_t sorted[$];
-    sorted = points;
-    for (int i = 1; i < sorted.size(); i++) begin
-      point_t moving = sorted[i];
-      int j = i - 1;
-      while (j >= 0 && sorted[j].pt < moving.pt) begin
-        sorted[j+1] = sorted[j];
-        j--;
-      end
-      sorted[j+1] = moving;
-    end
-    while (sorted.size() > Ranks) void'(sorted.pop_back());
-    foreach (ranks[r]) ranks[r] = '0;
-    if (null_percent == 0) begin
-      foreach (sorted[i]) ranks[i] = make_cand(sorted[i]);
-      return;
-    end
-    for (int r = 0; r < Ranks; r++) slots.push_back(r);
-    slots.shuffle();
-    for (int i = 0; i < sorted.size(); i++) chosen.push_back(slots[i]);
-    chosen.sort();
-    foreach (sorted[i]) ranks[chosen[i]] = make_cand(sorted[i]);
   endfunction
 
   point_t previous_points[$];
@@ -347,22 +265,19 @@ module tb_bpf_jet_finder;
 
       SCENE_CLUSTER: begin
         int centres = $urandom_range(24, 1);
-        int eta0[$];
-        int phi0[$];
-        for (int c = 0; c < centres; c++) begin
-          eta0.push_back($urandom_range(1200) - 600);
-          phi0.push_back($urandom_range(1439) - 720);
-        end
+        int centre_eta[$];
+        int centre_phi[$];
+        random_centres(centres, 600, centre_eta, centre_phi);
         for (int i = 0; i < Ranks; i++) begin
           int c = $urandom_range(centres - 1);
           points.push_back(point(
                            threshold + $urandom_range(
                                500
                            ),
-                           eta0[c] + $urandom_range(
+                           centre_eta[c] + $urandom_range(
                                260
                            ) - 130,
-                           phi0[c] + $urandom_range(
+                           centre_phi[c] + $urandom_range(
                                260) - 130
                            ));
         end
@@ -514,7 +429,7 @@ module tb_bpf_jet_finder;
     endcase
 
     previous_points = points;
-    place(points, null_percent, ranks);
+    place_spread(points, null_percent, HadronWeight, ranks);
   endfunction
 
   // Signal cone of an event, often on or next to the distance of a constituent to its seed
