@@ -1,13 +1,16 @@
-// Cone test of one candidate against one seed, hit_o four clocks after the inputs. Both
-// coordinate differences are clamped at the cone edge before squaring, so the squarers stay
-// seven bits wide. signal_o also asks for the tau signal cone, with the limit given on the clock
-// of the compare.
+// Cone test of one candidate against one seed. The coordinate distances are clamped at the cone
+// edge, and hit_o follows one clock after the inputs from a table that gives the largest |dphi|
+// in the cone for each |deta|, so no squares are formed. With SIGNAL set the test takes a second
+// clock to square the distances, and signal_o also asks for the tau signal cone with the limit
+// given on that clock.
 
 `include "bpf_assert.svh"
 
 module bpf_jet_cone
   import bpf_pkg::*;
-(
+#(
+    parameter bit SIGNAL = 1'b0
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     valid_i,
@@ -28,80 +31,107 @@ module bpf_jet_cone
   typedef logic signed [DiffW-1:0] diff_t;
   typedef logic [DiffW-1:0] abs_t;
   typedef logic [MagW-1:0] mag_t;
-  typedef logic [SquareW-1:0] square_t;
+  typedef mag_t [2**MagW-1:0] limit_table_t;
 
-  diff_t   deta_q;
-  diff_t   deta_neg_q;
-  diff_t   dphi_q;
-  diff_t   dphi_neg_q;
-  abs_t    abs_eta;
-  abs_t    abs_phi;
-  logic    near_eta;
-  logic    near_phi;
-  mag_t    mag_phi;
-  mag_t    mag_eta_q;
-  mag_t    mag_phi_q;
-  logic    near_q;
-  square_t square_eta_q;
-  square_t square_phi_q;
-  logic    near_square_q;
-  logic    [SumW-1:0] dr2;
-  logic    [2:0] valid_q;
+  // Largest m with m^2 + e^2 <= JET_DR2_MAX for every e up to the edge. Entries past the edge are
+  // never read with a near candidate.
+  function automatic limit_table_t cone_limits();
+    limit_table_t limits;
 
-  // Differences, both signs at once so that the magnitude is a select
-  always_ff @(posedge clk_i) begin
-    deta_q     <= diff_t'(eta_a_i) - diff_t'(eta_b_i);
-    deta_neg_q <= diff_t'(eta_b_i) - diff_t'(eta_a_i);
-    dphi_q     <= diff_t'(phi_a_i) - diff_t'(phi_b_i);
-    dphi_neg_q <= diff_t'(phi_b_i) - diff_t'(phi_a_i);
-  end
+    limits = '0;
+    for (int unsigned e = 0; e <= JET_DCOORD_MAX; e++) begin
+      for (int unsigned m = 0; m <= JET_DCOORD_MAX; m++) begin
+        if (m * m + e * e <= JET_DR2_MAX) begin
+          limits[e] = mag_t'(m);
+        end
+      end
+    end
+    return limits;
+  endfunction
 
-  // Magnitudes and cone edge
-  // With both phi values in -720 to 719 the wrapped magnitude is |dphi| or 1440 - |dphi|. Only
-  // the low bits of 1440 - |dphi| are formed, because they matter only inside the cone.
-  assign abs_eta = deta_q[DiffW-1] ? abs_t'(deta_neg_q) : abs_t'(deta_q);
-  assign abs_phi = dphi_q[DiffW-1] ? abs_t'(dphi_neg_q) : abs_t'(dphi_q);
-  assign near_eta = abs_eta <= abs_t'(JET_DCOORD_MAX);
-  assign near_phi = (abs_phi <= abs_t'(JET_DCOORD_MAX))
-      || (abs_phi >= abs_t'(PHI_PERIOD - JET_DCOORD_MAX));
+  localparam limit_table_t Limit = cone_limits();
+
+  // Differences and magnitudes
+  // Both signs of each difference are formed side by side, so the magnitude is a select and not
+  // a negation behind the subtractor. With both phi values in -720 to 719 the wrapped magnitude
+  // is |dphi| or 1440 - |dphi|, and only the low bits of the second are formed, because they
+  // matter only inside the cone.
+  diff_t deta;
+  diff_t deta_neg;
+  diff_t dphi;
+  diff_t dphi_neg;
+  abs_t  abs_eta;
+  abs_t  abs_phi;
+  logic  near;
+  mag_t  mag_eta;
+  mag_t  mag_phi;
+
+  assign deta = diff_t'(eta_a_i) - diff_t'(eta_b_i);
+  assign deta_neg = diff_t'(eta_b_i) - diff_t'(eta_a_i);
+  assign dphi = diff_t'(phi_a_i) - diff_t'(phi_b_i);
+  assign dphi_neg = diff_t'(phi_b_i) - diff_t'(phi_a_i);
+
+  assign abs_eta = deta[DiffW-1] ? abs_t'(deta_neg) : abs_t'(deta);
+  assign abs_phi = dphi[DiffW-1] ? abs_t'(dphi_neg) : abs_t'(dphi);
+  assign near = (abs_eta <= abs_t'(JET_DCOORD_MAX))
+      && ((abs_phi <= abs_t'(JET_DCOORD_MAX)) || (abs_phi >= abs_t'(PHI_PERIOD - JET_DCOORD_MAX)));
+  assign mag_eta = mag_t'(abs_eta);
   assign mag_phi = (abs_phi > abs_t'(JET_DCOORD_MAX)) ? mag_t'(PHI_PERIOD) - mag_t'(abs_phi)
       : mag_t'(abs_phi);
 
-  always_ff @(posedge clk_i) begin
-    mag_eta_q <= mag_t'(abs_eta);
-    mag_phi_q <= mag_phi;
-    near_q    <= near_eta && near_phi;
-  end
-
-  // Squares
-  always_ff @(posedge clk_i) begin
-    square_eta_q  <= square_t'(mag_eta_q) * square_t'(mag_eta_q);
-    square_phi_q  <= square_t'(mag_phi_q) * square_t'(mag_phi_q);
-    near_square_q <= near_q;
-  end
-
-  // Sum and radius
-  assign dr2 = SumW'(square_eta_q) + SumW'(square_phi_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q <= '0;
-      hit_o   <= 1'b0;
-    end else begin
-      valid_q <= {valid_q[1:0], valid_i};
-      hit_o   <= valid_q[2] && near_square_q && (dr2 <= SumW'(JET_DR2_MAX));
+  if (!SIGNAL) begin : g_hit
+    // Jet cone from the table
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hit_o <= 1'b0;
+      end else begin
+        hit_o <= valid_i && near && (mag_phi <= Limit[mag_eta]);
+      end
     end
-  end
 
-  // Signal cone
-  // signal_dr2_i is taken three clocks after the other inputs, when their sum is formed. A hit
-  // already bounds dr2 by 8403, so comparing with the unclamped 16-bit limit gives the clamp.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      signal_o <= 1'b0;
-    end else begin
-      signal_o <= valid_q[2] && near_square_q && (dr2 <= SumW'(JET_DR2_MAX))
-          && (TAU_DR2_W'(dr2) <= signal_dr2_i);
+    assign signal_o = 1'b0;
+
+    logic unused_signal;
+    assign unused_signal = ^signal_dr2_i;
+  end else begin : g_signal
+    // Magnitudes
+    logic valid_q;
+    logic near_q;
+    mag_t mag_eta_q;
+    mag_t mag_phi_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q <= 1'b0;
+      end else begin
+        valid_q <= valid_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      near_q    <= near;
+      mag_eta_q <= mag_eta;
+      mag_phi_q <= mag_phi;
+    end
+
+    // Radius and both compares
+    // A hit already bounds dr2 by 8403, so comparing with the unclamped 16-bit limit gives the
+    // clamp of the signal cone.
+    logic [SumW-1:0] dr2;
+    logic            in_cone;
+
+    assign dr2 = SumW'(SquareW'(mag_eta_q) * SquareW'(mag_eta_q))
+        + SumW'(SquareW'(mag_phi_q) * SquareW'(mag_phi_q));
+    assign in_cone = valid_q && near_q && (dr2 <= SumW'(JET_DR2_MAX));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        hit_o    <= 1'b0;
+        signal_o <= 1'b0;
+      end else begin
+        hit_o    <= in_cone;
+        signal_o <= in_cone && (TAU_DR2_W'(dr2) <= signal_dr2_i);
+      end
     end
   end
 
