@@ -1,8 +1,9 @@
 // Vectoring CORDIC that turns the event's sums into the missing transverse energy and its
-// direction, one stage per iteration. The first stage scales the negated sums down by 2^8 and
-// rotates them by half a turn when x would be negative. After the sixteen iterations the gain
-// correction is split over two stages, and the last stage saturates, wraps the direction and
-// forces the zero vector to 0. The result leaves 20 clocks after valid_i.
+// direction. The first clock scales the negated sums down by 2^8 and rotates them by half a turn
+// when x would be negative, and one iteration stage then runs the sixteen iterations on
+// consecutive clocks, with shifts and angles picked by the iteration count. Two gain stages
+// follow, then a last stage that saturates, wraps the direction and forces the zero vector to 0.
+// The result leaves 20 clocks after valid_i and stays until the next vector has started.
 
 `include "bpf_assert.svh"
 
@@ -22,6 +23,7 @@ module bpf_object_cordic
   import bpf_trig_table_pkg::*;
 
   localparam int unsigned Stages = CORDIC_ITERATIONS + 1;
+  localparam int unsigned IterationW = $clog2(CORDIC_ITERATIONS);
   localparam int unsigned XW = CORDIC_X_W;
   localparam int unsigned ZW = CORDIC_Z_W;
   localparam int unsigned ScaledW = MET_SUM_W - MET_SHIFT;
@@ -58,17 +60,12 @@ module bpf_object_cordic
   // Scaling and pre-rotation
   // x = (-SX) >> 8 is negative exactly when SX > 0. Negating it then gives (SX + 255) >> 8, so
   // both cases are one add of SX or ~SX and a small constant, and so is y.
-  logic   turn;
-  sum_t   operand_x;
-  sum_t   operand_y;
-  sum_t   bias;
-  sum_t   biased_x;
-  sum_t   biased_y;
-  coord_t x_q       [    Stages];
-  coord_t y_q       [    Stages];
-  angle_t z_q       [    Stages];
-  logic   turn_q    [  Stages+1];
-  logic   zero_q    [1:Stages+1];
+  logic turn;
+  sum_t operand_x;
+  sum_t operand_y;
+  sum_t bias;
+  sum_t biased_x;
+  sum_t biased_y;
 
   assign turn      = !sum_x_i[MET_SUM_W-1] && (sum_x_i != '0);
   assign operand_x = turn ? sum_x_i : ~sum_x_i;
@@ -77,41 +74,57 @@ module bpf_object_cordic
   assign biased_x  = operand_x + bias;
   assign biased_y  = operand_y + bias;
 
-  always_ff @(posedge clk_i) begin
-    x_q[0]    <= coord_t'(ScaledW'(biased_x >>> MET_SHIFT));
-    y_q[0]    <= coord_t'(ScaledW'(biased_y >>> MET_SHIFT));
-    z_q[0]    <= '0;
-    turn_q[0] <= turn;
+  // Iterations
+  // valid_q[i] marks the clock of iteration i, which uses the vector after i iterations.
+  logic                    iterating;
+  logic   [IterationW-1:0] iteration_q;
+  coord_t                  x_q;
+  coord_t                  y_q;
+  angle_t                  z_q;
+  coord_t                  x_shift;
+  coord_t                  y_shift;
+  angle_t                  angle;
+  logic                    turn_q;
+  logic                    zero_q;
+
+  assign iterating = |valid_q[CORDIC_ITERATIONS-1:0];
+  assign x_shift   = x_q >>> iteration_q;
+  assign y_shift   = y_q >>> iteration_q;
+  assign angle     = angle_t'(CORDIC_ANGLE[iteration_q]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iteration_q <= '0;
+    end else if (valid_i) begin
+      iteration_q <= '0;
+    end else if (iterating) begin
+      iteration_q <= iteration_q + 1'b1;
+    end
   end
 
-  // Iterations
-  for (genvar i = 0; i < CORDIC_ITERATIONS; i++) begin : g_iteration
-    localparam angle_t Angle = angle_t'(CORDIC_ANGLE[i]);
-
-    coord_t x_shift;
-    coord_t y_shift;
-
-    assign x_shift = x_q[i] >>> i;
-    assign y_shift = y_q[i] >>> i;
-
-    always_ff @(posedge clk_i) begin
-      if (!y_q[i][XW-1]) begin
-        x_q[i+1] <= x_q[i] + y_shift;
-        y_q[i+1] <= y_q[i] - x_shift;
-        z_q[i+1] <= z_q[i] + Angle;
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      x_q    <= coord_t'(ScaledW'(biased_x >>> MET_SHIFT));
+      y_q    <= coord_t'(ScaledW'(biased_y >>> MET_SHIFT));
+      z_q    <= '0;
+      turn_q <= turn;
+    end else if (iterating) begin
+      if (!y_q[XW-1]) begin
+        x_q <= x_q + y_shift;
+        y_q <= y_q - x_shift;
+        z_q <= z_q + angle;
       end else begin
-        x_q[i+1] <= x_q[i] - y_shift;
-        y_q[i+1] <= y_q[i] + x_shift;
-        z_q[i+1] <= z_q[i] - Angle;
+        x_q <= x_q - y_shift;
+        y_q <= y_q + x_shift;
+        z_q <= z_q - angle;
       end
-      turn_q[i+1] <= turn_q[i];
     end
+  end
 
-    // The zero vector is found on the scaled values, next to the first iteration
-    if (i == 0) begin : g_zero
-      always_ff @(posedge clk_i) zero_q[1] <= x_q[0] == '0 && y_q[0] == '0;
-    end else begin : g_pass
-      always_ff @(posedge clk_i) zero_q[i+1] <= zero_q[i];
+  // The zero vector is found on the scaled values, beside the first iteration
+  always_ff @(posedge clk_i) begin
+    if (valid_q[0]) begin
+      zero_q <= x_q == '0 && y_q == '0;
     end
   end
 
@@ -123,16 +136,14 @@ module bpf_object_cordic
   logic       [HighProductW-1:0] product_high_q;
   direction_t                    rounded_q;
 
-  assign x_final = x_q[Stages-1];
-  assign z_final = z_q[Stages-1];
+  assign x_final = x_q;
+  assign z_final = z_q;
 
   always_ff @(posedge clk_i) begin
     saturate_q <= x_final[XW-1:MET_SAT_BIT] != '0;
     product_low_q <= LowProductW'(x_final[LowW-1:0]) * LowProductW'(CORDIC_GAIN);
     product_high_q <= HighProductW'(x_final[MET_SAT_BIT-1:LowW]) * HighProductW'(CORDIC_GAIN);
     rounded_q <= direction_t'((z_final + DirectionRound) >>> 16);
-    turn_q[Stages] <= turn_q[Stages-1];
-    zero_q[Stages] <= zero_q[Stages-1];
   end
 
   // Magnitude sum and offset
@@ -144,8 +155,7 @@ module bpf_object_cordic
     saturate_2q <= saturate_q;
     scaled_q <= (PT_W + 1)'(((ProductW'(product_high_q) << LowW) + ProductW'(product_low_q)
         + MetRound) >> MET_ROUND_SHIFT);
-    direction_q <= rounded_q + (turn_q[Stages] ? direction_t'(PHI_PERIOD / 2) : '0);
-    zero_q[Stages+1] <= zero_q[Stages];
+    direction_q <= rounded_q + (turn_q ? direction_t'(PHI_PERIOD / 2) : '0);
   end
 
   // Saturation, wrap and the zero vector
@@ -164,8 +174,8 @@ module bpf_object_cordic
   end
 
   always_ff @(posedge clk_i) begin
-    met_o     <= zero_q[Stages+1] ? '0 : magnitude;
-    met_phi_o <= zero_q[Stages+1] ? '0 : wrapped;
+    met_o     <= zero_q ? '0 : magnitude;
+    met_phi_o <= zero_q ? '0 : wrapped;
   end
 
   // Ranges that the widths rely on
@@ -173,7 +183,8 @@ module bpf_object_cordic
   `BPF_ASSERT_KNOWN(ValidOutKnown, valid_o, clk_i, rst_ni)
   `BPF_ASSERT(SumXRange, valid_i |-> sum_x_i[MET_SUM_W-1] == sum_x_i[MET_SUM_W-2], clk_i, rst_ni)
   `BPF_ASSERT(SumYRange, valid_i |-> sum_y_i[MET_SUM_W-1] == sum_y_i[MET_SUM_W-2], clk_i, rst_ni)
-  `BPF_ASSERT(StartRight, valid_q[0] |-> !x_q[0][XW-1], clk_i, rst_ni)
+  `BPF_ASSERT(OneVectorAtATime, valid_i |-> valid_q[Latency-2:0] == '0, clk_i, rst_ni)
+  `BPF_ASSERT(StartRight, valid_q[0] |-> !x_q[XW-1], clk_i, rst_ni)
   `BPF_ASSERT(FinalX, valid_q[Stages-1] |-> x_final[XW-1:34] == '0, clk_i, rst_ni)
   `BPF_ASSERT(FinalZ,
               valid_q[Stages-1] |-> z_final < angle_t'(1 << 26) && z_final > -angle_t'(1 << 26),
