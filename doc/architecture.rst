@@ -263,8 +263,8 @@ the ranks before they reach the output buffer. One stream register feeds the ene
 orders the jets of the finder. The tau decision (``bpf_tau_decide``) finds the taus among the
 same jets from the signal-cone sums that the finder keeps beside them, and the tau sorter
 (``bpf_tau_sorter``) orders them. The sums, the jets and the taus go into one frame bank, which
-the framer sends on link 2. The stage needs no strobe, because the stream carries the pair index and the tag. The
-strobes reach it only for its assertions.
+the framer sends on link 2. The stage needs no strobe, because the stream carries the pair index
+and the tag. The strobes reach it only for its assertions.
 
 ==================== ====== ===================================================================
 port                 dir    function
@@ -274,26 +274,31 @@ cfg_i                in     both configuration banks, for the jet and tau thresh
 sched_i              in     merge and out strobes, used by assertions only
 bank_o               out    frame words 0 to 25 of link 2
 bank_tag_o           out    tag of the event in the bank
-jet_overflow_valid_o out    one-clock pulse on the bank write
+jet_overflow_valid_o out    one-clock pulse on the clock the taus are written
 jet_overflow_o       out    jet overflow flag of the event, valid with the pulse
 tau_overflow_o       out    tau overflow flag of the event, valid with the pulse
 jet_overflow_tag_o   out    tag of the event, valid with the pulse, for both flags
 ==================== ====== ===================================================================
 
 Each step has a fixed latency. The clocks below are those of the large build, in which pair 63 is
-on the merge stream at ``W + 359``.
+on the merge stream at ``W + 359``. The finder holds its jets and sums until its next event, so
+the tau decision and the jet sorter start late and read them there. We place them so that the
+jets and the taus arrive on the clock on which the sums are written (Frame bank).
 
-====================== ======================================== ===================
-step                   latency                                  clock (large build)
-====================== ======================================== ===================
-stream register        1 clock                                  ``W + 360``
-energy sums and CORDIC 26 clocks after the stream register      ``W + 386``
-jet finder             8 clocks after the stream register       ``W + 368``
-jet sorter             11 clocks after the finder               ``W + 379``
-tau decision           4 clocks after the finder                ``W + 372``
-tau sorter             11 clocks after the tau decision         ``W + 383``
-bank write             1 clock after the last result            ``W + 387``
-====================== ======================================== ===================
+====================== ============================================== =========================
+step                   latency                                        clock (large build)
+====================== ============================================== =========================
+stream register        1 clock                                        ``W + 360``
+energy sums and CORDIC 26 clocks after the stream register            ``W + 386``
+jet finder             7 clocks after the stream register             ``W + 367``
+tau decision           starts 14 clocks after the finder, one group   start ``W + 381``, groups
+                       of four jets per clock, each group leaves 2    leave ``W + 383`` to
+                       clocks after it is read                        ``W + 386``
+tau sorter             1 clock after the last group                   ``W + 387``
+jet sorter             starts 19 clocks after the finder, 1 clock     ``W + 387``
+bank write             sums 1 clock after they arrive, jets and taus  ``W + 387``
+                       as they arrive
+====================== ============================================== =========================
 
 Energy sums
 ~~~~~~~~~~~
@@ -320,170 +325,267 @@ CORDIC takes them and the scalar sum is saturated to 20 bits, and a pair 0 of th
 straight behind the last pair would do no harm. The scalar sum and the tag then wait for the
 CORDIC, and OneEventInFlight checks that no second event reaches its pair 63 before they leave.
 
-The CORDIC (``bpf_object_cordic``) has 20 register stages, one per step. Each iteration has a stage
-to itself, and its shifts by ``i`` are fixed wiring rather than a barrel shifter. The first stage
-does the scaling and the pre-rotation together. ``x = (-SX) >> 8`` is negative when ``SX > 0``,
-and negating it then gives ``(SX + 255) >> 8``. Both cases are therefore one adder that takes
-``SX`` or ``~SX`` and a small constant, and ``y`` is formed the same way. ``x`` and ``y`` are 35
-bits wide and ``z`` is 28 bits. The zero vector is found on the scaled values beside the first
-iteration and carried to the end. The 16 iterations follow, then two stages for the gain
-correction. In the first, ``x`` is split at bit 16 and both parts are multiplied by 39797. In the
-second, the products are added with the rounding constant and shifted. The high part needs only 9
-bits, because any ``x`` at or above ``2^25`` saturates. The direction is rounded in the first of
-these stages and offset by 720 in the second when the vector was turned. The last stage saturates
-the magnitude, wraps the direction into -720 to 719 and forces both to zero for the zero vector.
-Assertions on the sums and on ``x`` and ``z`` after the last iteration check the ranges that these
+The CORDIC (``bpf_object_cordic``) takes one vector per event, so a single iteration stage does
+all 16 iterations on consecutive clocks. The first clock does the scaling and the pre-rotation
+together. ``x = (-SX) >> 8`` is negative when ``SX > 0``, and negating it then gives
+``(SX + 255) >> 8``. Both cases are therefore one adder that takes ``SX`` or ``~SX`` and a small
+constant, and ``y`` is formed the same way. ``x`` and ``y`` are 35 bits wide and ``z`` is 28 bits.
+On each of the next 16 clocks the iteration stage shifts ``x`` and ``y`` by the iteration count
+in a four-level barrel shifter, takes the angle from a table of 16 entries and makes one add per
+register. The zero vector is found on the scaled values beside the first iteration. Two stages
+follow for the gain correction. In the first, ``x`` is split at bit 16 and both parts are
+multiplied by 39797. In the second, the products are added with the rounding constant and
+shifted. The high part needs only 9 bits, because any ``x`` at or above ``2^25`` saturates. The
+direction is rounded in the first of these stages and offset by 720 in the second when the vector
+was turned. The last stage saturates the magnitude, wraps the direction into -720 to 719 and
+forces both to zero for the zero vector. The result leaves 20 clocks after the vector enters, as
+it would from a pipeline with a stage per iteration.
+
+The iteration stage keeps the final vector until the next one is loaded, and the stages behind it
+then hold the result too. The frame bank relies on this when it writes the sums a clock after
+they arrive. OneVectorAtATime checks that no vector enters while another is in flight, and
+assertions on the sums and on ``x`` and ``z`` after the last iteration check the ranges that the
 widths rely on (SumXRange, SumYRange, FinalX, FinalZ).
 
 Jet finder
 ~~~~~~~~~~
 
 The finder makes the single pass of the interface rules at two candidates per clock. A
-candidate's decision depends on all seeds created before it, but a cone test (``bpf_jet_cone``)
-takes four clocks: the differences, the magnitudes with the cone edge, the squares, and the sum
-with its compare. We therefore test a candidate as it enters the four-stage cone pipeline against
-all the seeds that can exist when it is decided:
+candidate's decision depends on all seeds created before it. A cone test (``bpf_jet_cone``) takes
+one clock, so we test a candidate as it enters against all the seeds that can exist when it is
+decided on the next clock:
 
 * the seed table of its event as it stands on that clock, 16 slots that hold the jets in creation
   order,
-* both candidates in each of the four stages ahead of it, which are decided on the entry clock and
-  the three clocks after it,
+* both candidates of the pair ahead of it, which are decided on the entry clock,
 * for the second candidate of a pair, the first one.
 
-When the candidate reaches the end of the pipeline, its hits are ready, and the decisions of the
-candidates that were ahead of it sit in a four-entry history of seed flags and jet indices. One
-clock of priority logic then decides both candidates of the pair. A candidate joins the oldest jet
-whose cone holds it. That is the lowest table slot with a hit, else the oldest in-flight seed with
-a hit, else, for the second candidate, the jet that the first one has just created. A candidate
-that joins nothing and passes ``JET_SEED_PT`` creates the next jet, or sets the overflow flag when
-16 exist. For the second candidate, a jet created by the first on the same clock counts toward the
-16. New seeds are written into the table at the end of that clock. On the next clock each jet adds
-the pT of the candidates that joined it and counts them, with pT saturated at 65535. When both
-candidates of a pair join one jet, it adds their sum, formed when they entered, and one adder per
-jet is enough. The finder registers ``JET_SEED_PT`` from the bank of the event's epoch with each
-pair.
+On the next clock the hits are ready, and the decisions of the pair ahead sit in a one-entry
+history of seed flags and jet indices. One clock of priority logic then decides both candidates of
+the pair. A candidate joins the oldest jet whose cone holds it. That is the lowest table slot with
+a hit, else a seed of the pair ahead with a hit, else, for the second candidate, the jet that the
+first one has just created. A candidate that joins nothing and passes ``JET_SEED_PT`` creates the
+next jet, or sets the overflow flag when 16 exist. For the second candidate, a jet created by the
+first on the same clock counts toward the 16. New seeds are written into the table at the end of
+that clock. On the next clock each jet adds the pT of the candidates that joined it and counts
+them, with pT saturated at 65535. When both candidates of a pair join one jet, it adds their sum,
+formed when they entered, and one adder per jet is enough. The finder registers ``JET_SEED_PT``
+from the bank of the event's epoch with each pair.
 
-Each cone tester forms both signs of each difference on its first clock, and the magnitude is then
-a select. It compares ``|deta|`` and the wrapped ``|dphi|`` with 91 separately and squares only
-the low seven bits of each magnitude. A magnitude above 91 fails its compare whatever its square,
-and the squarers stay seven bits wide. The finder has 49 cone testers: 2 x 16 against the seed
-table, 2 x 8 against the candidates ahead and one within the pair.
+Each cone tester forms both signs of each difference, and the magnitude is then a select. It
+compares ``|deta|`` and the wrapped ``|dphi|`` with 91 separately and keeps the low seven bits of
+each magnitude. Instead of squaring them, it looks up the largest ``|dphi|`` of the cone for that
+``|deta|`` in a table computed from ``JET_DR2_MAX`` at elaboration, which runs from 91 at
+``|deta| = 0`` down to 11 at ``|deta| = 91``, and compares. For integers,
+``m <= floor(sqrt(8403 - e^2))`` holds exactly when ``m^2 + e^2 <= 8403``, so the table gives the
+hits of the squares. The differences, the compares and the lookup fit in one clock. The finder has 37 cone testers: 2 x 16 against the
+seed table, 2 x 2 against the pair ahead and one within the pair.
 
 Two events overlap in the finder. The last pair of event k enters at ``W + 361`` in the large
 build, and the first pair of event k+1 can enter three clocks later, while the last pairs of k are
-still in the cone pipeline and the jet sums. With one seed table, the leading candidates of k+1
-could join a stale jet of k, and clearing the table for k+1 would take the jets away from the last
-ranks of k. The seed table, the jet count, the overflow flag, the tag and the jet sums therefore
-come in two sets, selected by the low bit of the sequence number, and each pipeline stage carries
-that parity with its pair. Pair 0 clears the set of its parity as it enters, and a candidate is
-tested only against candidates ahead of it of the same parity. ClearAlone and ClearAfterSums check
+still in the signal cones and the sums. With one seed table, the leading candidates of k+1 could
+join a stale jet of k, and clearing the table for k+1 would take the jets away from the last ranks
+of k. The seed table, the jet count, the overflow flag and the tag therefore come in two sets,
+selected by the low bit of the sequence number, and each pipeline stage carries that parity with
+its pair. Pair 0 clears the set of its parity as it enters, and a candidate is tested only against
+candidates ahead of it of the same parity. ClearAlone, ClearAfterSums and ClearAfterTauSums check
 that a clear never meets work of its own parity, FlightSameParity that no hit crosses between the
 parities, and EveryCandidateOnce that each candidate ends up in exactly one jet or unclustered.
 
+The jet sums and the tau sums have a single set. A jet's first candidate is always its seed, and
+the seed loads the sums instead of adding to them, so they need no clear. The first pair of event
+k+1 reaches the jet sums at the earliest on the clock on which the output register takes the sums
+of k, and that read still sees the values of k. EventGap checks that a pair 0 never enters less
+than three clocks after the last pair of the event before it.
+
 The global sorter sends the pairs of an event on consecutive clocks, but the finder also takes
-idle clocks between them. A candidate that entered more than four clocks ahead has been decided
-and written into the table by then, so it is tested there instead of in flight. PairInOrder
-checks the index and tag against the last valid pair, and the stage's unit tests put idle clocks
-with random index and tag between pairs.
+idle clocks between them. A candidate that entered more than a clock ahead has been decided and
+written into the table by then, so it is tested there instead of in flight. PairInOrder checks the
+index and tag against the last valid pair, and the stage's unit tests put idle clocks with random
+index and tag between pairs.
 
-Every jet also sums the constituents of its signal cone for the tau decision. Each cone tester
-compares its ``dr2`` a second time in its last clock, with ``TAU_SIGNAL_DR2``, and raises
-``signal_o`` when the candidate is also in the signal cone. This compare runs beside the cone
-compare, so the limit is needed three clocks after the coordinates. The finder registers the limit
-from the bank of the event's epoch with each pair, like ``JET_SEED_PT``, and a single copy travels
-down the stage pipeline to the stage where all 49 testers compare. Because a hit already means
+Every jet also sums the constituents of its signal cone for the tau decision. The jet cone testers
+give no distance, so two signal testers, one per candidate of a pair, measure each candidate
+against the seed of its own jet on the clock after the decision. Every seed of the pair is in the
+table by then, so both testers read the table at the jet index. A new seed meets itself at
+distance 0, which lies in every signal cone. A signal tester is a cone tester with ``SIGNAL`` set.
+It keeps the magnitudes for a second clock, squares them, compares ``dr2`` with
+``TAU_SIGNAL_DR2`` and raises ``signal_o`` when the candidate is also in the signal cone. The
+finder registers the limit from the bank of the event's epoch with each pair, like
+``JET_SEED_PT``, and the limit travels with the pair to the compare. Because a hit already means
 ``dr2 <= 8403``, we compare with the 16-bit field as it is, and the clamp at 8403 comes for free.
+The signal testers also repeat the jet cone compare on the squares, and OwnSeedInCone checks that
+it agrees with the table for every candidate's own jet.
 
-A candidate's signal flag comes from the tester that gave it its jet: the table slot, the
-in-flight seed, or, for a second candidate that joins the first one's new seed, the partner
-tester. A new seed is always in its own signal cone. On the next clock each jet counts its charged
-hadrons up to 4, adds their charges modulo 8 and their pT, adds the pT of its photons and sets its
-lepton bit for an electron or a muon. The charge keeps counting after the prong count stops at 4,
-which does no harm because the tau rules read it only for one or three prongs. A candidate feeds
-at most one of the two pT sums. When both candidates of a pair add to the same sum they are of one
-kind, and the pair pT formed at entry is their sum, so each sum still has one adder behind a mux.
-The tau sums come in two parity sets and are cleared by pair 0 together with the jet sums. They
-leave with the jets on ``sums_o`` in creation order, and a slot without a jet reads zero.
+On the clock after the signal flags each jet counts its charged hadrons up to 4, adds their
+charges modulo 8 and their pT, adds the pT of its photons and sets its lepton bit for an electron
+or a muon. The charge keeps counting after the prong count stops at 4, which does no harm because
+the tau rules read it only for one or three prongs. A candidate feeds at most one of the two pT
+sums. When both candidates of a pair add to the same sum they are of one kind, and the pair pT
+formed at entry is their sum, so each sum still has one adder behind a mux. The tau sums leave
+with the jets on ``sums_o`` in creation order, and a slot without a jet reads zero.
 
-SignalInCone checks in each tester that the signal cone lies inside the jet cone. SignalOnlyJoined
-checks that only a candidate that joined or created a jet carries a signal flag, and
-ProngsAtMostFour that no prong count goes above 4. The proof's harness gives every event its own
-limit and compares the prong count, charge and lepton bit with those of its iterative jets
-(TauCountsMatchIterative). The proof takes only the limits 0 and 65535. The cone steps at 2116 and
-4231 and the pT sums (TauPtMatchIterative) are checked in the harness's random runs, because
-either one takes the bounded model check past five minutes.
+SignalInCone checks in each signal tester that the signal cone lies inside the jet cone, and
+ProngsAtMostFour that no prong count of a jet leaving goes above 4. The proof's harness gives
+every event its own limit and compares the prong count, charge and lepton bit with those of its
+iterative jets (TauCountsMatchIterative). The proof takes only the limits 0 and 65535. The cone
+steps at 2116 and 4231 and the pT sums (TauPtMatchIterative) are checked in the harness's random
+runs, because either one takes the bounded model check past five minutes.
 
-Once the sums of pair 63 are in, the finder hands the 16 jets in creation order to the sorter,
-with the overflow flag and the tag.
+Once the tau sums of pair 63 are in, seven clocks after the stream register, the finder hands the
+16 jets in creation order to the sorter, with the overflow flag and the tag. Its output registers
+hold them until the next event's jets, so the tau decision and the jet sorter may read them late.
 
 Jet sorter
 ~~~~~~~~~~
 
-The sorter clears each jet below ``JET_PT_MIN`` of the event's epoch on entry and orders all 16 in
-Batcher's odd-even merge sort, 63 compare-exchange elements in 10 layers with a register after each.
-The key is the valid bit, the pT and the inverted creation index. No two keys are equal. Jets of
-equal pT leave in creation order, and the cleared jets, which are zero words, sink to the end. The
-network (``bpf_sort_network``) is shared with the tau sorter. It takes the key from the top bits of
-each element, so the sorter places the key fields first in its entry. The two outputs of a
-compare-exchange share one comparator. Beside the network, an adder tree of 15 nodes sums ``HT``
-over the entries after the threshold, and a second tree counts the jets sent, one level per clock.
-Their results wait 6 clocks for the network, and the sorter's latency is 11 clocks. ``HT`` needs no
-saturation, because 20 bits hold 16 jets of 65535. KeysDescending, SentMatchCount and HtMatchesJets
-check the order, the count and ``HT`` of the jets leaving.
+The sorter clears each jet below ``JET_PT_MIN`` of the event's epoch and writes the 16 jets into
+its entry register on the clock the finder hands them over. The register loads only with
+``in_valid_i`` and holds the event until the next one. On the next clock the jets are ranked by
+counting. A jet beats another when its pT is higher, or when the pT is equal and it was created
+first, and a jet's rank is the number of jets that beat it. A cleared jet is a zero word, so it
+loses to every valid jet and the cleared jets sink to the end. Each of the 120 pairs is compared
+once on the valid bit and the pT, and the creation order settles a tie without a comparator. No
+two jets get the same rank, so output slot ``r`` takes the one jet of rank ``r`` through a 16-way
+AND-OR select. For example, jets 0, 1 and 2 of pT 40, 75 and 40 are beaten by 1, 0 and 2 jets and
+leave in the order 1, 0, 2.
+
+``HT`` and the jet count are formed from the entry register on the same clock. Synthesis builds
+the sum of the 16 pT values as a carry-save tree with one carry-propagate adder. ``HT`` needs no
+saturation, because 20 bits hold 16 jets of 65535.
+
+The outputs come straight from this logic and hold until the next event enters, and the stage
+registers them in its bank. The sorter's latency is therefore 1 clock, and a new event can enter
+on any clock. Timed alone, with 30 % of the period left outside its outputs, the sorter has 208 ps
+of setup slack at the slow corner on this path.
+
+We replaced Batcher's odd-even merge sort with the rank count. Both were synthesized alone for 16
+jets:
+
+=========================================== ====== =======
+method                                      cells  latency
+=========================================== ====== =======
+Batcher network, register after 3 layers    30,804 5
+rank count (chosen)                         21,444 1
+=========================================== ====== =======
+
+Each of the 63 compare-exchange elements of the network needs a multiplexer on both of its 51-bit
+outputs, and a register that loads only on a valid event costs one more multiplexer per bit,
+because the cell library has no enable flop. The rank count moves every bit once, through one
+select. RanksDistinct checks that every slot takes exactly one jet. KeysDescending,
+SentMatchCount and HtMatchesJets check the order, the count and ``HT`` of the jets leaving.
 
 Tau decision
 ~~~~~~~~~~~~
 
-The tau decision (``bpf_tau_decide``) takes the 16 jets and their signal-cone sums from the finder
-on the clock the jets leave it, and applies the tau rules to all 16 in parallel in four register
-stages. ``TAU_PT_MIN``, ``TAU_PI0_PT`` and ``TAU_ISO`` come from the bank of the event's epoch and
-travel with the jets.
+The tau decision (``bpf_tau_decide``) takes ``TAU_LANES`` = 4 jets per clock and has four
+isolation multipliers. The finder holds its jets and sums until its next event, so the decision
+reads group ``g``, jets ``4g`` to ``4g + 3``, on the ``g``-th clock after ``in_valid_i``. Group 0
+is read on the clock of ``in_valid_i`` itself. The group counter rests at 0 and steps through the
+groups, so the read select does not wait for the strobe. ``TAU_PT_MIN``, ``TAU_PI0_PT`` and
+``TAU_ISO`` come from the bank of the event's epoch and are sampled with ``in_valid_i``. Group 0
+compares with ``TAU_PI0_PT`` straight from its port. Each group then passes two register stages.
 
 ===== ====================================================================================
 clock work
 ===== ====================================================================================
-1     tau pT ``PT = min(PC + PG, 65535)``, the prong and charge tests, the lepton veto and
-      ``PG >= TAU_PI0_PT``
-2     isolation ``I = PJ - PT``, ``PT >= TAU_PT_MIN`` and the decay mode
-3     ``TAU_ISO x PT``, a 16 by 16 multiply in a stage of its own
-4     ``256 x I <= TAU_ISO x PT`` as a 32-bit compare, and every jet that is not a tau is
-      cleared to a zero word
+1     group read, tau pT ``PT = min(PC + PG, 65535)``, isolation ``I = PJ - PT``, the prong
+      and charge tests, the lepton veto and ``PG >= TAU_PI0_PT``
+2     ``TAU_ISO x PT - 256 x I`` in one multiply-accumulate, ``PT >= TAU_PT_MIN``, and every
+      jet that is not a tau is cleared to a zero word
 ===== ====================================================================================
 
-``256 x I`` is a shift, so the isolation test needs no second multiplier. The prongs count
-saturates at 4 and the charge sum is kept modulo 8, which is exact while there are at most 3
-prongs, so the tests ``N = 1 or 3`` and ``Q = +1 or -1`` on these fields are exact. The taus leave
-in creation order with the jet's tag, and a new event can enter on any clock.
+We form ``I`` from the three pT values as ``PJ - PC - PG`` beside their sum, so clock 1 has no add
+behind another. When ``PC + PG`` saturates, ``PT`` is 65535 and ``I`` is ``PJ + 1``, which is
+``PJ - 65535`` in 16 bits. The isolation bit is set when ``TAU_ISO x PT - 256 x I`` is not
+negative, which is the rule ``256 x I <= TAU_ISO x PT``. The product is built from the 8 radix-4
+digits of ``PT``, each of which picks 0, 1, 2 or 3 times ``TAU_ISO``. ``3 x TAU_ISO`` is added
+once per event when the limits are sampled, and ``256 x I`` joins the carry-save tree of the
+product as one more row, of which only the sign is kept. Synthesized alone, a multiplier of this
+form took 1,142 cells and the flow's Booth multiplier 1,465.
+
+The clocks below are counted from ``in_valid_i``:
+
+===== ======== ==== ======
+group jets     read leaves
+===== ======== ==== ======
+0     0 to 3   0    2
+1     4 to 7   1    3
+2     8 to 11  2    4
+3     12 to 15 3    5
+===== ======== ==== ======
+
+Each group leaves with ``out_valid_o``, its number on ``out_group_o`` and the event's tag on
+``out_tag_o``, and group 3 also with ``out_last_o``. The taus of a group are in creation order.
+The next event can be read on the clock after the last group is read, so the decision takes
+events 4 clocks apart. Its limits take effect one clock later, when the last group of the
+previous event has left stage 2. The tag is copied again when group 0 leaves stage 1, because the
+next event overwrites the sampled tag while the last groups are still in the stages.
+
+The prongs count saturates at 4 and the charge sum is kept modulo 8, which is exact while there
+are at most 3 prongs, so the tests ``N = 1 or 3`` and ``Q = +1 or -1`` on these fields are exact.
+InputsHeld checks that the jets and sums do not change while the later groups of an event are
+read, and NoEventWhileReading that no event arrives then. TauMatchesRules recomputes each group
+in integers from a copy of its inputs delayed by the two stages.
 
 Tau sorter
 ~~~~~~~~~~
 
-The tau sorter (``bpf_tau_sorter``) orders the 16 candidates in the same network as the jets, on
-the key valid bit, tau pT and inverted creation index. The key is unique, so taus of equal pT
-leave in creation order and the cleared words sink to the end. The first 8 outputs are sent, and
-synthesis removes the compare-exchange elements that feed only the lower 8. On entry the sorter
-counts the valid inputs, and the count waits beside the network. The tau count is the count
-limited to 8, and the overflow flag is set when the count is above 8. An entry register and the
-10 layers give 11 clocks. In a reduced layout with 4 jets the network has 3 layers and tau words
-4 to 7 stay zero.
+The tau sorter (``bpf_tau_sorter``) keeps a list of the 8 leading taus of the event, highest tau
+pT first, and merges each group of 4 into it on the clock the group arrives. A tau beats another
+when its pT is higher, or when the pT is equal and it was created first. Every list entry was
+created before the taus of the group. An element's place in the merged list is the number of
+elements that beat it, so a list entry moves down by the number of new taus that beat it, and a
+new tau lands on the number of list entries and other new taus that beat it. That takes 32
+comparators between the list and the group and 6 within the group, all on the valid bit and the
+tau pT. Each slot takes the list entry that moves onto it, from at most 4 slots above, or the new
+tau placed on it. Elements placed past slot 7 fall off the list. Group 0 finds the list empty and
+places only its own taus. Words that are not taus are zero and sink below every tau.
+
+For example, group 0 leaves the list at 300, 120 and 90, and group 1 brings 120 and 200. The new
+200 is beaten only by the 300 and lands on slot 1. The new 120 is beaten by the 300, the 200 and
+the older 120, so it lands on slot 3, and the 90 moves down to slot 4.
+
+The valid taus are counted over the groups. The tau count is the count limited to 8, and the
+overflow flag is set when the count is above 8. The result is ready on the clock after the last
+group, so the sorter's latency is 1 clock, and the taus are ready 6 clocks after the decision's
+``in_valid_i``. The list, the count and the tag hold until group 0 of the next event. In a
+reduced layout with 4 jets there is one group, the list has 4 slots and tau words 4 to 7 stay
+zero.
+
+The shared network of the earlier design, fed from an entry register after the last group, took
+30,921 cells in synthesis, and the merge takes 7,787. GroupsInOrder and GroupsBackToBack check
+that the groups of an event arrive in order on consecutive clocks, with ``in_last_i`` on the last
+one. SlotOneSource checks that no slot takes two elements in a merge, and OverflowIffNinth checks
+the overflow flag against the valid taus that fell off the list, found apart from the count.
 
 Frame bank
 ~~~~~~~~~~
 
-The stage keeps the energy sums as word 0, the jets as word 1 and words 2 to 17, and the taus as
-the tau fields of word 1 and words 18 to 25, in frame layout, each in a register of its own from
-the clock it arrives. One clock after the last of the three arrives, all 26 words and the tag are
-written into the frame bank, a single set of flops. In the large build the sums arrive last, at
-``W + 386``, three clocks after the taus, and the bank is written at ``W + 387``. The tau path
-therefore adds nothing to ``L``.
+The frame bank is a single set of flops in frame layout. The energy sums take word 0, the jets
+take their fields of word 1 and words 2 to 17, and the taus take their fields of word 1 and words
+18 to 25. Each part is written straight from its unit into its own words, with a tag register of
+its own, and the stage keeps no second copy of the frame. The jets and the taus are written as they
+arrive. The energy sums unit holds its result, and the sums are written a clock after they arrive,
+so all three parts of an event are written on one clock, 28 clocks after the last pair. In the
+large build that is ``W + 387``, and the bank shows the event from ``W + 388``. The tau path adds
+nothing to ``L``.
 
-One bank is enough. The framer reads word ``j`` of the bank on clock ``W + 398 + j`` and has read
-the live words by ``W + 423``. The next event's bank is written 28 clocks after its last pair, at
-``W + 453`` at the earliest in the large build and at ``W + 449`` in the small build. A bank write
-shows on the next clock, and BankNotWhileRead forbids the writes that would show between
+One bank is enough, because every part of event k is written after the framer has read event
+k-1. The framer reads word ``j`` of the bank on clock ``W + 398 + j`` and has read the live words
+by ``W + 423``. The next event's parts are written at ``W + 453`` at the earliest in the large
+build and at ``W + 449`` in the small build. A write shows on the next clock, and
+SumsNotWhileRead, JetsNotWhileRead and TausNotWhileRead forbid the writes that would show between
 ``W + 398`` and ``W + 423``. ``L`` could grow by 26 clocks before a write would meet a read, and
-beyond that the bank would have to be doubled. These assertions check the stream, the results and
-the bank:
+beyond that the bank would have to be doubled. ``bank_tag_o`` gives the tag of the taus, and
+BankAtOut checks at the out strobe that all three parts hold the strobe's event.
+
+The units deliver the jets at ``W + 368`` and the taus at ``W + 373`` when they start on the
+finder's strobe. We start the jet sorter and the tau decision late instead, because an early write
+of the next event's jets would cut the margin above to 7 clocks in the small build, and the wait
+costs one flop per clock. FinderHeld checks that the finder's outputs stay while the two units
+wait and read them, and SumsHeld that the sums stay until they are written. These assertions check
+the stream, the results and the bank:
 
 ==================== ===================== =========================================================
 assertion            module                checks that
@@ -491,30 +593,56 @@ assertion            module                checks that
 StreamFirstPair      ``bpf_object_stage``  pair 0 follows pair 63 of the last event and a merge
                                            strobe, with the strobe's tag
 StreamInOrder        ``bpf_object_stage``  pairs 1 to 63 follow pair 0 in order, with its tag
-SumsOncePerEvent     ``bpf_object_stage``  no sums arrive while the last sums wait for the bank
-JetsOncePerEvent     ``bpf_object_stage``  no jets arrive while the last jets wait for the bank
-TausOncePerEvent     ``bpf_object_stage``  no taus arrive while the last taus wait for the bank
-ResultTags           ``bpf_object_stage``  the sums, jets and taus written together are of one event
-TauCountMatchesWords ``bpf_object_stage``  on the bank write, exactly the first tau count of words
+SumsOncePerEvent     ``bpf_object_stage``  no sums are written before all three parts of the last
+                                           event are in
+JetsOncePerEvent     ``bpf_object_stage``  no jets are written before all three parts of the last
+                                           event are in
+TausOncePerEvent     ``bpf_object_stage``  no taus are written before all three parts of the last
+                                           event are in
+ResultTags           ``bpf_object_stage``  once all three parts of an event are in, they carry one
+                                           tag
+TausNotBeforeJets    ``bpf_object_stage``  the taus are written on the clock of the jets or later,
+                                           with the jets' tag
+FinderHeld           ``bpf_object_stage``  the finder's jets, sums, flag and tag stay while the jet
+                                           sorter and the tau decision wait
+SumsHeld             ``bpf_object_stage``  the sums and their tag stay until they are written
+TauCountMatchesWords ``bpf_object_stage``  on the taus' write, exactly the first tau count of words
                                            18 to 25 are valid
 TauOverflowFull      ``bpf_object_stage``  the tau overflow flag is written only with 8 taus
-BankNotWhileRead     ``bpf_object_stage``  no bank write on the out strobe or the 25 clocks after it
-BankAtOut            ``bpf_object_stage``  at the out strobe the bank has been written and holds the
-                                           strobe's event
+JetWordZero          ``bpf_object_stage``  a jet that is not valid arrives as a zero word
+TauWordZero          ``bpf_object_stage``  a tau that is not valid arrives as a zero word
+SumsNotWhileRead     ``bpf_object_stage``  no write of the sums on the out strobe or the 25 clocks
+                                           after it
+JetsNotWhileRead     ``bpf_object_stage``  no write of the jets on the out strobe or the 25 clocks
+                                           after it
+TausNotWhileRead     ``bpf_object_stage``  no write of the taus on the out strobe or the 25 clocks
+                                           after it
+BankAtOut            ``bpf_object_stage``  at the out strobe all three parts have been written and
+                                           hold the strobe's event
+PartsKnown           ``bpf_object_stage``  the write strobes of the three parts are known
 ObjectBankTag        ``bpf_output_framer`` the bank's tag is the event's while words 0 to 25 are
                                            sent
 IsolationNotNegative ``bpf_tau_decide``    a candidate's jet pT is not below its tau pT
 TauMatchesRules      ``bpf_tau_decide``    every word leaving equals the tau rules recomputed in
                                            integers from a delayed copy of the inputs
 NotTauZero           ``bpf_tau_decide``    a jet that is not a tau leaves as a zero word
-KeysDescending       ``bpf_tau_sorter``    the keys leaving the network strictly descend
+InputsHeld           ``bpf_tau_decide``    the jets and sums do not change while the later groups
+                                           of an event are read
+NoEventWhileReading  ``bpf_tau_decide``    no event arrives while the groups of the last one are
+                                           read
+KeysDescending       ``bpf_tau_sorter``    the keys of the valid taus sent strictly descend, ties
+                                           in creation order
 TausSorted           ``bpf_tau_sorter``    the taus sent are valid first and in descending tau pT
 SentMatchCount       ``bpf_tau_sorter``    exactly the first tau count of the words sent are valid
 UnsentZero           ``bpf_tau_sorter``    every word past the count is zero
-OverflowIffNinth     ``bpf_tau_sorter``    the overflow flag is set exactly when a ninth valid word
-                                           leaves the network
+OverflowIffNinth     ``bpf_tau_sorter``    the overflow flag is set exactly when a valid tau fell
+                                           off the list
 CountInRange         ``bpf_tau_sorter``    the tau count is at most 8, and at most 4 with 4 jets
-KeysInOrder          ``bpf_sort_network``  the keys leaving the network do not increase
+GroupsInOrder        ``bpf_tau_sorter``    the groups arrive as 0 to 3, with ``in_last_i`` exactly
+                                           on the last
+GroupsBackToBack     ``bpf_tau_sorter``    the groups of an event arrive on consecutive clocks
+SlotOneSource        ``bpf_tau_sorter``    no list slot takes two elements in one merge
+RanksDistinct        ``bpf_jet_sorter``    every output slot takes exactly one jet
 TausKnown            ``bpf_tau_decide``    the words leaving with a strobe are known
 OutputsKnown         ``bpf_tau_sorter``    the words, count and flag leaving with a strobe are known
 ==================== ===================== =========================================================
@@ -536,9 +664,10 @@ Jet and tau overflow counts
 
 The jet overflow flag cannot go through the error ring, because the framer takes the event's entry
 at ``W + 360``, before the jets are sorted. The stage hands the flag and its tag to the error
-controller on the bank-write clock instead. The controller holds the flag until the event's out
-strobe, then shifts it into a two-entry register, and counts it in ``JET_OVERFLOW`` on the clock on
-which the framer reports the event sent, which is also when ``EVENTS`` counts it. The flag has to
+controller on the clock on which it writes the taus instead, which is also when the jets and the
+sums are written. The controller holds the flag until the event's out strobe, then shifts it into
+a two-entry register, and counts it in ``JET_OVERFLOW`` on the clock on which the framer reports
+the event sent, which is also when ``EVENTS`` counts it. The flag has to
 leave the hold register at the out strobe, because the next event's flag can arrive as early as
 ``W + 449``, before this event's trailer leaves at ``W + 464``. A trailer leaves 67 clocks after
 its out strobe, and the next strobe can come after 66. For that one clock the count takes the

@@ -456,6 +456,8 @@ package bpf_pkg;
   localparam int unsigned TAU_DR2_W = 16;
   localparam int unsigned TAU_ISO_W = 16;
   localparam int unsigned TAU_COUNT_W = 4;
+  // Jets that the tau decision takes per clock, four isolation multipliers
+  localparam int unsigned TAU_LANES = 4;
 
   typedef enum logic [1:0] {
     TAU_ONE_PRONG     = 2'd0,

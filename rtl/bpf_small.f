@@ -48,7 +48,6 @@ rtl/objects/bpf_object_cordic.sv
 rtl/objects/bpf_object_met.sv
 rtl/objects/bpf_jet_cone.sv
 rtl/objects/bpf_jet_finder.sv
-rtl/objects/bpf_sort_network.sv
 rtl/objects/bpf_jet_sorter.sv
 rtl/objects/bpf_tau_decide.sv
 rtl/objects/bpf_tau_sorter.sv

@@ -1,8 +1,8 @@
-// Jet sorter of the objects link. Jets below the event's threshold are cleared on entry, and the
-// shared Batcher network (bpf_sort_network) then orders all of them on the key {valid, pT,
-// inverted creation index}, which is unique, so ties leave in creation order and cleared jets sink
-// to the end. The HT and count trees run beside the network, one add per clock, then wait for it
-// to finish.
+// Jet sorter of the objects link. Jets below the event's threshold are cleared on entry. On the
+// next clock every jet's rank is the number of jets that beat it, with higher pT or equal pT and
+// earlier creation, so the ranks are distinct, ties leave in creation order and the cleared jets
+// sink to the end. Each output slot then takes the jet of its rank. HT and the jet count are formed
+// on the same clock.
 
 `include "bpf_assert.svh"
 
@@ -27,55 +27,31 @@ module bpf_jet_sorter
 );
 
   localparam int unsigned LogJets = $clog2(JETS);
-  localparam int unsigned Layers = LogJets * (LogJets + 1) / 2;
-  localparam int unsigned Delay = Layers - LogJets;
   localparam int unsigned CountW = $clog2(JETS + 1);
 
-  // The count port and HT width hold at most 16 jets, and the tree needs at least 4 leaves
-  if (JETS != (1 << LogJets) || JETS < 4 || JETS > 16) begin : g_bad_jets
-    $error("JETS must be 4, 8 or 16");
+  // The count port and the HT width hold at most 16 jets
+  if (JETS != (1 << LogJets) || JETS < 2 || JETS > 16) begin : g_bad_jets
+    $error("JETS must be a power of two from 2 to 16");
   end
 
-  typedef logic [LogJets-1:0] rank_t;
-
-  // The key {valid, pT, inverted creation index} sits on top for the network
-  typedef struct packed {
-    logic    valid;
-    bpf_pt_t pt;
-    rank_t   rank;
-  } sort_key_t;
-
-  typedef struct packed {
-    sort_key_t              key;
-    bpf_eta_t               eta;
-    bpf_phi_t               phi;
-    logic [JET_COUNT_W-1:0] count;
-  } entry_t;
-
-  localparam int unsigned EntryW = $bits(entry_t);
-  localparam int unsigned KeyW = $bits(sort_key_t);
+  typedef logic [LogJets-1:0] index_t;
 
   // Threshold and entry
-  entry_t [JETS-1:0] entry_d;
+  bpf_jet_t [JETS-1:0] passed;
 
   always_comb begin
     for (int unsigned j = 0; j < JETS; j++) begin
-      entry_d[j] = '0;
+      passed[j] = '0;
       if (jets_i[j].valid && (jets_i[j].pt >= pt_min_i)) begin
-        entry_d[j].key.valid = 1'b1;
-        entry_d[j].key.pt    = jets_i[j].pt;
-        entry_d[j].eta   = jets_i[j].eta;
-        entry_d[j].phi   = jets_i[j].phi;
-        entry_d[j].count = jets_i[j].count;
+        passed[j] = jets_i[j];
       end
-      entry_d[j].key.rank = rank_t'(JETS - 1 - j);
     end
   end
 
   logic                entry_valid_q;
-  entry_t   [JETS-1:0] entry_q;
-  logic     [Layers:0] overflow_q;
-  bpf_tag_t [Layers:0] tag_q;
+  bpf_jet_t [JETS-1:0] entry_q;
+  logic                entry_overflow_q;
+  bpf_tag_t            entry_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -86,86 +62,74 @@ module bpf_jet_sorter
   end
 
   always_ff @(posedge clk_i) begin
-    entry_q    <= entry_d;
-    overflow_q <= {overflow_q[Layers-1:0], overflow_i};
-    tag_q      <= {tag_q[Layers-1:0], in_tag_i};
+    if (in_valid_i) begin
+      entry_q          <= passed;
+      entry_overflow_q <= overflow_i;
+      entry_tag_q      <= in_tag_i;
+    end
   end
 
-  // Sort
-  logic                          sorted_valid;
-  logic   [JETS-1:0][EntryW-1:0] sorted_bits;
-  entry_t [JETS-1:0]             sorted;
+  // Ranks, each pair compared once. beats[j][i] is set when jet i beats jet j.
+  logic   [JETS-1:0][JETS-1:0] beats;
+  index_t [JETS-1:0]           rank;
 
-  bpf_sort_network #(
-      .COUNT(JETS),
-      .WIDTH(EntryW),
-      .KEY_W(KeyW)
-  ) u_network (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (entry_valid_q),
-      .elements_i (entry_q),
-      .out_valid_o(sorted_valid),
-      .elements_o (sorted_bits)
-  );
-
-  assign sorted = sorted_bits;
-
-  // HT and count trees, node n has children 2n+1 and 2n+2, leaves are the entries
-  logic [HT_W-1:0] ht_node_q[JETS-1];
-  logic [CountW-1:0] count_node_q[JETS-1];
-
-  for (genvar node = 0; node < JETS - 1; node++) begin : g_node
-    logic [1:0][  HT_W-1:0] child_ht;
-    logic [1:0][CountW-1:0] child_count;
-
-    for (genvar side = 0; side < 2; side++) begin : g_child
-      localparam int unsigned Child = 2 * node + 1 + side;
-
-      if (Child >= JETS - 1) begin : g_leaf
-        assign child_ht[side]    = HT_W'(entry_q[Child-(JETS-1)].key.pt);
-        assign child_count[side] = CountW'(entry_q[Child-(JETS-1)].key.valid);
-      end else begin : g_inner
-        assign child_ht[side]    = ht_node_q[Child];
-        assign child_count[side] = count_node_q[Child];
+  always_comb begin
+    beats = '0;
+    for (int unsigned i = 0; i < JETS; i++) begin
+      for (int unsigned j = i + 1; j < JETS; j++) begin
+        logic earlier_wins;
+        earlier_wins = {entry_q[i].valid, entry_q[i].pt} >= {entry_q[j].valid, entry_q[j].pt};
+        beats[j][i]  = earlier_wins;
+        beats[i][j]  = !earlier_wins;
       end
     end
-
-    always_ff @(posedge clk_i) begin
-      ht_node_q[node]    <= child_ht[0] + child_ht[1];
-      count_node_q[node] <= child_count[0] + child_count[1];
+    for (int unsigned j = 0; j < JETS; j++) begin
+      rank[j] = '0;
+      for (int unsigned i = 0; i < JETS; i++) begin
+        rank[j] = rank[j] + index_t'(beats[j][i]);
+      end
     end
   end
 
-  // Wait for the network
-  logic [HT_W-1:0] ht_delay_q[Delay];
-  logic [CountW-1:0] count_delay_q[Delay];
+  // Each slot takes the jet of its rank. The index goes to the order check only.
+  logic     [JETS-1:0][JETS-1:0] slot_hits;
+  bpf_jet_t [JETS-1:0]           sorted;
+  index_t   [JETS-1:0]           sorted_index;
 
-  always_ff @(posedge clk_i) begin
-    ht_delay_q[0]    <= ht_node_q[0];
-    count_delay_q[0] <= count_node_q[0];
-    for (int unsigned s = 1; s < Delay; s++) begin
-      ht_delay_q[s]    <= ht_delay_q[s-1];
-      count_delay_q[s] <= count_delay_q[s-1];
+  always_comb begin
+    for (int unsigned r = 0; r < JETS; r++) begin
+      sorted[r] = '0;
+      sorted_index[r] = '0;
+      for (int unsigned j = 0; j < JETS; j++) begin
+        slot_hits[r][j] = rank[j] == index_t'(r);
+        if (slot_hits[r][j]) begin
+          sorted[r] = sorted[r] | entry_q[j];
+          sorted_index[r] = sorted_index[r] | index_t'(j);
+        end
+      end
     end
   end
 
-  // Outputs
-  for (genvar j = 0; j < JETS; j++) begin : g_out
-    assign jets_o[j] = '{
-            valid: sorted[j].key.valid,
-            pt: sorted[j].key.pt,
-            eta: sorted[j].eta,
-            phi: sorted[j].phi,
-            count: sorted[j].count
-        };
+  // HT and count over the entry
+  logic [  HT_W-1:0] ht;
+  logic [CountW-1:0] count;
+
+  always_comb begin
+    ht    = '0;
+    count = '0;
+    for (int unsigned j = 0; j < JETS; j++) begin
+      ht    = ht + HT_W'(entry_q[j].pt);
+      count = count + CountW'(entry_q[j].valid);
+    end
   end
 
-  assign out_valid_o = sorted_valid;
-  assign jet_count_o = 5'(count_delay_q[Delay-1]);
-  assign ht_o        = ht_delay_q[Delay-1];
-  assign overflow_o  = overflow_q[Layers];
-  assign out_tag_o   = tag_q[Layers];
+  // Outputs, which hold until the next event enters
+  assign out_valid_o = entry_valid_q;
+  assign jets_o      = sorted;
+  assign jet_count_o = 5'(count);
+  assign ht_o        = ht;
+  assign overflow_o  = entry_overflow_q;
+  assign out_tag_o   = entry_tag_q;
 
 `ifndef SYNTHESIS
   function automatic logic [HT_W-1:0] sent_pt_sum(bpf_jet_t [JETS-1:0] jets);
@@ -176,9 +140,16 @@ module bpf_jet_sorter
   endfunction
 `endif
 
-  // Order, count and sums
+  // Ranks, order, count and sums
+  for (genvar r = 0; r < JETS; r++) begin : g_rank_check
+    `BPF_ASSERT(RanksDistinct, entry_valid_q |-> $onehot(slot_hits[r]), clk_i, rst_ni)
+  end
+
   for (genvar j = 0; j + 1 < JETS; j++) begin : g_order_check
-    `BPF_ASSERT(KeysDescending, out_valid_o |-> sorted[j].key > sorted[j+1].key, clk_i, rst_ni)
+    `BPF_ASSERT(KeysDescending,
+                out_valid_o |-> {jets_o[j].valid, jets_o[j].pt, ~sorted_index[j]}
+                    > {jets_o[j+1].valid, jets_o[j+1].pt, ~sorted_index[j+1]},
+                clk_i, rst_ni)
     `BPF_ASSERT(
         JetsSorted,
         out_valid_o && jets_o[j+1].valid |-> jets_o[j].valid && (jets_o[j].pt >= jets_o[j+1].pt),

@@ -1,8 +1,8 @@
 // Event objects of the objects link, computed from the global sorter's pair stream.
 // The missing transverse energy unit and the jet finder both take the stream. The jet sorter
 // orders the finder's jets, and the tau decision and tau sorter turn the same jets and their
-// signal-cone sums into taus. Each result is held until all three of an event are in, and the next
-// clock writes the frame words into the single bank that the framer reads from its out strobe.
+// signal-cone sums into taus. Each of the three results is written into its own words of the
+// single frame bank as it arrives, because the framer has read the previous event by then.
 
 `include "bpf_assert.svh"
 
@@ -104,6 +104,29 @@ module bpf_object_stage #(
       .decide_parity_o(decide_parity)
   );
 
+  // Late starts of the jet sorter and the tau decision
+  // The finder holds its jets and sums until its next event, so both units start late and read
+  // them there. The jets and the taus then reach the bank on the clock of the sums, 28 clocks
+  // after the last pair. Earlier writes would bring the next event's jets within 7 clocks of
+  // this event's read in the small build.
+  localparam int unsigned JetWait = 19;
+  localparam int unsigned TauWait = 14;
+
+  logic [JetWait-1:0] finder_wait_q;
+  logic               jets_start;
+  logic               taus_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      finder_wait_q <= '0;
+    end else begin
+      finder_wait_q <= {finder_wait_q[JetWait-2:0], finder_valid};
+    end
+  end
+
+  assign jets_start = finder_wait_q[JetWait-1];
+  assign taus_start = finder_wait_q[TauWait-1];
+
   // Jets sent, highest pT first
   logic                jets_valid;
   bpf_jet_t [JETS-1:0] jets;
@@ -117,7 +140,7 @@ module bpf_object_stage #(
   ) u_jet_sorter (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (finder_valid),
+      .in_valid_i (jets_start),
       .jets_i     (finder_jets),
       .overflow_i (finder_overflow),
       .in_tag_i   (finder_tag),
@@ -130,17 +153,22 @@ module bpf_object_stage #(
       .out_tag_o  (jets_tag)
   );
 
-  // Taus of the jets, in creation order
-  logic                decide_out_valid;
-  bpf_tau_t [JETS-1:0] decide_taus;
-  bpf_tag_t            decide_tag;
+  // Taus of the jets, in creation order, a group of lanes per clock
+  localparam int unsigned Lanes = (JETS < TAU_LANES) ? JETS : TAU_LANES;
+  localparam int unsigned GroupW = (JETS / Lanes > 1) ? $clog2(JETS / Lanes) : 1;
+
+  logic                  decide_out_valid;
+  logic     [GroupW-1:0] decide_group;
+  logic                  decide_last;
+  bpf_tau_t [ Lanes-1:0] decide_taus;
+  bpf_tag_t              decide_tag;
 
   bpf_tau_decide #(
       .JETS(JETS)
   ) u_tau_decide (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (finder_valid),
+      .in_valid_i (taus_start),
       .jets_i     (finder_jets),
       .sums_i     (finder_sums),
       .in_tag_i   (finder_tag),
@@ -148,6 +176,8 @@ module bpf_object_stage #(
       .pi0_pt_i   (cfg_i[finder_tag.epoch].tau_pi0_pt),
       .iso_i      (cfg_i[finder_tag.epoch].tau_iso),
       .out_valid_o(decide_out_valid),
+      .out_group_o(decide_group),
+      .out_last_o (decide_last),
       .taus_o     (decide_taus),
       .out_tag_o  (decide_tag)
   );
@@ -165,6 +195,8 @@ module bpf_object_stage #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (decide_out_valid),
+      .in_group_i (decide_group),
+      .in_last_i  (decide_last),
       .taus_i     (decide_taus),
       .in_tag_i   (decide_tag),
       .out_valid_o(taus_valid),
@@ -174,116 +206,128 @@ module bpf_object_stage #(
       .out_tag_o  (taus_tag)
   );
 
-  // Results held until all three are in
-  logic                                   sums_held_q;
-  bpf_word_t                              sums_word_q;
-  bpf_tag_t                               sums_tag_q;
-  logic                                   jets_held_q;
-  bpf_obj_counts_word_t                   counts_word_q;
-  bpf_jet_word_t        [   MAX_JETS-1:0] jet_words_q;
-  bpf_tag_t                               jets_tag_q;
-  logic                                   taus_held_q;
-  logic                 [TAU_COUNT_W-1:0] tau_count_q;
-  logic                                   tau_overflow_q;
-  bpf_tau_word_t        [   MAX_TAUS-1:0] tau_words_q;
-  bpf_tag_t                               taus_tag_q;
-  logic                                   bank_write;
-
-  assign bank_write = sums_held_q && jets_held_q && taus_held_q;
+  // Frame bank
+  // Each part takes its own fields and tag as it arrives. The jets and the taus share word 1. The
+  // sums are written a clock after they leave their unit, which holds them, so that all three parts
+  // of an event are written on one clock.
+  logic                        sums_write_q;
+  bpf_pt_t                     met_q;
+  bpf_phi_t                    met_phi_q;
+  logic     [SCALAR_SUM_W-1:0] sum_pt_q;
+  bpf_tag_t                    sums_tag_q;
+  logic     [        HT_W-1:0] ht_q;
+  logic     [             4:0] jet_count_q;
+  logic                        jet_overflow_q;
+  bpf_jet_t [        JETS-1:0] jets_q;
+  bpf_tag_t                    jets_tag_q;
+  logic     [ TAU_COUNT_W-1:0] tau_count_q;
+  logic                        tau_overflow_q;
+  bpf_tau_t [    MAX_TAUS-1:0] taus_q;
+  bpf_tag_t                    taus_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sums_held_q <= 1'b0;
-      jets_held_q <= 1'b0;
-      taus_held_q <= 1'b0;
+      sums_write_q <= 1'b0;
     end else begin
-      sums_held_q <= sums_valid || (sums_held_q && !bank_write);
-      jets_held_q <= jets_valid || (jets_held_q && !bank_write);
-      taus_held_q <= taus_valid || (taus_held_q && !bank_write);
+      sums_write_q <= sums_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (sums_valid) begin
-      sums_word_q <= sums;
-      sums_tag_q  <= sums_tag;
+    if (sums_write_q) begin
+      met_q      <= sums.met;
+      met_phi_q  <= sums.met_phi;
+      sum_pt_q   <= sums.sum_pt;
+      sums_tag_q <= sums_tag;
     end
     if (jets_valid) begin
-      counts_word_q              <= '0;
-      counts_word_q.ht           <= ht;
-      counts_word_q.jet_count    <= jet_count;
-      counts_word_q.jet_overflow <= jet_overflow;
-      jet_words_q                <= '0;
-      for (int unsigned j = 0; j < JETS; j++) begin
-        if (jets[j].valid) begin
-          jet_words_q[j].valid <= 1'b1;
-          jet_words_q[j].pt    <= jets[j].pt;
-          jet_words_q[j].eta   <= jets[j].eta;
-          jet_words_q[j].phi   <= jets[j].phi;
-          jet_words_q[j].count <= jets[j].count;
-        end
-      end
-      jets_tag_q <= jets_tag;
+      ht_q           <= ht;
+      jet_count_q    <= jet_count;
+      jet_overflow_q <= jet_overflow;
+      jets_q         <= jets;
+      jets_tag_q     <= jets_tag;
     end
     if (taus_valid) begin
       tau_count_q    <= tau_count;
       tau_overflow_q <= tau_overflow;
-      tau_words_q    <= '0;
-      for (int unsigned t = 0; t < MAX_TAUS; t++) begin
-        if (taus[t].valid) begin
-          tau_words_q[t].valid     <= 1'b1;
-          tau_words_q[t].pt        <= taus[t].pt;
-          tau_words_q[t].eta       <= taus[t].eta;
-          tau_words_q[t].phi       <= taus[t].phi;
-          tau_words_q[t].mode      <= taus[t].mode;
-          tau_words_q[t].charge    <= taus[t].charge;
-          tau_words_q[t].iso       <= taus[t].iso;
-          tau_words_q[t].isolation <= taus[t].isolation;
-        end
-      end
-      taus_tag_q <= taus_tag;
+      taus_q         <= taus;
+      taus_tag_q     <= taus_tag;
     end
   end
 
-  // Word 1 takes the tau count and flag beside the jets' fields
-  bpf_obj_counts_word_t counts_word;
+  // Frame words
+  bpf_obj_sums_word_t                  sums_word;
+  bpf_obj_counts_word_t                counts_word;
+  bpf_jet_word_t        [MAX_JETS-1:0] jet_words;
+  bpf_tau_word_t        [MAX_TAUS-1:0] tau_words;
 
   always_comb begin
-    counts_word              = counts_word_q;
+    sums_word                = '0;
+    sums_word.met            = met_q;
+    sums_word.met_phi        = met_phi_q;
+    sums_word.sum_pt         = sum_pt_q;
+
+    counts_word              = '0;
+    counts_word.ht           = ht_q;
+    counts_word.jet_count    = jet_count_q;
+    counts_word.jet_overflow = jet_overflow_q;
     counts_word.tau_count    = tau_count_q;
     counts_word.tau_overflow = tau_overflow_q;
+
+    jet_words                = '0;
+    for (int unsigned j = 0; j < JETS; j++) begin
+      jet_words[j].valid = jets_q[j].valid;
+      jet_words[j].pt    = jets_q[j].pt;
+      jet_words[j].eta   = jets_q[j].eta;
+      jet_words[j].phi   = jets_q[j].phi;
+      jet_words[j].count = jets_q[j].count;
+    end
+
+    tau_words = '0;
+    for (int unsigned t = 0; t < MAX_TAUS; t++) begin
+      tau_words[t].valid     = taus_q[t].valid;
+      tau_words[t].pt        = taus_q[t].pt;
+      tau_words[t].eta       = taus_q[t].eta;
+      tau_words[t].phi       = taus_q[t].phi;
+      tau_words[t].mode      = taus_q[t].mode;
+      tau_words[t].charge    = taus_q[t].charge;
+      tau_words[t].iso       = taus_q[t].iso;
+      tau_words[t].isolation = taus_q[t].isolation;
+    end
   end
 
-  // Frame bank
-  logic                           bank_full_q;
-  bpf_word_t [OBJ_LIVE_WORDS-1:0] bank_q;
-  bpf_tag_t                       bank_tag_q;
+  assign bank_o[0]                             = sums_word;
+  assign bank_o[1]                             = counts_word;
+  assign bank_o[OBJ_TAU_WORD-1:OBJ_JET_WORD]   = jet_words;
+  assign bank_o[OBJ_LIVE_WORDS-1:OBJ_TAU_WORD] = tau_words;
+  assign bank_tag_o                            = taus_tag_q;
+
+  // Overflow hand-over on the taus' write
+  // The jets are written on the same clock or earlier, so their flag is taken from the sorter or
+  // from word 1.
+  assign jet_overflow_valid_o                  = taus_valid;
+  assign jet_overflow_o                        = jets_valid ? jet_overflow : jet_overflow_q;
+  assign tau_overflow_o                        = tau_overflow;
+  assign jet_overflow_tag_o                    = taus_tag;
+
+  // Parts written since the last reset, and parts of the event being collected
+  logic [2:0] written_q;
+  logic [2:0] fresh_q;
+  logic [2:0] arriving;
+  logic       complete;
+
+  assign arriving = {taus_valid, jets_valid, sums_write_q};
+  assign complete = &fresh_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_full_q <= 1'b0;
-    end else if (bank_write) begin
-      bank_full_q <= 1'b1;
+      written_q <= '0;
+      fresh_q   <= '0;
+    end else begin
+      written_q <= written_q | arriving;
+      fresh_q   <= arriving | (complete ? '0 : fresh_q);
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (bank_write) begin
-      bank_q[0]                             <= sums_word_q;
-      bank_q[1]                             <= counts_word;
-      bank_q[OBJ_TAU_WORD-1:OBJ_JET_WORD]   <= jet_words_q;
-      bank_q[OBJ_LIVE_WORDS-1:OBJ_TAU_WORD] <= tau_words_q;
-      bank_tag_q                            <= jets_tag_q;
-    end
-  end
-
-  assign bank_o               = bank_q;
-  assign bank_tag_o           = bank_tag_q;
-
-  assign jet_overflow_valid_o = bank_write;
-  assign jet_overflow_o       = counts_word_q.jet_overflow;
-  assign tau_overflow_o       = tau_overflow_q;
-  assign jet_overflow_tag_o   = jets_tag_q;
 
   // Stream and strobe tags
   logic           strobe_seen_q;
@@ -340,26 +384,44 @@ module bpf_object_stage #(
       StreamInOrder,
       merge_valid_i && merge_index_i != '0 |-> merge_index_i == stream_next_q && merge_tag_i == stream_tag_q,
       clk_i, rst_ni)
-  `BPF_ASSERT(SumsOncePerEvent, sums_valid |-> !sums_held_q || bank_write, clk_i, rst_ni)
-  `BPF_ASSERT(JetsOncePerEvent, jets_valid |-> !jets_held_q || bank_write, clk_i, rst_ni)
-  `BPF_ASSERT(TausOncePerEvent, taus_valid |-> !taus_held_q || bank_write, clk_i, rst_ni)
-  `BPF_ASSERT(ResultTags, bank_write |-> sums_tag_q == jets_tag_q && taus_tag_q == jets_tag_q,
-              clk_i, rst_ni)
-  `BPF_ASSERT(TauOverflowFull, bank_write && tau_overflow_q |-> int'(tau_count_q) == MAX_TAUS,
-              clk_i, rst_ni)
+  `BPF_ASSERT(SumsOncePerEvent, sums_write_q |-> !fresh_q[0] || complete, clk_i, rst_ni)
+  `BPF_ASSERT(JetsOncePerEvent, jets_valid |-> !fresh_q[1] || complete, clk_i, rst_ni)
+  `BPF_ASSERT(TausOncePerEvent, taus_valid |-> !fresh_q[2] || complete, clk_i, rst_ni)
+  `BPF_ASSERT(ResultTags, complete |-> sums_tag_q == jets_tag_q && taus_tag_q == jets_tag_q, clk_i,
+              rst_ni)
+  `BPF_ASSERT(
+      TausNotBeforeJets,
+      taus_valid |-> jets_valid ? jets_tag == taus_tag : fresh_q[1] && !complete && jets_tag_q == taus_tag,
+      clk_i, rst_ni)
+  `BPF_ASSERT(FinderHeld, finder_wait_q != '0 |-> $stable({finder_jets, finder_sums,
+                                                           finder_overflow, finder_tag}), clk_i,
+              rst_ni)
+  `BPF_ASSERT(SumsHeld, sums_write_q |-> $stable({sums, sums_tag}), clk_i, rst_ni)
+  `BPF_ASSERT(TauOverflowFull, taus_valid && tau_overflow |-> int'(tau_count) == MAX_TAUS, clk_i,
+              rst_ni)
 
   for (genvar t = 0; t < MAX_TAUS; t++) begin : g_tau_check
-    `BPF_ASSERT(TauCountMatchesWords,
-                bank_write |-> tau_words_q[t].valid == (t < int'(tau_count_q)), clk_i, rst_ni)
+    `BPF_ASSERT(TauCountMatchesWords, taus_valid |-> taus[t].valid == (t < int'(tau_count)), clk_i,
+                rst_ni)
+    `BPF_ASSERT(TauWordZero, taus_valid && !taus[t].valid |-> taus[t] == '0, clk_i, rst_ni)
   end
 
-  `BPF_ASSERT(BankNotWhileRead, bank_write |-> !framer_reading, clk_i, rst_ni)
-  `BPF_ASSERT(BankAtOut, sched_i.out.pulse |-> bank_full_q && bank_tag_q == sched_i.out.tag, clk_i,
-              rst_ni)
-  `BPF_ASSERT_KNOWN(BankWriteKnown, bank_write, clk_i, rst_ni)
+  for (genvar j = 0; j < JETS; j++) begin : g_jet_check
+    `BPF_ASSERT(JetWordZero, jets_valid && !jets[j].valid |-> jets[j] == '0, clk_i, rst_ni)
+  end
 
-  // Only the merge and out strobes are used, and the finder's decisions are for proofs
+  `BPF_ASSERT(SumsNotWhileRead, sums_write_q |-> !framer_reading, clk_i, rst_ni)
+  `BPF_ASSERT(JetsNotWhileRead, jets_valid |-> !framer_reading, clk_i, rst_ni)
+  `BPF_ASSERT(TausNotWhileRead, taus_valid |-> !framer_reading, clk_i, rst_ni)
+  `BPF_ASSERT(
+      BankAtOut,
+      sched_i.out.pulse |-> written_q == '1 && sums_tag_q == sched_i.out.tag && jets_tag_q == sched_i.out.tag && taus_tag_q == sched_i.out.tag,
+      clk_i, rst_ni)
+  `BPF_ASSERT_KNOWN(PartsKnown, arriving, clk_i, rst_ni)
+
+  // Only the merge and out strobes are used, the finder's decisions are for proofs and the
+  // reserved bits of the sums are rebuilt as zero
   logic unused_sched;
-  assign unused_sched = ^{sched_i, decide_valid, decide_jet, decide_seed, decide_parity};
+  assign unused_sched = ^{sched_i, decide_valid, decide_jet, decide_seed, decide_parity, sums.reserved};
 
 endmodule

@@ -1,10 +1,13 @@
-// Jet sorter against a stable sort of the passing jets, with directed and random jet sets
+// Jet sorter against a stable sort of the passing jets, with directed and random jet sets and core
+// resets in mid-sort
 
 module tb_bpf_jet_sorter;
   import bpf_pkg::*;
+  import bpf_objects_tb_pkg::pick;
 
   localparam int unsigned MaxLatency = 20;
   localparam int unsigned PtMax = 65535;
+  localparam int DrainLimit = 1000;
 
   typedef enum int {
     SCENE_RANDOM,
@@ -27,6 +30,7 @@ module tb_bpf_jet_sorter;
     int unsigned ht;
     bit          overflow;
     bpf_tag_t    tag;
+    bit          after_reset;
   } expected_t;
 
   logic                    clk;
@@ -67,7 +71,7 @@ module tb_bpf_jet_sorter;
   int unsigned     checks;
   int unsigned     failures;
   int unsigned     compared;
-  int unsigned     scene_seen    [SCENE_COUNT];
+  int unsigned     scene_seen       [SCENE_COUNT];
   int unsigned     tie_inputs;
   int unsigned     full_inputs;
   int unsigned     none_sent;
@@ -76,8 +80,16 @@ module tb_bpf_jet_sorter;
   longint unsigned last_in_cycle;
   int              latency;
 
-  expected_t       expected_q    [          $];
-  longint unsigned in_cycle_q    [          $];
+  expected_t       expected_q       [          $];
+  longint unsigned in_cycle_q       [          $];
+
+  // Core resets
+  bpf_tag_t        lost_tags        [          $];
+  int unsigned     resets_done;
+  int unsigned     reset_clocks;
+  int unsigned     lost_inputs;
+  int unsigned     after_reset_done;
+  bit              reset_clocked;
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -86,10 +98,6 @@ module tb_bpf_jet_sorter;
       if (failures <= 40) $display("FAIL jet_sorter %s", what);
     end
   endtask
-
-  function automatic int pick(input int values[$]);
-    return values[$urandom_range(values.size()-1)];
-  endfunction
 
   function automatic bpf_jet_t make_jet(input int unsigned pt);
     bpf_jet_t jet;
@@ -199,17 +207,18 @@ module tb_bpf_jet_sorter;
   endfunction
 
   // Reference: the passing jets in creation order, then a stable insertion sort by pT
-  function automatic void expect_input(input int number, input scene_e scene,
-                                       input bpf_jet_t jets[MAX_JETS], input int unsigned threshold,
-                                       input bit overflow, input bpf_tag_t tag);
+  function automatic void expect_input(
+      input int number, input scene_e scene, input bpf_jet_t jets[MAX_JETS],
+      input int unsigned threshold, input bit overflow, input bpf_tag_t tag, input bit after_reset);
     expected_t want;
     int        order[$];
     bit        tied;
-    tied          = 1'b0;
-    want.number   = number;
-    want.scene    = scene;
-    want.overflow = overflow;
-    want.tag      = tag;
+    tied             = 1'b0;
+    want.number      = number;
+    want.scene       = scene;
+    want.overflow    = overflow;
+    want.tag         = tag;
+    want.after_reset = after_reset;
     foreach (jets[j]) if (jets[j].valid && int'(jets[j].pt) >= int'(threshold)) order.push_back(j);
 
     for (int i = 1; i < order.size(); i++) begin
@@ -256,6 +265,26 @@ module tb_bpf_jet_sorter;
     @(posedge clk);
   endtask
 
+  // Everything in flight is lost, so the expectations go on the falling edge inside the reset
+  task automatic core_reset(input int clocks);
+    rst_n <= 1'b0;
+    in_valid <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    lost_inputs += expected_q.size();
+    foreach (expected_q[i]) lost_tags.push_back(expected_q[i].tag);
+    expected_q = {};
+    in_cycle_q = {};
+    resets_done++;
+    repeat (clocks - 1) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  function automatic bit was_lost(input bpf_tag_t tag);
+    foreach (lost_tags[i]) if (lost_tags[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
+
   function automatic string show(input bpf_jet_t jet);
     int eta;
     int phi;
@@ -270,6 +299,13 @@ module tb_bpf_jet_sorter;
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
+
+      // The strobe holds a random start value until the first clock in reset
+      if (reset_clocked) begin
+        reset_clocks++;
+        check(!out_valid, "out_valid_o in reset");
+      end
+      reset_clocked = 1'b1;
     end else begin
       cycle <= cycle + 1;
       if (in_valid) begin
@@ -279,6 +315,8 @@ module tb_bpf_jet_sorter;
       end
 
       if (out_valid) begin
+        check(!was_lost(tag_out), $sformatf(
+              "out_valid_o at cycle %0d for an input lost to a reset", cycle));
         if (expected_q.size() == 0 || in_cycle_q.size() == 0) begin
           check(1'b0, $sformatf("out_valid_o at cycle %0d with no input pending", cycle));
         end else begin
@@ -324,6 +362,7 @@ module tb_bpf_jet_sorter;
                   expected
                   ));
           end
+          if (want.after_reset) after_reset_done++;
           compared++;
         end
       end
@@ -334,6 +373,9 @@ module tb_bpf_jet_sorter;
     int          inputs;
     int          gap;
     int          forced_scene;
+    int          resets;
+    int          reset_period;
+    bit          after_reset;
     int unsigned threshold;
     bpf_jet_t    jets         [MAX_JETS];
     bpf_tag_t    tag;
@@ -342,6 +384,9 @@ module tb_bpf_jet_sorter;
     if (!$value$plusargs("inputs=%d", inputs)) inputs = 2000;
     if (!$value$plusargs("gap=%d", gap)) gap = -1;
     if (!$value$plusargs("scene=%d", forced_scene)) forced_scene = -1;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    reset_period = resets > 0 ? inputs / resets : 0;
+    after_reset = 1'b0;
     latency = -1;
     rst_n = 1'b0;
     in_valid = 1'b0;
@@ -363,15 +408,42 @@ module tb_bpf_jet_sorter;
       make_input(scene, jets, threshold);
       tag = bpf_tag_t'({$urandom(), $urandom()});
       overflow = 1'($urandom());
-      expect_input(number, scene, jets, threshold, overflow, tag);
+      expect_input(number, scene, jets, threshold, overflow, tag, after_reset);
       idle = gap >= 0 ? gap : pick('{0, 0, 0, 1, 2, $urandom_range(12), 65});
-      if (number != 0) repeat (idle) drive_idle();
+      if (number != 0 && !after_reset) repeat (idle) drive_idle();
       drive_input(jets, threshold, overflow, tag);
+
+      // A core reset while this input is in the network, and the next input on the first clock
+      // after it
+      after_reset = 1'b0;
+      if (reset_period > 0 && number % reset_period == reset_period / 2) begin
+        if (latency < 0) begin
+          check(1'b0, $sformatf("input %0d: reset due before any input came out", number));
+        end else begin
+          repeat ($urandom_range(latency - 1)) drive_idle();
+          core_reset($urandom_range(8, 1));
+          after_reset = 1'b1;
+        end
+      end
     end
-    repeat (MaxLatency + 10) drive_idle();
+
+    // Drain, then as long again for strobes that should not come
+    for (int waited = 0; waited < DrainLimit && expected_q.size() != 0; waited++) drive_idle();
+    repeat (latency + 1) drive_idle();
 
     check(expected_q.size() == 0, $sformatf("%0d inputs without out_valid_o", expected_q.size()));
-    check(compared == inputs, $sformatf("%0d of %0d inputs compared", compared, inputs));
+    check(compared + lost_inputs == inputs, $sformatf(
+          "%0d of %0d inputs compared, %0d lost to resets", compared, inputs, lost_inputs));
+    if (resets > 0) begin
+      check(resets_done == resets, $sformatf("%0d of %0d resets made", resets_done, resets));
+      check(lost_inputs >= resets_done, $sformatf(
+            "%0d resets lost only %0d inputs", resets_done, lost_inputs));
+      check(after_reset_done == resets_done, $sformatf(
+            "%0d of %0d inputs straight after a reset compared", after_reset_done, resets_done));
+      check(reset_clocks >= resets_done, $sformatf(
+            "out_valid_o checked on %0d clocks in reset", reset_clocks));
+      $display("jet_sorter: %0d resets, %0d inputs lost", resets_done, lost_inputs);
+    end
     $display("jet_sorter: %0d inputs compared, %0d on the clock after another, latency %0d",
              compared, adjacent, latency);
     $display("jet_sorter: %0d with ties among sent jets, %0d with 16 sent, %0d with none sent",

@@ -1,7 +1,9 @@
-// Tau decision and tau sorter against the reference model, on jet sums drawn directly
+// Tau decision and tau sorter against the reference model, on jet sums drawn directly, with core
+// resets in mid-event
 
 module tb_bpf_tau;
   import bpf_pkg::*;
+  import bpf_objects_tb_pkg::pick;
 
   import "DPI-C" function int bpf_model_taus_from_jets(
     input int jets,
@@ -21,6 +23,10 @@ module tb_bpf_tau;
   );
 
   localparam longint PtMax = 65535;
+  localparam int unsigned Lanes = MAX_JETS < TAU_LANES ? MAX_JETS : TAU_LANES;
+  localparam int unsigned Groups = MAX_JETS / Lanes;
+  localparam int unsigned GroupW = Groups > 1 ? $clog2(Groups) : 1;
+  localparam int DrainLimit = 1000;
   localparam int unsigned ReservedW = $bits(bpf_tau_word_t) - $bits(bpf_tau_t);
 
   typedef enum int {
@@ -52,6 +58,7 @@ module tb_bpf_tau;
     bpf_tau_t sorted[MAX_TAUS];
     int       count;
     bit       overflow;
+    bit       after_reset;
   } expected_t;
 
   // Raw signal-cone content of one jet before the finder's limits
@@ -72,7 +79,9 @@ module tb_bpf_tau;
   bpf_tag_t                        in_tag;
   limits_t                         in_limits;
   logic                            decided_valid;
-  bpf_tau_t      [   MAX_JETS-1:0] decided;
+  logic          [     GroupW-1:0] decided_group;
+  logic                            decided_last;
+  bpf_tau_t      [      Lanes-1:0] decided;
   bpf_tag_t                        decided_tag;
   logic                            sorted_valid;
   bpf_tau_t      [   MAX_TAUS-1:0] sorted;
@@ -93,6 +102,8 @@ module tb_bpf_tau;
       .pi0_pt_i   (in_limits.pi0_pt),
       .iso_i      (in_limits.iso),
       .out_valid_o(decided_valid),
+      .out_group_o(decided_group),
+      .out_last_o (decided_last),
       .taus_o     (decided),
       .out_tag_o  (decided_tag)
   );
@@ -103,6 +114,8 @@ module tb_bpf_tau;
       .clk_i      (clk),
       .rst_ni     (rst_n),
       .in_valid_i (decided_valid),
+      .in_group_i (decided_group),
+      .in_last_i  (decided_last),
       .taus_i     (decided),
       .in_tag_i   (decided_tag),
       .out_valid_o(sorted_valid),
@@ -135,8 +148,18 @@ module tb_bpf_tau;
   expected_t sort_q[$];
   longint unsigned decide_in_q[$];
   longint unsigned sort_in_q[$];
-  int decide_latency;
+  int next_group;
+  int group_latency[Groups];
   int sort_latency;
+
+  // Core resets
+  bpf_tag_t lost_tags[$];
+  int unsigned resets_done;
+  int unsigned reset_clocks;
+  bit reset_clocked;
+  int unsigned lost_decided;
+  int unsigned lost_sorted;
+  int unsigned after_reset_done;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -144,10 +167,6 @@ module tb_bpf_tau;
       failures++;
       if (failures <= 40) $display("FAIL tau %s", what);
     end
-  endfunction
-
-  function automatic int pick(input int values[$]);
-    return values[$urandom_range(values.size()-1)];
   endfunction
 
   function automatic longint saturate(input longint value);
@@ -413,10 +432,10 @@ module tb_bpf_tau;
     );
   endfunction
 
-  function automatic void expect_event(input int number, input scene_e scene,
-                                       input limits_t event_limits, input bpf_tag_t tag,
-                                       input int count, input bpf_jet_t event_jets[MAX_JETS],
-                                       input bpf_tau_sums_t event_sums[MAX_JETS]);
+  function automatic void expect_event(
+      input int number, input scene_e scene, input limits_t event_limits, input bpf_tag_t tag,
+      input int count, input bpf_jet_t event_jets[MAX_JETS],
+      input bpf_tau_sums_t event_sums[MAX_JETS], input bit after_reset);
     expected_t       result;
     longint unsigned words          [8];
     int              model_overflow;
@@ -428,6 +447,7 @@ module tb_bpf_tau;
     result.limits = event_limits;
     result.tag = tag;
     result.jets = count;
+    result.after_reset = after_reset;
 
     taus = 0;
     for (int j = 0; j < MAX_JETS; j++) begin
@@ -482,14 +502,11 @@ module tb_bpf_tau;
     sort_q.push_back(result);
   endfunction
 
-  // Stimulus
+  // Stimulus. Jets and sums stay on the inputs until the next event, because the decision reads
+  // its later groups from them on the clocks after in_valid_i.
   task automatic drive_idle();
-    in_valid <= 1'b0;
-    for (int j = 0; j < MAX_JETS; j++) begin
-      jets[j] <= bpf_jet_t'({$urandom(), $urandom()});
-      sums[j] <= bpf_tau_sums_t'({$urandom(), $urandom()});
-    end
-    in_tag <= bpf_tag_t'({$urandom(), $urandom()});
+    in_valid  <= 1'b0;
+    in_tag    <= bpf_tag_t'({$urandom(), $urandom()});
     in_limits <= limits_t'({$urandom(), $urandom()});
     @(posedge clk);
   endtask
@@ -506,6 +523,30 @@ module tb_bpf_tau;
     in_limits <= event_limits;
     @(posedge clk);
   endtask
+
+  // Everything in flight is lost, so the expectations go on the falling edge inside the reset
+  task automatic core_reset(input int clocks);
+    rst_n <= 1'b0;
+    in_valid <= 1'b0;
+    @(posedge clk);
+    @(negedge clk);
+    lost_decided += decide_q.size();
+    lost_sorted += sort_q.size();
+    foreach (sort_q[i]) lost_tags.push_back(sort_q[i].tag);
+    decide_q = {};
+    sort_q = {};
+    decide_in_q = {};
+    sort_in_q = {};
+    next_group = 0;
+    resets_done++;
+    repeat (clocks - 1) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  function automatic bit was_lost(input bpf_tag_t tag);
+    foreach (lost_tags[i]) if (lost_tags[i] == tag) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // Output checks
 
@@ -542,50 +583,82 @@ module tb_bpf_tau;
   always @(posedge clk) begin
     if (!rst_n) begin
       cycle <= 0;
+
+      // The strobes hold random start values until the first clock in reset
+      if (reset_clocked) begin
+        reset_clocks++;
+        check(!decided_valid && !sorted_valid, $sformatf(
+              "valid strobes in reset, decision %0d sorter %0d", decided_valid, sorted_valid));
+      end
+      reset_clocked = 1'b1;
     end else begin
       cycle <= cycle + 1;
       if (in_valid) decide_in_q.push_back(cycle);
-      if (decided_valid) sort_in_q.push_back(cycle);
 
       if (decided_valid) begin
+        check(!was_lost(decided_tag), $sformatf(
+              "decision group %0d at cycle %0d of an event lost to a reset", decided_group, cycle));
         if (decide_q.size() == 0 || decide_in_q.size() == 0) begin
-          check(1'b0, $sformatf("decision out at cycle %0d with no event pending", cycle));
+          check(1'b0, $sformatf(
+                "decision group %0d at cycle %0d with no event pending", decided_group, cycle));
         end else begin
           expected_t want;
-          longint unsigned in_cycle;
-          want = decide_q.pop_front();
-          in_cycle = decide_in_q.pop_front();
-          if (decide_latency < 0) decide_latency = int'(cycle - in_cycle);
-          check(int'(cycle - in_cycle) == decide_latency, $sformatf(
-                "%s: decision out after %0d clocks, first event %0d",
+          int latency;
+          want = decide_q[0];
+          latency = int'(cycle - decide_in_q[0]);
+          if (group_latency[next_group] < 0) group_latency[next_group] = latency;
+          check(latency == group_latency[next_group], $sformatf(
+                "%s: group %0d out after %0d clocks, first event %0d",
                 event_text(
                     want
                 ),
-                cycle - in_cycle,
-                decide_latency
+                next_group,
+                latency,
+                group_latency[next_group]
+                ));
+          check(int'(decided_group) == next_group && decided_last == (next_group == Groups - 1),
+                $sformatf(
+                "%s: group %0d last %0d, expected group %0d",
+                event_text(
+                    want
+                ),
+                decided_group,
+                decided_last,
+                next_group
                 ));
           check(decided_tag == want.tag, $sformatf(
                 "%s: decision tag %h, expected %h", event_text(want), decided_tag, want.tag));
-          for (int j = 0; j < MAX_JETS; j++) begin
-            check(decided[j] == want.decided[j], $sformatf(
+          for (int lane = 0; lane < Lanes; lane++) begin
+            int j;
+            j = next_group * Lanes + lane;
+            check(decided[lane] == want.decided[j], $sformatf(
                   "%s jet %0d: decided %s, expected %s",
                   event_text(
                       want
                   ),
                   j,
                   tau_text(
-                      decided[j]
+                      decided[lane]
                   ),
                   tau_text(
                       want.decided[j]
                   )
                   ));
           end
-          decided_done++;
+          next_group++;
+          if (next_group == Groups) begin
+            void'(decide_q.pop_front());
+            void'(decide_in_q.pop_front());
+            sort_in_q.push_back(cycle);
+            next_group = 0;
+            decided_done++;
+          end
         end
       end
 
       if (sorted_valid) begin
+        check(!was_lost(sorted_tag), $sformatf(
+              "sorted taus at cycle %0d of an event lost to a reset", cycle));
         if (sort_q.size() == 0 || sort_in_q.size() == 0) begin
           check(1'b0, $sformatf("sorted taus at cycle %0d with no event pending", cycle));
         end else begin
@@ -595,7 +668,7 @@ module tb_bpf_tau;
           in_cycle = sort_in_q.pop_front();
           if (sort_latency < 0) sort_latency = int'(cycle - in_cycle);
           check(int'(cycle - in_cycle) == sort_latency, $sformatf(
-                "%s: sorted taus after %0d clocks, first event %0d",
+                "%s: sorted taus %0d clocks after the last group, first event %0d",
                 event_text(
                     want
                 ),
@@ -629,6 +702,7 @@ module tb_bpf_tau;
                   )
                   ));
           end
+          if (want.after_reset) after_reset_done++;
           sorted_done++;
         end
       end
@@ -639,6 +713,10 @@ module tb_bpf_tau;
     int            events;
     int            gap;
     int            forced_scene;
+    int            resets;
+    int            reset_period;
+    int            flight;
+    bit            after_reset;
     int            count;
     scene_e        scene;
     limits_t       event_limits;
@@ -649,8 +727,12 @@ module tb_bpf_tau;
     if (!$value$plusargs("events=%d", events)) events = 1000;
     if (!$value$plusargs("gap=%d", gap)) gap = -1;
     if (!$value$plusargs("scene=%d", forced_scene)) forced_scene = -1;
-    decide_latency = -1;
+    if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    reset_period = resets > 0 ? events / resets : 0;
+    after_reset  = 1'b0;
+    foreach (group_latency[g]) group_latency[g] = -1;
     sort_latency = -1;
+    next_group = 0;
     rst_n = 1'b0;
     in_valid = 1'b0;
     jets = '0;
@@ -662,7 +744,9 @@ module tb_bpf_tau;
     rst_n <= 1'b1;
     repeat (3) drive_idle();
 
-    // One event of each scene first, then the forced scene or a random mix
+    // One event of each scene first, then the forced scene or a random mix. The gap counts the
+    // idle clocks beyond the Groups - 1 on which the decision reads the later groups, so gap 0
+    // is the tightest spacing the decision takes.
     for (int number = 0; number < events; number++) begin
       if (number < int'(SCENE_COUNT)) scene = scene_e'(number);
       else if (forced_scene >= 0) scene = scene_e'(forced_scene);
@@ -679,17 +763,50 @@ module tb_bpf_tau;
 
       make_event(scene, event_limits, event_jets, event_sums, count);
       tag = bpf_tag_t'({$urandom(), $urandom()});
-      expect_event(number, scene, event_limits, tag, count, event_jets, event_sums);
-      if (number != 0)
-        repeat (gap >= 0 ? gap : pick('{0, 0, 1, 2, 5, $urandom_range(70, 6)})) drive_idle();
+      expect_event(number, scene, event_limits, tag, count, event_jets, event_sums, after_reset);
+      if (number != 0 && !after_reset) begin
+        repeat (Groups - 1 + (gap >= 0 ? gap : pick('{0, 0, 1, 2, 5, $urandom_range(70, 6)})))
+            drive_idle();
+      end
       drive_event(event_jets, event_sums, tag, event_limits);
+
+      // A core reset while this event is in flight, and the next event on the first clock after
+      after_reset = 1'b0;
+      if (reset_period > 0 && number % reset_period == reset_period / 2) begin
+        flight = group_latency[Groups-1] + sort_latency;
+        if (group_latency[Groups-1] < 0 || sort_latency < 0) begin
+          check(1'b0, $sformatf("event %0d: reset due before any event came out", number));
+        end else begin
+          repeat ($urandom_range(flight - 1)) drive_idle();
+          core_reset($urandom_range(8, 1));
+          after_reset = 1'b1;
+        end
+      end
     end
-    repeat (100) drive_idle();
+
+    // Drain, then as long again for strobes that should not come
+    for (int waited = 0; waited < DrainLimit && sort_q.size() != 0; waited++) drive_idle();
+    repeat (group_latency[Groups-1] + sort_latency + Groups) drive_idle();
 
     check(decide_q.size() == 0 && sort_q.size() == 0, $sformatf(
           "%0d decisions and %0d sorts missing", decide_q.size(), sort_q.size()));
-    check(decided_done == events && sorted_done == events, $sformatf(
-          "%0d and %0d of %0d events out", decided_done, sorted_done, events));
+    check(decided_done + lost_decided == events && sorted_done + lost_sorted == events, $sformatf(
+          "%0d and %0d of %0d events out, %0d and %0d lost to resets",
+          decided_done,
+          sorted_done,
+          events,
+          lost_decided,
+          lost_sorted
+          ));
+    if (resets > 0) begin
+      check(resets_done == resets, $sformatf("%0d of %0d resets made", resets_done, resets));
+      check(lost_sorted >= resets_done, $sformatf(
+            "%0d resets lost only %0d events", resets_done, lost_sorted));
+      check(after_reset_done == resets_done, $sformatf(
+            "%0d of %0d events straight after a reset compared", after_reset_done, resets_done));
+      check(reset_clocks >= resets_done, $sformatf(
+            "valid strobes checked on %0d clocks in reset", reset_clocks));
+    end
     if (events >= 100) begin
       check(overflow_events != 0, "no event with the tau overflow flag");
       check(tie_events != 0, "no event with equal tau pT among the taus sent");
@@ -702,10 +819,14 @@ module tb_bpf_tau;
       end
     end
     $display(
-        "tau: %0d events, %0d taus, %0d with overflow, %0d with ties, modes %0d/%0d/%0d, iso bits %0d/%0d, edges %0d/%0d/%0d/%0d, latency %0d + %0d",
+        "tau: %0d events, %0d taus, %0d with overflow, %0d with ties, modes %0d/%0d/%0d, iso bits %0d/%0d, edges %0d/%0d/%0d/%0d, groups out after %0d to %0d clocks, sorted %0d clocks after the last group",
         decided_done, taus_made, overflow_events, tie_events, mode_seen[0], mode_seen[1],
         mode_seen[2], iso_seen[0], iso_seen[1], edge_seen[0], edge_seen[1], edge_seen[2],
-        edge_seen[3], decide_latency, sort_latency);
+        edge_seen[3], group_latency[0], group_latency[Groups-1], sort_latency);
+    if (resets > 0) begin
+      $display("tau: %0d resets, %0d and %0d events lost in the decision and the sorter",
+               resets_done, lost_decided, lost_sorted);
+    end
     if (failures != 0 || checks == 0) begin
       $display("FAIL tau: %0d of %0d checks failed", failures, checks);
     end else begin
