@@ -315,15 +315,17 @@ dv/unit/objects       the jet finder against the model's one-pass jets and signa
                       cone on every event, candidates on the signal cone's edge and one unit
                       outside it, four and five charged hadrons, leptons, and core resets in
                       mid-event
-dv/unit/tau           the tau decision and the tau sorter against the model's taus: isolation
-                      on its bound and one over, tau pT at ``TAU_PT_MIN`` and one below, photon
+dv/unit/tau           the tau decision and the tau sorter, connected as in the stage, against
+                      the model's taus: each group of jets out of the decision, isolation on
+                      its bound and one over, tau pT at ``TAU_PT_MIN`` and one below, photon
                       pT at ``TAU_PI0_PT`` and one below, 0 to 13 charged hadrons with every
                       charge, leptons, saturated sums, equal tau pT, 9 to 16 taus, ``TAU_ISO`` 0
-                      and 65535, back-to-back events with new thresholds, constant latency and
-                      tags
+                      and 65535, events 4 clocks apart with new thresholds, constant latency
+                      and tags, and core resets in mid-event
 dv/unit/jet_sorter    the jet sorter against a stable sort written in the testbench: ties,
                       ``JET_PT_MIN`` edges, no jets, 16 jets at pT 65535, a new threshold on
-                      every clock (the sorting network it shares with the tau sorter included)
+                      every clock, events on consecutive clocks, and core resets in
+                      mid-sort
 dv/unit/object_stage  the whole objects stage against the model's objects of the event's ranks,
                       all 26 words and ``tau_overflow_o``: both configuration banks with random
                       jet and tau thresholds and random epochs, back-to-back events, idle
@@ -335,6 +337,30 @@ dv/unit/model         the reference model's self-test on hand-worked cases
 dv/formal             the formal harnesses under random stimulus, properties as assertions
 dv/tb                 top-level tests on both builds, listed below
 ===================== =====================================================================
+
+The testbenches of the objects units and the jet finder's formal harness build their
+candidates, ranks and cluster centres with the functions of
+``dv/unit/common/bpf_objects_tb_pkg.sv``. The harness is also read by Yosys, so the few functions
+it takes from there (the candidate word and the phi wrap) are kept synthesizable. The unit
+testbenches wait for each unit's valid strobe rather than count clocks. They check that every
+event takes as long as the first, and hold the energy sums and the jet sorter to a limit of 30
+and 20 clocks.
+
+The tau decision reads the 16 jets in four groups of four, group ``g`` on the ``g``-th clock after
+``in_valid_i``. The testbench therefore holds the jets and sums on the inputs until the next event,
+while the tag and the thresholds are random on every clock but that of ``in_valid_i``. The unit
+asserts that no event arrives while it reads, so events are at least 4 clocks apart, and the
+back-to-back tests (``+gap=0``) run at exactly that spacing. We compare each group out of the
+decision with the model's taus of its four jets, each jet taken alone, and the sorter's output
+with the model's taus of the whole event.
+
+A core reset of a unit clears its output valid strobes at once, and the events in flight are lost.
+The data registers are not reset and keep whatever they held. In ``tau_reset``,
+``tau_reset_back_to_back``, ``jet_sorter_reset`` and ``jet_sorter_reset_back_to_back`` we assert
+``rst_ni`` for 1 to 8 clocks while an event is in the unit, and send the next event on the first
+clock after ``rst_ni`` rises. That event must come out right. The tests also check that the strobes
+stay low during the reset, that no output carries the tag of a lost event, that every reset lost
+at least one event and that every event sent straight after a reset was compared.
 
 Small build at the top level
 ============================
