@@ -338,7 +338,9 @@ multiplied by 39797. In the second, the products are added with the rounding con
 shifted. The high part needs only 9 bits, because any ``x`` at or above ``2^25`` saturates. The
 direction is rounded in the first of these stages and offset by 720 in the second when the vector
 was turned. The last stage saturates the magnitude, wraps the direction into -720 to 719 and
-forces both to zero for the zero vector. The result leaves 20 clocks after the vector enters, as
+forces both to zero for the zero vector. The iterations turn the vector by at most 399.5 units,
+so the direction lies in -400 to 400, or 320 to 1120 after the offset, and only the upper end
+needs the wrap. DirectionAboveMin checks that the direction never falls below -720. The result leaves 20 clocks after the vector enters, as
 it would from a pipeline with a stage per iteration.
 
 The iteration stage keeps the final vector until the next one is loaded, and the stages behind it

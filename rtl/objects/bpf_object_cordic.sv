@@ -164,12 +164,12 @@ module bpf_object_cordic
 
   assign magnitude = (saturate_2q || scaled_q[PT_W]) ? MetMax : scaled_q[PT_W-1:0];
 
+  // The angle after the iterations lies within a quarter turn of 0, and the half turn adds 720,
+  // so only the upper end can need the wrap (DirectionAboveMin)
   always_comb begin
     wrapped = bpf_phi_t'(direction_q);
     if (direction_q > direction_t'(PHI_MAX)) begin
       wrapped = bpf_phi_t'(direction_q - direction_t'(PHI_PERIOD));
-    end else if (direction_q < direction_t'(PHI_MIN)) begin
-      wrapped = bpf_phi_t'(direction_q + direction_t'(PHI_PERIOD));
     end
   end
 
@@ -188,6 +188,8 @@ module bpf_object_cordic
   `BPF_ASSERT(FinalX, valid_q[Stages-1] |-> x_final[XW-1:34] == '0, clk_i, rst_ni)
   `BPF_ASSERT(FinalZ,
               valid_q[Stages-1] |-> z_final < angle_t'(1 << 26) && z_final > -angle_t'(1 << 26),
+              clk_i, rst_ni)
+  `BPF_ASSERT(DirectionAboveMin, valid_q[Latency-2] |-> direction_q >= direction_t'(PHI_MIN),
               clk_i, rst_ni)
   `BPF_ASSERT(DirectionRange,
               valid_o |-> met_phi_o >= bpf_phi_t'(PHI_MIN) && met_phi_o <= bpf_phi_t'(PHI_MAX),
