@@ -8,7 +8,7 @@ Failing tests
 No test of ``make test`` fails, and ``dv/known_failures.txt`` lists none. A test that fails is
 listed here and in that file, which keeps it running on every ``make test`` as ``XFAIL`` without
 failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
-failure of ``make formal``, the mutants M28 and M62 survive their tests and are waived in ``make
+failure of ``make formal``, the mutant M28 survives its test and is waived in ``make
 mutants``, and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top
 fail when their flops start from X (all under Known weaknesses). Layouts that stopped or did not
 finish are listed under Units not laid out.
@@ -54,7 +54,6 @@ Missed targets
   SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) takes about 2 h 40 min alone, and it was stopped after
   2 h beside the layout and the tests to give the layout its memory. The README's figure of the
   small top predates the stage.
-* ``make mutants`` now waives two survivors, M28 and M62, the most it allows.
 * CI misses its aim of half an hour. The last run of ``.ci/run`` took 57 min 56 s, of which the
   tests of ``make coverage`` took 2,387 s and ``make mutants`` 1,031 s for 76 rows. A layout of
   12 GB on 3 threads and then a synthesis of the objects stage ran beside it, and the tau tests

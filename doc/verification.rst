@@ -314,7 +314,8 @@ dv/unit/objects       the jet finder against the model's one-pass jets and signa
                       back-to-back events, clusters, the cone edges, the seam, a new tau signal
                       cone on every event, candidates on the signal cone's edge and one unit
                       outside it, four and five charged hadrons, leptons, and core resets in
-                      mid-event
+                      mid-event, and the jet and signal cone testers alone against the cone
+                      rule in integers on every clock, idle clocks included
 dv/unit/tau           the tau decision and the tau sorter, connected as in the stage, against
                       the model's taus: each group of jets out of the decision, isolation on
                       its bound and one over, tau pT at ``TAU_PT_MIN`` and one below, photon
@@ -1681,8 +1682,8 @@ Not proved
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 76 deliberate test bugs, drawn with ``shuf`` by
-``scripts/mutants.py draw`` over the RTL of the units, 27 of them on lines that the script classes
+``dv/mutants/mutants.tsv`` holds 71 deliberate test bugs, drawn with ``shuf`` by
+``scripts/mutants.py draw`` over the RTL of the units, 30 of them on lines that the script classes
 as control logic, each with a fault from a fixed list of operators. Each row gives the file, the
 line, the old and the new text and the test that catches it. ``make mutants`` runs every named
 test on the tree as it is before any of its rows, because a test that already fails would kill
@@ -1709,10 +1710,10 @@ A build error or a wall-clock time-out is never a kill. A row that does not buil
 is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
 which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
 the table holds 52. Each class takes what it lacks of 26 rows, control rows first, up to the 52
-in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 76 rows run in
+in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 72 rows run in
 CI.
 
-Four rows of the table name a test other than the unit test they were drawn with. M19 only
+Five rows of the table name a test other than the unit test they were drawn with. M19 only
 changes the link index of the second EM link, which exists in the large build alone, so it runs
 against ``regionizer_large``. M45 moves the upper eta edge of the first region row, and only the
 large build has more than one row, so it runs against ``region_member_large``. M36 and M41 break
@@ -1723,7 +1724,8 @@ last row within 128 slots. The test stays, but M08 has left the table because it
 event buffer's own scrubber when the buffers moved to the protected RAM. Its replacement, M31,
 changes only the generate condition around an assertion of the vertex divider. It survives
 ``vertex_small`` and is proved equal to the design by ``dv/mutants/proofs/M31/divider.eqy``,
-because synthesis drops the assertion.
+because synthesis drops the assertion. M88 runs against the cone's own test (Rows of the
+redesigned objects stage).
 
 M01 and M14 have left the table as well. M01 changed the generate condition of an assertion
 in the window maximum, which went when the window maximum was rebuilt as a scan, and M14
@@ -1846,7 +1848,7 @@ M01, which its proof, since retired with the row, moved from waived to equivalen
 changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
 table, with M32 and M33 in place of M01 and M14 and with M34 to M55, runs in every run of
 ``.ci/run``. The README (section Measured results) gives the time and the classes of the last CI
-run, which had all 76 rows.
+run, which had 76 rows, before 18 rows of the objects stage left the table.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
@@ -1866,44 +1868,48 @@ M28 The fault swaps the two lanes of a merge node on equal keys. The global orde
     because the merge strobes keep the spacing that the sorter's ``StrobeSpacing`` assertion
     checks, but eqy compares the two designs for every input sequence, closer strobes included.
     An eqy proof over the small build's global sorter was stopped unfinished.
-M62 The fault lets the in-pair cone test of the jet finder run when only one candidate of the
-    pair is valid. Its flag is used only after the first candidate has created a jet, and the jet
-    of a null second candidate is forced to none, so no port of the finder changes. The flag's
-    register differs, so eqy cannot show the two equal.
 === =========================================================================================
 
 Rows of the objects stage
 -------------------------
 
-M56 to M69 are the rows of the event objects stage, two for each of its six modules, drawn one
-module at a time with ``scripts/mutants.py draw --rows 2 <module>`` in the order of the table
+M56 to M69 were drawn as the rows of the event objects stage, two for each of its six modules,
+one module at a time with ``scripts/mutants.py draw --rows 2 <module>`` in the order of the table
 below, and two more for the jet sorter after M64 left the table. The quarter-wave table package
 is a generated constant and has no row. The energy sums and the CORDIC run against
 ``met_mixed``, the jet finder and the cone against ``jet_finder_mixed``, the sorter against
 ``jet_sorter_random``, and the stage against ``object_stage_gaps``. M66 and M67 were first run
-against ``tb_obj_directed``, where M66 survived, and now name the stage's own test.
+against ``tb_obj_directed``, where M66 survived, and then named the stage's own test. Nine of
+these rows left the table when the stage was redesigned (Rows of the redesigned objects stage).
 
 === ==================== ========================================================= =======================
 row module               fault                                                     outcome
 === ==================== ========================================================= =======================
 M56 energy sums          the accumulators load on every pair but pair 0            killed
 M57 energy sums          SX subtracts each pair instead of adding it               killed
-M58 CORDIC               the zero-vector check moves from the first iteration to   killed
-                         every other one
-M59 CORDIC               y adds the shifted x instead of subtracting it            killed
-M60 cone                 the hit ignores the pipeline's valid bit                  killed
-M61 cone                 the seam test of dphi needs both ends                     killed
-M62 jet finder           the in-pair cone test runs when either candidate is       waived
-                         valid, not both
+M58 CORDIC               the zero-vector check moves from the first iteration to   left the table, line
+                         every other one                                           gone
+M59 CORDIC               y adds the shifted x instead of subtracting it            left the table, line
+                                                                                   gone
+M60 cone                 the hit ignores the pipeline's valid bit                  left the table, line
+                                                                                   gone
+M61 cone                 the seam test of dphi needs both ends                     left the table, line
+                                                                                   gone
+M62 jet finder           the in-pair cone test runs when either candidate is       left the table, line
+                         valid, not both                                           gone
 M63 jet finder           the second candidate of a pair never seeds                killed
 M64 jet sorter           the parameter check rejects the legal jet counts          left the table, does
                                                                                    not build
-M65 jet sorter           the network's upper element is taken below the base       killed
+M65 jet sorter           the network's upper element is taken below the base       left the table, line
+                                                                                   gone
 M66 objects stage        the stream tag is taken on every pair, and on idle        killed by
                          clocks with index 0                                       ``object_stage_gaps``
-M67 objects stage        the bank is written when either result is in              killed
-M68 jet sorter           the partner of an element is looked up the wrong way      killed
-M69 jet sorter           the first comparator of a merge step moves                killed
+M67 objects stage        the bank is written when either result is in              left the table, line
+                                                                                   gone
+M68 jet sorter           the partner of an element is looked up the wrong way      left the table, line
+                                                                                   gone
+M69 jet sorter           the first comparator of a merge step moves                left the table, line
+                                                                                   gone
 === ==================== ========================================================= =======================
 
 M64 made the sorter's parameter check fail at the product's 16 jets. Verilator only warns on an
@@ -1918,49 +1924,139 @@ pairs of an event on consecutive clocks and the tag is taken again only between 
 stage testbench puts idle clocks with index 0 and other tags between pairs, which the stage and
 its units accept, and the stage's ``StreamInOrder`` then fails on the mutant.
 
-M62 is waived. The in-pair cone flag is read only when the first candidate of the pair has just
-created a jet, so that candidate is valid, and a null second candidate then has its jet forced to
-none. No output, sum, count or decision port can change. An eqy proof of the finder failed at the
+M62 was waived while its line was in the table. The in-pair cone flag is read only when the first
+candidate of the pair has just created a jet, and a null second candidate then has its jet forced
+to none, so no port of the finder could change. An eqy proof of the finder failed at the
 partition of the cone's valid input, which is the register the fault changes.
 
 Rows of the tau units
 ---------------------
 
-M70 to M81 are the rows of the taus, drawn one module at a time with ``scripts/mutants.py draw
---rows <n> <module>``: four each for the tau decision and the tau sorter, and two each for the
-jet finder and the cone, which gained the signal-cone sums. The draw now leaves out code between
-```ifndef SYNTHESIS`` and its ```endif``, such as the integer reference of the decision's
+M70 to M81 were drawn as the rows of the taus, one module at a time with ``scripts/mutants.py
+draw --rows <n> <module>``: four each for the tau decision and the tau sorter, and two each for
+the jet finder and the cone, which gained the signal-cone sums. The draw now leaves out code
+between ```ifndef SYNTHESIS`` and its ```endif``, such as the integer reference of the decision's
 ``TauMatchesRules``, and the conditions of generate blocks that hold only an elaboration check or
 assertions (``g_bad_*`` and ``g_*_check``), because synthesis drops both and a fault there only
-breaks a check. The decision and the sorter run against ``tau_mixed``. The sorting network moved
-out of the jet sorter into ``bpf_sort_network``, which both sorters use, and M65, M68 and M69
-moved with their lines and still run against ``jet_sorter_random``. M67's line now writes the
-bank once all three results are in.
+breaks a check. The decision and the sorter run against ``tau_mixed``. At that time the sorting
+network had moved out of the jet sorter into ``bpf_sort_network``, which both sorters used, and
+M65, M68 and M69 moved with their lines.
 
 === ============= ========================================================== =======================
 row module        fault                                                      outcome
 === ============= ========================================================== =======================
-M70 tau decision  no jet ever leaves as a tau                                killed
-M71 tau decision  a jet is a candidate when it is valid or has no lepton     killed
-M72 tau decision  a candidate is a tau at any pT, or any jet at TAU_PT_MIN   killed
-M73 tau decision  the three-prong mode is given to every other prong count   killed
-M74 tau sorter    no tau enters the network as valid                         killed
-M75 tau sorter    exactly 8 taus set the overflow flag                       killed
-M76 tau sorter    the tau count is limited at 8 also at exactly 8            proved equal
-M77 tau sorter    the inverted creation index starts at 17, which wraps      killed
+M70 tau decision  no jet ever leaves as a tau                                left the table, line
+                                                                             gone
+M71 tau decision  a jet is a candidate when it is valid or has no lepton     left the table, line
+                                                                             gone
+M72 tau decision  a candidate is a tau at any pT, or any jet at TAU_PT_MIN   left the table, line
+                                                                             gone
+M73 tau decision  the three-prong mode is given to every other prong count   left the table, line
+                                                                             gone
+M74 tau sorter    no tau enters the network as valid                         left the table, line
+                                                                             gone
+M75 tau sorter    exactly 8 taus set the overflow flag                       left the table, line
+                                                                             gone
+M76 tau sorter    the tau count is limited at 8 also at exactly 8            left the table, line
+                                                                             gone
+M77 tau sorter    the inverted creation index starts at 17, which wraps      left the table, line
+                                                                             gone
 M78 jet finder    a 17th jet is created when 16 exist                        killed
 M79 jet finder    every candidate but an electron counts as a lepton         killed
-M80 cone          the signal flag is set for every valid candidate           killed
+M80 cone          the signal flag is set for every valid candidate           left the table, line
+                                                                             gone
 M81 cone          the wrapped dphi is taken at 91 as well                    killed
 === ============= ========================================================== =======================
 
-M76 gives 8 for exactly 8 taus either way, so it survives ``tau_mixed`` and is proved equal to
-the design by ``dv/mutants/proofs/M76/tau_sorter.eqy``. The proof reads the sorting network as a
-black box of its ports, which is the same file in both trees, and lets the overflow flag's logic
-join the count's partition, because synthesis builds the count from the flag in one tree and not
-in the other. Without that the partition of ``tau_count_o`` fails on a free overflow flag. The
-outcomes above are of ``make mutants MUTANTS=objects`` on this tree, with M76's proof run on its
-own.
+Before the redesign M76 gave 8 for exactly 8 taus either way, so it survived ``tau_mixed`` and
+was proved equal to the design by an eqy proof in ``dv/mutants/proofs/M76``. The proof read the
+sorting network as a black box of its ports and let the overflow flag's logic join the count's
+partition, because synthesis built the count from the flag in one tree and not in the other.
+
+Rows of the redesigned objects stage
+------------------------------------
+
+The objects stage was redesigned to fit its cell budget (microarchitecture document, section
+Event objects), and ``scripts/mutants.py run`` then reported 18 of its 25 rows as line-gone.
+``scripts/mutants.py prune`` moved them to ``dv/mutants/retired.tsv``. Their lines left in the
+redesign as follows:
+
+* M65, M68 and M69 were in ``bpf_sort_network``, which was deleted when the jet sorter moved to a
+  rank count and the tau sorter to a merge.
+* M58 and M59 were lines of the unrolled CORDIC stages, which are now one iteration stage used
+  over 16 clocks.
+* M60, M61 and M80 were lines of the cone that squared both distances over four clocks. The jet
+  cone now takes one clock and a table, and only the signal cone squares, on a second clock.
+* M67 wrote the bank once all three results were in, and each result is now written as it
+  arrives.
+* M70 to M73 were lines of the decision's loop over all 16 jets, and the decision now takes four
+  jets a clock.
+* M74 and M77 built the entries of the tau sorter's network, which the merge replaced. M75 and
+  M76 read a count that is now a register of the merge under another name. M76's proof was
+  deleted with the row.
+* M62's port connection is still in the finder, but it is now aligned with the other ports, so no
+  line holds its old text. Its waiver was removed with the row.
+
+The other seven rows (M56, M57, M63, M66, M78, M79 and M81) kept their lines and were killed
+again on the new RTL. We then drew two rows for each changed module, one module at a time in the
+order of the table below, each with ``scripts/mutants.py draw --rows 2 <module>`` and the default
+seed. Each draw gave one control row and one data row. The sorter rows run against
+``jet_sorter_random``, the tau rows against ``tau_mixed``, the finder rows and M89 against
+``jet_finder_mixed``, the CORDIC rows against ``met_mixed`` and the stage rows against
+``object_stage_gaps``. M88 runs against the new ``jet_cone_sweep``.
+
+=== ============= ========================================================== ========
+row module        fault                                                      outcome
+=== ============= ========================================================== ========
+M82 jet sorter    a jet at exactly ``JET_PT_MIN`` is cleared                 killed
+M83 jet sorter    ``HT`` subtracts each jet's pT instead of adding it        killed
+M84 tau decision  ``out_last_o`` marks every group but the last              killed
+M85 tau decision  ``256 x I`` is added to the isolation balance instead of   killed
+                  subtracted
+M86 tau sorter    the tau count subtracts the taus of each group             killed
+M87 tau sorter    a list entry that stays or moves down loses its creation   killed
+                  index
+M88 cone          a signal tester's cone test takes the valid bit or the     killed
+                  distance instead of both
+M89 cone          the signal flag is set inside the jet cone or the signal   killed
+                  limit instead of both
+M90 jet finder    every jet adds both candidates of every valid pair         killed
+M91 jet finder    every charged hadron adds 1 to the charge sum              killed
+M92 CORDIC        a direction of exactly -720 is wrapped up by a turn        left the table,
+                                                                             line gone
+M93 CORDIC        the zero vector is taken when x is not zero and y is zero  killed
+M94 objects stage the framer's read count steps down only from zero          killed
+M95 objects stage the framer's read count never steps down                   killed
+=== ============= ========================================================== ========
+
+M87, M94 and M95 change logic that only assertions read, the tau sorter's creation index and the
+stage's count of the words the framer reads. The tau sorter's ``KeysDescending`` and the stage's
+``SumsNotWhileRead`` kill them.
+
+M88 survived ``jet_finder_mixed``. With the fault, a signal tester raises its hit two clocks after
+an idle input whose stale distances lie in the cone. The finder reads the signal flag only for a
+candidate that has a jet, and every such candidate is in the cone of its own seed, so no port of
+the finder changes. The new test ``jet_cone_sweep`` (``dv/unit/objects/tb_bpf_jet_cone.sv``)
+checks a jet cone tester and a signal cone tester side by side on every clock, idle clocks
+included, against the cone rule written in integers. It expects ``hit_o`` one clock after the
+inputs of the jet cone and two clocks after those of the signal cone, and ``signal_o`` from the
+limit given on the second clock. The stimulus covers every difference up to 93 in both
+coordinates around the cone edge, every phi and eta difference, 40,000 random pairs with idle
+clocks inside the cone, limits on the distance and one below it, and 20 core resets. M88 fails it,
+and so do M81 and M89 when run against it, so ``dv/mutants/tests.map`` now sends the
+cone to ``jet_cone_sweep``. M81 and M89 keep ``jet_finder_mixed``, which kills them too.
+
+M92 survived ``met_mixed`` and the other nine met tests, because the CORDIC's lower wrap of the
+direction could never be taken. The 16 iterations turn the vector by at most 399.5 in units of
+phi, so the direction lies in -400 to 400 before the wrap, or in 320 to 1120 after the half turn.
+An eqy proof failed at the partition of the wrap, where the unreset direction enters as a free
+value. The lower wrap was dead logic, so it was removed from ``bpf_object_cordic``, and the new
+assertion DirectionAboveMin checks the range it relied on. M92's line is gone with it, and the row
+left the table for ``dv/mutants/retired.tsv``.
+
+A run of the 21 objects rows alone (``scripts/mutants.py run`` with ``objects``), before M92
+left, killed 20 and waived M92, in 143 s with 371 s of CPU on the shared machine. The met unit
+tests, the stage tests and the small and large ``tb_obj_directed`` pass with the wrap removed.
 
 Cover points
 ============
