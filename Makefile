@@ -22,12 +22,16 @@
 # with 0, prints a line starting with "PASS " and prints no "FAIL " line and no %Error or %Fatal.
 # Every run gets +verilator+rand+reset+2 and +verilator+seed+$(SEED) unless the test line gives
 # its own seed. Tests listed in dv/known_failures.txt (one name per line, then "# reason") still
-# run and report XFAIL without failing the target.
+# run and report XFAIL without failing the target. The wall-clock limits of a test run
+# (TEST_TIMEOUT), a build (BUILD_TIMEOUT) and a proof (make formal) only catch a hung process, and
+# the testbenches' own cycle watchdogs catch a hung design. They are set for a two-core machine
+# with the side targets and the mutants running beside the tests, where the large testbench took
+# 1,636 s to build and the jet finder proof did not finish in 400 s.
 
 BUILD_DIR ?= build/ci
 JOBS ?= $(shell nproc)
 SEED ?= 1
-TEST_TIMEOUT ?= 300
+TEST_TIMEOUT ?= 900
 TEST_FILTER ?= *
 TEST_DIRS ?= $(patsubst %/tests.txt,%,$(wildcard dv/unit/*/tests.txt dv/formal/tests.txt dv/tb/tests.txt))
 
@@ -241,7 +245,7 @@ COVERAGE_DIR ?= $(BUILD_DIR)/coverage
 # every line of the membership, and the small regionizer's coverage compile needs 9.6 GB.
 COVERAGE_USER ?= dv/tb/tb_large
 COVERAGE_PLAIN ?= dv/unit/regionizer/regionizer_small dv/unit/regionizer/regionizer_large
-BUILD_TIMEOUT ?= 1800
+BUILD_TIMEOUT ?= 3600
 
 .PHONY: coverage
 coverage:
