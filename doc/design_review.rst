@@ -150,19 +150,21 @@ finder and the hadronic taus.
 id  failing case                                 severity fix                                   covered by
 === ============================================ ======== ===================================== ================================================
 R13 Event k's last pairs arrive at about W + 359 high     Every entry of the finder's pipeline  tb_obj_directed and tb_obj_directed_large
-    and event k+1's first 3 clocks later. With            carries its event's parity, and the   (back-to-back events with overlapping
-    one seed table, k+1's leading candidate joins         seed table and the accumulators come  seeds), jet_finder_back_to_back,
-    a stale jet of k, or, if the table is                 in two sets selected by it, the tau   jet_finder_tau_back_to_back (the tau sums
-    cleared, k's last ranks lose their jet.               sums among them.                      and a new signal cone on every event), and
-                                                                                                the finder's assertion that no seed flag
-                                                                                                crosses parities
+    and event k+1's first 3 clocks later. With            carries its event's parity, and the   (back-to-back events with overlapping seeds),
+    one seed table, k+1's leading candidate               seed table, jet count, overflow flag  jet_finder_back_to_back,
+    joins a stale jet of k, or, if the table is           and tag come in two sets selected by  jet_finder_tau_back_to_back (the tau sums and a
+    cleared, k's last ranks lose their jet.               it. The jet and tau sums have one     new signal cone on every event), the finder's
+                                                          set: a seed loads its sums instead of assertion that no seed flag crosses parities,
+                                                          adding, and the next event's first    and EventGap
+                                                          pair reaches them only after the
+                                                          output has taken the last event's.
 R14 126 candidates of maximum pT at phi 715,     high     The magnitude bound is 2 units plus   ``make weights`` (the NumPy check of the
     -245 and 235 plus one of 33 units at phi 0            SS / 65536, the direction bound holds model's MET on generated events and on
     come out at 86 units against 33 with a                where MET is at least 32 units and    this case), met_cancel
     16-bit table, far outside a 2-unit bound.             SS / 64, and the table and widths
                                                           meet them.
-R15 With differences clipped to 91 before        medium   The cone keeps separate |deta| <= 91  jet_finder_boundary, tb_obj_directed and
-    squaring, deta 300 and dphi 11 give 8402,             and |dphi| <= 91 flags, as the        tb_obj_directed_large (deta 92 and 300,
+R15 With differences clipped to 91 before        medium   The cone keeps separate flags for     jet_finder_boundary, tb_obj_directed and
+    squaring, deta 300 and dphi 11 give 8402,             deta and dphi at most 91, as the      tb_obj_directed_large (deta 92 and 300,
     inside the cone.                                      pile-up rule does.                    dphi 92 across the seam)
 R16 A double-bit error in the output buffer      medium   The objects trailer carries the late  tb_obj_outbuf_flip, tb_obj_outbuf_flip_large
     nulls a rank on link 0 while the objects,             error bits of links 0 and 1.
@@ -177,12 +179,31 @@ R18 A 2-bit charged-hadron count that sticks at  medium   The count runs to 4, m
     3 makes a jet with five charged hadrons of            than 3.                               (two, four and five charged hadrons in the
     charge sum +1 a three-prong tau.                                                            signal cone), jet_finder_tau, tau_prongs, the
                                                                                                 finder's assertion ProngsAtMostFour
-R19 Two frame banks were planned for a span said low      One bank, written after the event's   ``BankNotWhileRead`` and ``BankAtOut`` in
-    to exceed 66 clocks, but only words 0 to 25           stream ends, with an assertion on     ``bpf_object_stage``, on in every
-    are live, and the framer has read them by             the margin, doubled if L grows.       top-level test
-    W + 423, before the next stream ends at
-    W + 425.
+R19 Two frame banks were planned for a span said low      One bank. Each part (sums, jets,      ``SumsNotWhileRead``, ``JetsNotWhileRead``,
+    to exceed 66 clocks, but only words 0 to 25           taus) is written into its own words   ``TausNotWhileRead`` and ``BankAtOut`` in
+    are live, and the framer has read them by             with its own tag after the framer has ``bpf_object_stage``, on in every top-level test
+    W + 423, before the next stream ends at               read the last event, 28 clocks after
+    W + 425.                                              the last pair, with an assertion on
+                                                          the margin per part, doubled if L
+                                                          grows.
 R20 The size estimate left out the distance      low      Estimate corrected.                   ``make synth SYNTH_TOP=bpf_object_stage``
     tests against candidates still in the                                                       (cell count in the README)
     finder's pipeline.
+=== ============================================ ======== ===================================== ================================================
+
+Objects stage size
+==================
+
+This case was found when the size of the objects stage was compared with its plan, before the
+stage was redesigned.
+
+=== ============================================ ======== ===================================== ================================================
+id  failing case                                 severity fix                                   covered by
+=== ============================================ ======== ===================================== ================================================
+S1  The stage came to 191,176 cells at 16 jets,  medium   The estimate is withdrawn, and the    ``make synth SYNTH_TOP=bpf_object_stage``
+    about 12 % of the small top against an                budget is 120,000 cells from a count  (102,293 cells, README), the unit tests of the
+    estimate of under 5 %, because decisions              of the work. Decisions made once per  objects units, the top-level objects and tau
+    made once per event were built for every              event are shared over clocks, and     tests and ``make model-check``, unchanged
+    clock and the frame was held twice.                   each result goes straight into its
+                                                          own bank words.
 === ============================================ ======== ===================================== ================================================

@@ -1486,7 +1486,7 @@ requester on another clock, or streams that are sorted by construction. The harn
 reference state, such as a queue, a count of words or a run of verdicts, and states the
 properties against it. ``make formal`` runs every proof, two at a time, and prints one line per
 proof. Any result other than a pass fails the target, so a failed, undecided, errored or
-timed-out proof (400 s each) is never counted as a pass. A proof listed in
+timed-out proof (1,200 s each) is never counted as a pass. A proof listed in
 ``dv/formal/known_failures.txt`` is reported as ``XFAIL`` without failing the target, the way
 ``dv/known_failures.txt`` works for tests.
 
@@ -1832,12 +1832,12 @@ the other rows follow in the order of their tests' unmutated run times, longest 
 is emptied at the start of every run.
 
 A fault that adds or removes a signal of the model changes the precompiled header, and its row
-compiles everything again (M22, M27 and M29). The error controller testbench concatenates
-its fast code into two files, so each of its three rows (M03, M06, M07) compiles half the model,
-about 160 s of CPU. We also compiled the generated code at ``-O0`` instead of ``-Os``. That cut
-the C++ time of the register testbench from 82 s to 44 s of CPU, but its simulation ran nine
-times slower. ``timebase_small`` already simulates for 27 s at ``-Os``, which would bring it
-close to its 300 s time-out, so the builds keep Verilator's default optimization.
+compiles everything again (M22, M27 and M29). Most unit testbenches now compile their C++ at
+``-O0``, which roughly halves a row's build, and the timebase, ingress and pile-up weighting
+testbenches keep ``-Os`` because their simulations run long enough to lose more than the build
+saves (CI time, below). The error controller testbench's three rows (M03, M06, M07) once took
+about 370 s of CPU each, because Verilator inlined the testbench's clock step at every call,
+and now take about 12 s.
 
 The table compares ``make mutants JOBS=4`` before and after these changes, the last row being the
 current script. All three runs are of the earlier table, which still held M01 and M14. They
