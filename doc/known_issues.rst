@@ -30,36 +30,18 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
-* The layout of the event objects stage did not finish. At its reduced size (``make pnr
-  PNR_TOP=bpf_object_stage PNR_PARAMS="JETS 4"``, 59,214 cells after ``make synth``, +695.9 ps of
-  setup slack at WC before placement) it passed floorplan, placement, clock tree synthesis and
-  global routing. The first run's detailed routing was killed for memory at a peak of 17.7 GB in
-  its second pass, with 12,494 violations open, beside a synthesis of the whole top. The second
-  run, resumed at detailed routing, stopped in pin access without a result. No setup, hold or
-  DRC figure of a finished layout exists. These runs were of the stage before the taus. With
-  the taus the stage is 191,176 cells at the product's 16 jets (``make synth
-  SYNTH_TOP=bpf_object_stage``, +598.4 ps at WC), and its detailed routing needs the machine to
-  itself, as the reduced region engine did.
-* The layouts of the tau decision and the tau sorter did not finish. Both are whole units at the
-  product's 16 jets (32,496 and 29,924 cells after ``make synth``, +683.6 ps and +1,002.7 ps of
-  setup slack at WC before placement), too large to run side by side, so they ran one after the
-  other. The sorter's run (``make pnr PNR_TOP=bpf_tau_sorter JOBS=3``) passed floorplan,
-  placement, clock tree synthesis (2,515 hold buffers) and global routing (no overflow, no setup
-  violation, worst hold +30.0 ps after repair, before routing). It was stopped for time after
-  85 min of detailed routing at a peak of 12.2 GB, in its fourth pass, with the violations falling
-  (8,500, 832, 423). The decision's layout was not started, beyond the flow's synthesis step. A
-  run resumed at detailed routing may finish the sorter. No setup, hold or DRC figure of a
-  finished layout exists for either.
-* The whole small top was not synthesized again with the objects stage. The run (``make synth
-  SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) takes about 2 h 40 min alone, and it was stopped after
-  2 h beside the layout and the tests to give the layout its memory. The README's figure of the
-  small top predates the stage.
-* CI misses its aim of half an hour. The last run of ``.ci/run`` took 57 min 56 s, of which the
-  tests of ``make coverage`` took 2,387 s and ``make mutants`` 1,031 s for 76 rows. A layout of
-  12 GB on 3 threads and then a synthesis of the objects stage ran beside it, and the tau tests
-  (14 top-level, 11 tau unit and 3 finder tests) and the 12 new mutant rows add to it. In that run
-  the large testbench took 936 s to build, over its aim of 15 minutes, against 605 s in the run
-  before the taus.
+* The whole small top was not synthesized with the objects stage. The run (``make synth
+  SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) takes about 2 h 40 min alone on the machine, which it
+  did not have while the objects units were laid out, so it was not started. The README's figure
+  of the small top predates the stage, and ``make gate`` was not run again on a netlist with the
+  stage. The large top was synthesized in parts with the stage as one of them (README).
+* The layouts of the jet finder and of the objects stage at a reduced size are listed under Units
+  not laid out until they finish.
+* The two-core run of ``.ci/run`` (``taskset -c 0,1``) took 75 min 31 s, within the aim of 100
+  minutes, but it failed. The jet finder proof did not finish in its wall-clock limit of 400 s,
+  because on two cores it shared them with the tests and the mutants. The limits of proofs, test
+  runs and builds were then raised (Makefile header), and the two-core run was not repeated on the
+  final tree, which also adds 13 mutant rows and one unit test to that run.
 * ``make formal`` misses its target that every proof passes, for the long proof
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
@@ -73,9 +55,10 @@ objects (missing transverse energy, jets and hadronic taus) are complete.
 
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
-large top was synthesized in parts rather than in one run (both under Known weaknesses). Neither
-top has been synthesized with the event objects stage (Missed targets), and the gate-level reset check and the replays of
-``tb_gate_smoke`` ran on the current small top. The gate-level replay of ``tb_ties`` is still of
+large top was synthesized in parts rather than in one run (both under Known weaknesses). The
+large top has been synthesized with the event objects stage and the small top has not (Missed
+targets), and the gate-level reset check and the replays of ``tb_gate_smoke`` ran on the small
+top before the stage. The gate-level replay of ``tb_ties`` is still of
 the tree before the region slots stopped clearing their bodies, a change that removes logic only.
 
 Known weaknesses
@@ -95,8 +78,6 @@ Known weaknesses
   objects tests and ``make model-check`` see taus, and they reach 16 of the 33 tau cases at the
   top level. ``TAU_SIGNAL_DR2`` above 8403 is tried at the top level with 60000 only. The unit
   tests of the finder also use 8404, 16383 and 65535.
-* The tau decision and the tau sorter have no reset in their own testbench. The objects stage and
-  jet finder testbenches reset the core in mid-event.
 * The jet finder's proof takes the signal cone limits 0 and 65535 only, and it checks the prong
   count, charge and lepton bit of the tau sums but not their pT sums. The limits in between and the
   pT sums are checked in the harness's random runs and the finder's unit tests, because either one
@@ -115,10 +96,22 @@ Known weaknesses
   4 x 10^9 events. The RTL counter is tested at saturation from a preload in ``error_ctrl_*``.
 * The jet finder's proof is bounded at depth 20 with two pairs per event (Verification, Formal
   proofs). At the product's 64 pairs the bmc did not decide.
-* The jet sorter testbench applies no reset in mid-run. The objects stage testbench does.
 * The bank of the objects stage is written 28 clocks after the last pair and read up to
-  ``W + 423``, so ``L`` can grow by 26 clocks before ``BankNotWhileRead`` fires and the bank
-  would have to be doubled.
+  ``W + 423``, so ``L`` can grow by 26 clocks before ``SumsNotWhileRead``, ``JetsNotWhileRead``
+  or ``TausNotWhileRead`` fires and the bank would have to be doubled. The stage starts the jet
+  sorter and the tau decision late to keep this margin, and the delays assume the units' current
+  latencies, which ``TausNotBeforeJets`` and ``BankAtOut`` check.
+* The jet sorter (21,444 cells) and the tau decision (9,392) are above the shares that the plan's
+  count gave them (10,000 and 6,000), while the stage as a whole (102,293) is within its budget.
+  The jet sorter takes a new event on every clock, which its unit tests use, and a sorter that
+  takes two jets a clock was smaller in a trial synthesis (8,705 cells) but needs events at least
+  8 clocks apart. The four 16 by 16 isolation products take about 4,600 cells of the decision.
+* The jet sorter forms ``HT`` over its 16 entries in one clock and leaves its outputs unregistered
+  for the stage's bank (+208.6 ps of setup slack alone, with 30 % of the period outside its
+  ports). Synthesis builds the sum as a carry-save tree with one carry-propagate adder, like a
+  16 by 16 product.
+* Three mutant rows (M87, M94, M95) change logic that only assertions read, and the assertions
+  kill them.
 
 * The top-level builds compile the testbench's initial process at ``-O0`` through a rule for
   the object that Verilator names ``Vbpf_tb_bpf_tb__0.o`` (``dv/tb/bpf_tb_objects.mk``). A
@@ -462,8 +455,8 @@ Units not laid out
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
 section of the microarchitecture). The pile-up weighting has no passing layout cut out alone, though it
-passes inside the reduced region engine, and the objects stage and the two tau units have no
-finished layout. Every unit that is too
+passes inside the reduced region engine, and the objects stage and the jet finder have no
+finished layout yet. Every unit that is too
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
@@ -486,12 +479,8 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
 ``bpf_object_stage``   small  ``JETS 4`` at 40 %                           59,214  Detailed routing killed for memory at 17.7 GB in
                                                                                    its second pass, 12,494 violations open. Resumed
                                                                                    at detailed routing, it stopped in pin access
-                                                                                   without a result (Missed targets).
-``bpf_tau_sorter``     either whole, at 40 %                               29,924  Stopped for time in its fourth detailed routing
-                                                                                   pass at 12.2 GB, 423 violations open (Missed
-                                                                                   targets).
-``bpf_tau_decide``     either whole                                        32,496  Not run beyond the flow's synthesis step, because
-                                                                                   it could not run beside the sorter's routing.
+                                                                                   without a result. This was the stage before the
+                                                                                   taus and before its redesign.
 ====================== ====== ============================================ ======= ==================================================
 
 The link stage and the pile-up weighting cut out alone have over 11,000 ports each, so with the

@@ -2428,6 +2428,209 @@ builds that ``dv/unit/common`` had then copied 65 of the 72 such objects. The fi
 coverage build took 16 s of CPU time to compile when we timed them once, so each build that
 copies them saves about that much.
 
+CI time
+=======
+
+``.ci/run`` runs ``make coverage``, which builds and runs every test of ``make test``, and beside
+it ``make -j $(nproc) lint elab weights model-check formal`` and ``make mutants`` at ``nice``
+5. Every make takes its number of jobs from ``nproc``, which counts the cores the run is given,
+so ``taskset -c 0,1 .ci/run`` runs on two jobs throughout, and a build line's own ``-j`` is cut
+to ``JOBS``. The runner writes the start and end of every build and test run to
+``build/ci/coverage/test/timeline.txt``, and ``make mutants`` prints each row's build and run in
+its log. The table below sums them per build, per test folder and per mutant test.
+
+The run before the changes below is ``.ci/run`` on a clean clone with an empty HOME on the
+8-core machine, with other builds and two syntheses beside it at a load average of 7 to 17. The
+run after them is the same command on this tree, with one layout on three threads beside it.
+Times are in seconds, wall and CPU (user and system). The side targets and the coverage merge
+were timed apart, one at a time, on the tree before the objects stage was redesigned, because
+``.ci/run`` runs them together. A step that is missing in one column did not exist in that run.
+
+============================================== =========== ========== ========== =========
+step (tests or rows before, after)             before wall before CPU after wall after CPU
+============================================== =========== ========== ========== =========
+build tb/tb_large                              388         687        632        807
+tests of tb/tb_large (101, 101)                2,329       1,895      2,089      1,805
+build tb/tb_small                              214         420        561        560
+tests of tb/tb_small (145, 145)                1,810       1,714      1,763      1,523
+build formal/formal_cfg_ctrl                   4           4          3          3
+tests of formal/formal_cfg_ctrl (2, 2)         1           1          6          6
+build formal/formal_core_read_bridge           3           3          3          3
+tests of formal/formal_core_read_bridge (2, 2) 1           0          2          1
+build formal/formal_jet_finder                 9           17         9          14
+tests of formal/formal_jet_finder (2, 2)       1           1          5          5
+build formal/formal_link_fsm                   3           4          3          3
+tests of formal/formal_link_fsm (2, 2)         0           0          2          2
+build formal/formal_merge_fifo                 3           3          3          3
+tests of formal/formal_merge_fifo (2, 2)       0           0          1          1
+build formal/formal_merge_node                 4           4          4          3
+tests of formal/formal_merge_node (2, 2)       1           0          2          2
+build formal/formal_pulse_sync                 3           3          3          3
+tests of formal/formal_pulse_sync (2, 2)       0           0          2          1
+build formal/formal_region_slots               4           4          3          3
+tests of formal/formal_region_slots (2, 2)     1           0          2          2
+build common/crc32                             4           4          3          3
+tests of common/crc32 (2, 2)                   0           0          0          0
+build common/ecc_ram_d128_l3                   55          90         16         26
+tests of common/ecc_ram_d128_l3 (1, 1)         1           0          2          1
+build common/ecc_ram_d8_l2                     55          89         15         24
+tests of common/ecc_ram_d8_l2 (2, 2)           1           0          2          1
+build common/ecc_ram_d8_l3                     55          90         15         24
+tests of common/ecc_ram_d8_l3 (2, 2)           1           0          2          1
+build common/event_buffer                      6           6          3          3
+tests of common/event_buffer (2, 2)            0           0          0          0
+build common/pulse                             3           4          3          3
+tests of common/pulse (1, 1)                   0           0          0          0
+build common/ram                               4           5          3          3
+tests of common/ram (2, 2)                     0           0          1          1
+build common/ram_macro_100x50                  3           4          3          4
+tests of common/ram_macro_100x50 (1, 1)        0           0          0          0
+build common/ram_macro_128x72                  4           5          3          3
+tests of common/ram_macro_128x72 (2, 2)        0           0          1          1
+build common/ram_macro_256x40                  4           4          3          3
+tests of common/ram_macro_256x40 (1, 1)        0           0          1          0
+build common/ram_macro_32x150                  10          19         11         18
+tests of common/ram_macro_32x150 (1, 1)        0           0          0          0
+build common/ram_macro_64x64                   4           4          3          4
+tests of common/ram_macro_64x64 (1, 1)         0           0          0          0
+build common/ram_macro_64x80                   4           4          3          3
+tests of common/ram_macro_64x80 (1, 1)         0           0          0          0
+build common/secded                            4           4          3          3
+tests of common/secded (2, 2)                  0           0          1          0
+build engine/engine                            30          50         16         22
+tests of engine/engine (2, 2)                  0           0          2          1
+build engine/engine_reduced                    25          44         14         20
+tests of engine/engine_reduced (2, 2)          1           0          3          3
+build error_ctrl/large                         685         803        12         19
+tests of error_ctrl/large (2, 2)               1           0          5          4
+build error_ctrl/small                         485         565        11         17
+tests of error_ctrl/small (2, 2)               1           0          4          3
+build framer/framer                            11          17         8          14
+tests of framer/framer (6, 6)                  1           0          3          2
+build global_sorter/gs_large                   29          49         23         36
+tests of global_sorter/gs_large (10, 10)       4           2          17         15
+build global_sorter/gs_small                   11          20         9          16
+tests of global_sorter/gs_small (9, 9)         2           0          2          1
+build ingress/ingress_large                    90          138        92         127
+tests of ingress/ingress_large (2, 2)          30          26         24         22
+build ingress/ingress_small                    31          50         30         50
+tests of ingress/ingress_small (4, 4)          23          17         18         15
+build jet_sorter/jet_sorter                    11          19         14         23
+tests of jet_sorter/jet_sorter (11, 13)        5           2          19         15
+build link_stage/link_dr2                      6           6          4          4
+tests of link_stage/link_dr2 (1, 1)            0           0          1          1
+build link_stage/link_stage                    28          39         13         21
+tests of link_stage/link_stage (5, 5)          2           1          9          7
+build link_stage/link_stage_reduced            26          49         12         21
+tests of link_stage/link_stage_reduced (4, 4)  1           1          6          5
+build met/met                                  6           6          4          4
+tests of met/met (10, 10)                      2           1          4          3
+build model/model                              10          18         9          14
+tests of model/model (1, 1)                    1           0          1          1
+build object_stage/object_stage                52          78         17         31
+tests of object_stage/object_stage (9, 9)      12          8          54         46
+build objects/jet_cone                                                10         15
+tests of objects/jet_cone (0, 1)                                      1          1
+build objects/jet_finder                       17          29         11         19
+tests of objects/jet_finder (11, 11)           10          7          23         19
+build pu_weight/pu_weight                      22          40         21         34
+tests of pu_weight/pu_weight (2, 2)            10          8          10         8
+build region_sorter/cand_buffer                11          21         10         14
+tests of region_sorter/cand_buffer (2, 2)      1           0          1          1
+build region_sorter/region_sorter              9           10         5          5
+tests of region_sorter/region_sorter (2, 2)    3           2          11         10
+build regionizer/region_member_large           8           15         9          12
+tests of regionizer/region_member_large (2, 2) 2           1          4          4
+build regionizer/region_member_small           4           5          3          4
+tests of regionizer/region_member_small (1, 1) 0           0          1          1
+build regionizer/regionizer_large              62          89         62         79
+tests of regionizer/regionizer_large (2, 2)    6           5          5          4
+build regionizer/regionizer_small              20          30         22         31
+tests of regionizer/regionizer_small (2, 2)    1           1          1          1
+build regs/large                               21          40         14         23
+tests of regs/large (3, 3)                     1           1          6          5
+build regs/small                               23          43         13         18
+tests of regs/small (2, 2)                     1           0          2          2
+build tau/tau                                  14          26         14         20
+tests of tau/tau (11, 13)                      5           3          22         18
+build timebase/timebase_large                  36          60         46         53
+tests of timebase/timebase_large (1, 1)        18          18         13         12
+build timebase/timebase_small                  22          43         22         37
+tests of timebase/timebase_small (2, 2)        39          37         25         25
+build vertex/vertex_large                      22          41         19         28
+tests of vertex/vertex_large (2, 2)            2           1          1          1
+build vertex/vertex_small                      15          27         14         24
+tests of vertex/vertex_small (2, 2)            1           0          1          0
+mutants on cand_buffer (1, 1 rows)                         47                    34
+mutants on common_crc32 (1, 1 rows)                        8                     6
+mutants on common_ecc_ram_d8_l2 (1, 1 rows)                154                   46
+mutants on common_event_buffer (1, 1 rows)                 9                     6
+mutants on common_secded (2, 2 rows)                       11                    10
+mutants on error_ctrl_small (3, 3 rows)                    1,561                 61
+mutants on framer_basic (2, 2 rows)                        54                    28
+mutants on framer_faults (1, 1 rows)                       12                    6
+mutants on gs_small_random (5, 5 rows)                     112                   70
+mutants on ingress_small (3, 3 rows)                       197                   213
+mutants on jet_cone_sweep (0, 1 rows)                                            20
+mutants on jet_finder_mixed (8, 7 rows)                    147                   119
+mutants on jet_sorter_random (3, 2 rows)                   92                    35
+mutants on link_stage_dr2 (1, 1 rows)                      10                    9
+mutants on link_stage_random (8, 8 rows)                   268                   164
+mutants on met_mixed (4, 3 rows)                           48                    21
+mutants on object_stage_gaps (2, 3 rows)                   122                   101
+mutants on pu_weight (3, 3 rows)                           135                   129
+mutants on region_member_large (1, 1 rows)                 10                    9
+mutants on region_sorter (1, 1 rows)                       18                    15
+mutants on regionizer_large (1, 1 rows)                    154                   190
+mutants on regionizer_small (2, 2 rows)                    66                    72
+mutants on regs_small (5, 5 rows)                          161                   100
+mutants on tau_mixed (8, 4 rows)                           171                   65
+mutants on timebase_small (4, 4 rows)                      152                   197
+mutants on vertex_small (5, 5 rows)                        130                   125
+make lint (measured apart)                                            106        60
+make elab (measured apart)                                            175        164
+make weights (measured apart)                                         19         17
+make model-check (measured apart)                                     23         22
+make formal (measured apart)                                          105        181
+coverage merge and report (measured apart)                            36         30
+make coverage in all                           1,377                  1,301
+make mutants in all                            875         4,092      434        1,922
+.ci/run in all                                 2,288       12,266     1,332      8,540
+============================================== =========== ========== ========== =========
+
+The changes, each of which leaves the tests, their seeds and lengths, the assertions, the
+coverage thresholds, the cover points and every mutant row's outcome as they were:
+
+* The error controller testbench called its clock step from 188 places, and Verilator inlines a
+  task at every call, so each of its two builds generated about 100 MB of C++ (685 s and 485 s
+  of wall time with coverage) and each of its three mutant rows took about 370 s of CPU. The
+  step's body now runs in a process of its own, and ``step()`` only asks for a clock and waits for
+  it. The four test logs are identical, line for line, before and after, and each build takes
+  about 20 s.
+* Most unit testbenches compile their C++ at ``-O0`` (``-MAKEFLAGS OPT_FAST=-O0`` and the like on
+  their build lines). Their runs are short, so the build time saved is larger than the run time
+  lost, in ``make coverage`` and in every mutant row. The timebase, ingress and pile-up weighting
+  testbenches keep ``-Os``, because at ``-O0`` ``timebase_small`` ran 85 s instead of 12 s and
+  ``ingress_small`` 24 s instead of 5 s.
+* ``make mutants`` runs beside ``make coverage`` instead of after it. It fills the cores that the
+  top-level builds and the last long tests leave idle, and runs at a lower priority so that the
+  top-level builds, which set the length of the run, keep theirs.
+* The side make takes ``nproc`` jobs instead of 4, and the runner gives no build more compile
+  jobs than ``JOBS``.
+* The wall-clock limits of a test run (900 s), a build (3,600 s) and a proof (1,200 s) are sized
+  for a two-core run, where the large testbench took 1,636 s to build beside the mutants and the
+  jet finder proof did not finish in its old limit of 400 s. They only catch a hung process.
+
+Every mutant row already ran against a unit test, and each row builds only its test's
+testbench. No long test was shortened, because no test plan analysis showed which of their cover
+points and checks a shorter run would keep.
+
+On two cores (``taskset -c 0,1`` on the whole of ``.ci/run``, on a clean clone with an empty
+HOME) the tree before the new mutant rows of the redesigned objects stage took 75 min 31 s and
+8,503 s of CPU, within the aim of 100 minutes. That run failed, because the jet finder proof hit
+its old limit of 400 s while sharing the two cores. The limits were raised after it, and the
+two-core run was not repeated on this tree (known issues).
+
 Gate-level check
 ================
 

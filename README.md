@@ -43,14 +43,16 @@ Both builds come from one source, `rtl/bpf_top.sv`, with the file lists `rtl/bpf
 
 ## Building and testing
 
-The CI commands, which `.ci/run` runs after installing what it needs, are below. The first
-line runs beside `make coverage`, because each of its targets keeps only one or two cores busy,
-and its output is printed once the tests are done. CI fails if any of the three fails.
+The CI commands, which `.ci/run` runs after installing what it needs, are below. The first two
+lines run beside `make coverage`, because each of the side targets keeps only one or two cores
+busy and the mutants' builds are small. The mutants run at a lower priority, and every command
+takes its number of jobs from the cores the run is given (`nproc`). The side output is printed
+once the tests are done, and CI fails if any of the three fails.
 
 ```
-make -j 4 -O lint elab weights model-check formal
+make -j "$(nproc)" -O lint elab weights model-check formal
+nice -n 5 make mutants
 make coverage
-make mutants
 ```
 
 | target | what it does |
@@ -62,7 +64,7 @@ make mutants
 | `make weights` | the pile-up term, the ranges of its mantissas and the weights of the reference model against double precision with NumPy, and the model's missing transverse energy against its bounds |
 | `make model-check` | the event processing of the reference model (region stores, vertex, linking, pile-up weights, both sorts, output frames, event objects and the objects link, one-pass against iterative jets) against a second implementation of the specification in Python, on generated events of both builds |
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator, core read bridge, commit copy and jet finder |
-| `make mutants` | the 64 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | the 71 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
 | `make synth-parts` | synthesis of a large top in parts side by side (`SYNTH_PARTS`), the others as black boxes, then a port check of the boxes and flat slow-corner timing of the joined netlist in OpenSTA (outside CI) |
 | `make equiv` | Yosys equivalence of every module that differs between two trees (`EQUIV_GOLD`, `EQUIV_GATE`), at its default parameters in both builds, with children as black boxes. It shows that a parameter added for a reduced-size layout leaves the product unchanged (outside CI) |
@@ -104,10 +106,10 @@ no test of that build is aimed at the feature.
 The targets are those of the requirements. The synthesis, gate-level and layout figures were
 measured before the link lane stopped giving up a delivered buffer half on a header that arrives
 while the link is down. That change adds one input to the clear of the half in `bpf_link_lane`,
-and those figures were not measured again. The whole-top synthesis and gate-level figures also
-predate the event objects stage, which has figures of its own below. The test, coverage, mutant, testbench build and CI
-time figures are of the CI run of `.ci/run` on this tree before its last commits, which changed
-documents only.
+and those figures were not measured again. The small top's synthesis and the gate-level figures
+also predate the event objects stage, and the large top's synthesis includes it. The test,
+coverage, mutant, testbench build and CI time figures are of the CI run of `.ci/run` on this tree
+before its last commits, which changed documents only.
 
 | target | required | measured | measured by |
 |---|---|---|---|
@@ -117,22 +119,22 @@ documents only.
 | pile-up term, model | within 3 x 10^-4 of P2 / d | worst 2.74 x 10^-4 | `make weights` |
 | pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00227 | `make test TEST_FILTER='pu_*'` |
 | core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps, before the objects stage | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
-| core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, before the objects stage | `make synth-parts` with the large-build list and parameters |
-| core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +598.4 ps, 191,176 cells | `make synth SYNTH_TOP=bpf_object_stage` |
-| core clock, tau decision alone | 440.88 MHz (2.268 ns), setup met at WC | +683.6 ps, 32,496 cells | `make synth SYNTH_TOP=bpf_tau_decide` |
-| core clock, tau sorter alone | 440.88 MHz (2.268 ns), setup met at WC | +1,002.7 ps, 29,924 cells | `make synth SYNTH_TOP=bpf_tau_sorter` |
-| layout of the objects stage | routed, DRC clean, setup and hold met at both corners | not finished at `JETS` 4 (59,214 cells), missed | `make pnr PNR_TOP=bpf_object_stage PNR_PARAMS="JETS 4"` |
-| layout of the tau decision and the tau sorter | routed, DRC clean, setup and hold met at both corners | sorter not finished (stopped for time in detailed routing, 423 violations open), decision not run, missed | `make pnr PNR_TOP=bpf_tau_sorter JOBS=3`, `make pnr PNR_TOP=bpf_tau_decide JOBS=3` |
+| core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, 4,651,429 cells with the objects stage | `make synth-parts` with the large-build list and parameters and the stage as a part |
+| objects stage size | 120,000 cells at 16 jets | 102,293 cells | `make synth SYNTH_TOP=bpf_object_stage` |
+| core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +597.7 ps | `make synth SYNTH_TOP=bpf_object_stage` |
+| core clock, objects units alone | 440.88 MHz (2.268 ns), setup met at WC | from +208.6 ps (jet sorter) to +823.9 ps (jet finder), unit table below | `make synth SYNTH_TOP=<module>` |
+| layout of the objects units | routed, DRC clean, setup and hold met at both corners | pass for the tau decision, the tau sorter and the energy sums, the jet sorter, jet finder and reduced stage not finished (known issues) | `make pnr PNR_TOP=<module> JOBS=3` |
 | missing transverse energy, model | within 2 units plus SS / 65536, direction within 1 unit where bounded | worst 0.347 of the magnitude bound, 0.506 units of direction | `make weights` |
 | missing transverse energy, RTL | equal to the model | equal on every event of the `met_*` tests | `make test TEST_FILTER='met_*'` |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
-| tests | all pass | 410 of 410 pass | `make coverage` |
-| line and branch coverage | 90 % each, every test plan cover point hit | 99.3 % of 3,304 lines, 98.8 % of 1,004 branches, 138 of 138 points | `make coverage` |
+| tests | all pass | 415 of 415 pass | `make coverage` |
+| line and branch coverage | 90 % each, every test plan cover point hit | 99.5 % of 3,355 lines, 99.6 % of 1,026 branches, 138 of 138 points | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 72 killed, 2 proved equal, 2 waived | `make mutants` |
+| mutants | killed, proved equal, or at most two waived | 69 killed, 1 proved equal, 1 waived | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| build of the large testbench | 15 minutes | 936 s, missed in this run, beside a layout using 12 GB | `.ci/run` |
-| CI time | half an hour | 57 min 56 s, missed | `.ci/run` |
+| build of the large testbench | 15 minutes | 632 s, with the mutants and a layout beside it | `.ci/run` |
+| CI time, 8 cores | half an hour | 22 min 12 s, with a layout on three threads beside it | `.ci/run` on a clean clone with an empty HOME |
+| CI time, 2 cores | 100 minutes | 75 min 31 s on the tree before the last 13 mutant rows, a run that failed a proof on its old 400 s limit, since raised, and was not repeated (known issues) | `taskset -c 0,1 .ci/run` on a clean clone with an empty HOME |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
 meet setup. The small build was synthesized hierarchically and timed flat (`make synth
@@ -152,11 +154,11 @@ not repeated on this one.
 The following is not done in this release:
 
 - layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine), of
-  the event objects stage (not finished at its reduced size), of the tau decision and tau sorter
-  (the sorter's not finished, the decision's not run) and of the block as a whole (known issues,
-  sections Missed targets and Units not laid out),
-- syntheses of both whole tops with the event objects stage (the figures are of the tree before
-  it, known issues, section Missed targets),
+  the jet sorter, the jet finder and the event objects stage at its reduced size (not finished),
+  and of the block as a whole (known issues, sections Missed targets and Units not laid out),
+- a synthesis of the whole small top with the event objects stage, and a gate-level check of such
+  a netlist (known issues, section Missed targets),
+- a two-core run of `.ci/run` on the final tree (known issues, section Missed targets),
 - displaced-track handling and the forward-region build without tracks (known issues, section
   Features and sign-off steps not built yet),
 - the area of the pile-up pair lane (known issues, section Missed targets),
@@ -173,20 +175,19 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 410 of 410 pass: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). No test is listed as a known failure | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.3 % (3,280 of 3,304), branches 98.8 % (992 of 1,004), after the exclusions in `dv/coverage/`, and 138 of 138 cover points hit. The largest holes are the sorting network's constant functions, which run only at elaboration | `make coverage` |
-| formal proofs | all pass | 9 of 9 in the default run pass, among them the jet finder against the iterative algorithm with its tau sums (bmc, depth 20), in 191 s in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 72 killed, 2 proved equal with eqy (M31, M76), 2 waived (M28, M62), 0 survived, in 1,031 s for 76 rows | `make mutants` |
+| tests | all pass | 415 of 415 pass: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). No test is listed as a known failure | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.5 % (3,339 of 3,355), branches 99.6 % (1,022 of 1,026), after the exclusions in `dv/coverage/`, and 138 of 138 cover points hit | `make coverage` |
+| formal proofs | all pass | 9 of 9 in the default run pass, among them the jet finder against the iterative algorithm with its tau sums (bmc, depth 20), in 323 s for the whole run in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
+| mutants | killed, proved equal, or at most two waived | 69 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived, in 434 s for 71 rows beside the tests | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
-| CI time | aim of half an hour | 57 min 56 s on a clean clone with an empty HOME, missed. The tests of `make coverage` took 2,387 s, with lint, elaboration, `make weights`, `make model-check` and `make formal` beside them, and `make mutants` then took 1,031 s for its 76 rows. The layout of the tau sorter (12 GB, 3 threads) and then a synthesis of the objects stage ran on the machine during the tests | `.ci/run` |
+| CI time | aim of half an hour | 22 min 12 s on a clean clone with an empty HOME, 8,540 s of CPU, with a layout on three threads beside it. `make coverage` took 1,301 s, with lint, elaboration, `make weights`, `make model-check` and `make formal` beside it, and `make mutants` at a lower priority (434 s). The breakdown per build, test folder and mutant test is in the verification document (section CI time). On two cores the tree before the last 13 mutant rows took 75 min 31 s, in a run that failed a proof on its old 400 s limit (known issues) | `.ci/run`, and `taskset -c 0,1 .ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
 design with the usual optimisation and the testbench's initial process, one coroutine of about
-140,000 lines, at `-O0`. In the CI run above the large testbench, with user coverage alone, built
-in 936 s of wall time and 1,498 s of CPU time, against an aim of 15 minutes, and the small testbench
-with full coverage in 728 s, both beside the layout named above. The run before the taus built them
-in 605 s and 350 s. On an idle machine, before the new tests' code was added, the two
-took 185 s and 91 s. The test runner starts the builds with the most compile jobs first,
+140,000 lines, at `-O0`. Most unit testbenches compile at `-O0` throughout. In the CI run above the
+large testbench, with user coverage alone, built in 632 s of wall time and 807 s of CPU time,
+against an aim of 15 minutes, and the small testbench with full coverage in 561 s, both with the
+mutants and the layout named above beside them. The test runner starts the builds with the most compile jobs first,
 runs the tests of a finished build ahead of the builds still waiting, and compiles the objects
 that every build shares once.
 
@@ -220,23 +221,25 @@ slot start one clock later, which changes no error word and no schedule constant
 
 The whole large-build top was synthesized in parts and timed flat (`make synth-parts
 SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer
-bpf_vertex_finder" SYNTH_PARTS_MODELS=bpf_region_engine`). The region engine, the regionizer and
-the vertex finder were each synthesized alone, and the top around them with the three as black
-boxes, all four side by side. One region engine netlist serves all nine instances, because the
-engine has no build parameter, and the engine was timed alone and joins the top as a liberty
-model of its ports. On this tree the whole run took 14 min 43 s at a peak of 4.6 GB. The top has
-4,525,505 cells (592,397.3 um2, 36 register-file macros) and meets setup at WC with +174.8 ps and
-no failing endpoint, and the engine alone has +489.2 ps, inside a pile-up lane. A single hierarchical run was estimated at four to
-five hours, so it was not attempted. The parts do not give exactly the mapping of one
-hierarchical run: on two small units compared both ways the cell counts differed by 0.15 % and
-0.5 % and the worst slack by up to 31 ps.
+bpf_vertex_finder bpf_object_stage" SYNTH_PARTS_MODELS=bpf_region_engine`). The region engine, the
+regionizer, the vertex finder and the objects stage were each synthesized alone, and the top around
+them with the four as black boxes, all five side by side. One region engine netlist serves all nine
+instances, because the engine has no build parameter, and the engine was timed alone and joins the
+top as a liberty model of its ports. On this tree the whole run took 26 min 58 s at a peak of
+5.1 GB, beside two layouts. The top has 4,651,429 cells (608,185.5 um2, 36 register-file macros),
+of which 115,547 are the objects stage synthesized hierarchically as a part, and meets setup at WC
+with +174.8 ps and no failing endpoint. The region engine alone had +489.2 ps, inside a pile-up
+lane, in the run before the stage. A single hierarchical run was estimated at four to five hours,
+so it was not attempted. The parts do not give exactly the mapping of one hierarchical run: on two
+small units compared both ways the cell counts differed by 0.15 % and 0.5 % and the worst slack by
+up to 31 ps.
 
 | path group | worst setup slack at WC | path |
 |---|---|---|
 | register to register | +174.8 ps | a configuration bit of `u_register_block.u_cfg_ctrl` into the look-ahead count of each link state machine of `u_ingress`, over two nets of fanout 123 and 96 that are unbuffered before placement (the ten worst paths) |
-| input to register | +336.6 ps | `bc0_i` into the registered slot start of `u_error_ctrl` |
-| register to output | +1,424.3 ps | `u_output_framer` to `out_valid_o` |
-| input to output | +3,429.4 ps | `paddr_i` to `prdata_o` |
+| input to register | +446.1 ps | `bc0_i` into the registered slot start of `u_error_ctrl` |
+| register to output | +1,418.1 ps | `u_output_framer` to `out_valid_o` |
+| input to output | +3,440.9 ps | `paddr_i` to `prdata_o` |
 | clock crossings | +2,070.0 ps | APB read address into the core read bridge, bounded by the constraints |
 
 Before the region slots stopped clearing their bodies, the same parts were also joined with the
@@ -258,9 +261,13 @@ region engine) on the shared machine, at a peak of at most 2.1 GB, and the regio
 | bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
 | bpf_vertex_finder | small | 148,918 | +579 ps |
 | bpf_global_sorter | large | 174,198 | +692 ps |
-| bpf_object_stage (energy sums, CORDIC, jet finder with tau sums, jet sorter, tau decision, tau sorter, frame bank) | either | 191,176 (29,692.4 um2) | +598 ps, inside the tau decision into the isolation product. Before the taus the stage had 114,080 cells and +607 ps |
-| bpf_tau_decide (16 jets, 16 isolation multipliers) | either | 32,496 (4,492 flops, 4,856.0 um2) | +684 ps, from `sums_i` through the tau pT add into `first_q`. The isolation product has +789 ps |
-| bpf_tau_sorter (16 candidates, 8 sent) | either | 29,924 (9,861 flops, 5,396.9 um2) | +1,003 ps, from `taus_i` into the count of valid inputs |
+| bpf_object_stage (energy sums, CORDIC, jet finder with tau sums, jet sorter, tau decision, tau sorter, frame bank) | either | 102,293 (12,925.4 um2), within its budget of 120,000 | +598 ps, from `cfg_i` (the jet threshold) into the jet sorter's entry. Before the stage was brought within its budget it had 191,176 cells (29,692.4 um2) |
+| bpf_jet_finder (16 jets, 37 cone testers, signal-cone sums) | either | 45,156 (5,686.7 um2) | +824 ps, from the entry parity into a cone tester's hit |
+| bpf_jet_sorter (rank count of 16 jets) | either | 21,444 (2,602.1 um2) | +209 ps, from the entry register through the rank select to `jets_o`, which the stage registers |
+| bpf_object_met (energy sums with the CORDIC) | either | 18,279 (2,235.2 um2) | +671 ps, from `pair_i` into the quadrant step |
+| bpf_tau_decide (4 jets a clock, 4 isolation products) | either | 9,392 (1,130.6 um2) | +482 ps, from `sums_i` into the first stage |
+| bpf_tau_sorter (merge of 4 taus a clock into a list of 8) | either | 7,787 (998.2 um2) | +609 ps, from `taus_i` into the list |
+| bpf_object_cordic (one iteration stage over 16 clocks) | either | 5,041 (598.1 um2) | +497 ps, from `sum_x_i` into the pre-rotation |
 | bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
 | bpf_region_sorter | small | 50,185 | +907 ps |
 | bpf_error_ctrl | large | 38,104 | +821 ps |
@@ -326,6 +333,9 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_region_engine` | LINK_TRACKS 4, LINK_HAD_CLUSTERS 2, LINK_EM_CLUSTERS 2, LINK_MUONS 1, PU_LANES 2, RANKS 4, with CORE_UTILIZATION 17 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots in the linkers, 2 of 32 pile-up lanes, 4 of 32 ranks | 52,901 | +271.9 ps | +49.9 ps / +24.8 ps | 0 | 0 | pass, resumed at detailed routing after its second run had been stopped there, alone on the machine. The first run was killed for memory in detailed placement |
 | `bpf_region_slots` (track) | CAP 32, LANES 9, WIDTH 64, with CORE_UTILIZATION 25 | whole | 31,771 | +238.4 ps | +49.0 ps / +28.7 ps | 0 | 0 | pass, resumed at detailed routing after its first run had been stopped there |
 | `bpf_link_stage` | TRACKS 4, HAD_CLUSTERS 2, EM_CLUSTERS 2, MUONS 1, with PNR_PINS=dense and CORE_UTILIZATION 25 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots | 23,066 | +761.3 ps | +37.1 ps / +27.5 ps | 0 | 0 | pass, third run, resumed at detailed routing after it had been stopped there for memory |
+| `bpf_tau_decide` | none | whole | 10,506 | +339.3 ps | +69.1 ps / +28.9 ps | 0 | 0 | pass, detailed routing 17 min at 7.7 GB |
+| `bpf_tau_sorter` | none | whole | 7,836 | +164.1 ps | +51.7 ps / +40.7 ps | 0 | 0 | pass, detailed routing 27 min at 6.9 GB |
+| `bpf_object_met` | none | whole | 17,546 | +328.1 ps | +37.8 ps / +24.4 ps | 0 | 0 | pass, detailed routing 30 min at 6.1 GB |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
