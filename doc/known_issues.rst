@@ -35,8 +35,8 @@ Missed targets
   did not have while the objects units were laid out, so it was not started. The README's figure
   of the small top predates the stage, and ``make gate`` was not run again on a netlist with the
   stage. The large top was synthesized in parts with the stage as one of them (README).
-* The layouts of the jet finder and of the objects stage at a reduced size are listed under Units
-  not laid out until they finish.
+* The layouts of the jet sorter, the jet finder and the redesigned objects stage at a reduced size
+  did not finish (Units not laid out). The tau decision, the tau sorter and the energy sums pass.
 * The two-core run of ``.ci/run`` (``taskset -c 0,1``) took 75 min 31 s, within the aim of 100
   minutes, but it failed. The jet finder proof did not finish in its wall-clock limit of 400 s,
   because on two cores it shared them with the tests and the mutants. The limits of proofs, test
@@ -481,6 +481,13 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    at detailed routing, it stopped in pin access
                                                                                    without a result. This was the stage before the
                                                                                    taus and before its redesign.
+``bpf_jet_sorter``     either whole, at 40 %                               21,444  Still in detailed routing when these figures were
+                                                                                   written, in its third pass with 4,789 violations
+                                                                                   left by the second, at 7.8 GB.
+``bpf_jet_finder``     either ``JETS 8`` at 40 %                           45,156  Not started, because it was to run alone after
+                                                                                   the jet sorter. 45,156 cells is its product size.
+``bpf_object_stage``   either ``JETS 4`` at 40 %, redesigned stage         102,293 Not started, for the same reason. 102,293 cells
+                                                                                   is its product size.
 ====================== ====== ============================================ ======= ==================================================
 
 The link stage and the pile-up weighting cut out alone have over 11,000 ports each, so with the
