@@ -35,7 +35,9 @@ Missed targets
   did not have while the objects units were laid out, so it was not started. The README's figure
   of the small top predates the stage, and ``make gate`` was not run again on a netlist with the
   stage. The large top was synthesized in parts with the stage as one of them (README).
-* The layouts of the jet sorter, the jet finder and the redesigned objects stage at a reduced size
+* The layout of the jet sorter cut out alone fails setup at WC by 20.0 ps on the port path from
+  its entry register to its unregistered outputs, with 30 % of the period given to the port, after
+  one attempt. The layouts of the jet finder and the redesigned objects stage at a reduced size
   did not finish (Units not laid out). The tau decision, the tau sorter and the energy sums pass.
 * The two-core run of ``.ci/run`` (``taskset -c 0,1``) took 75 min 31 s, within the aim of 100
   minutes, but it failed. The jet finder proof did not finish in its wall-clock limit of 400 s,
@@ -481,11 +483,15 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    at detailed routing, it stopped in pin access
                                                                                    without a result. This was the stage before the
                                                                                    taus and before its redesign.
-``bpf_jet_sorter``     either whole, at 40 %                               21,444  Still in detailed routing when these figures were
-                                                                                   written, in its third pass with 4,789 violations
-                                                                                   left by the second, at 7.8 GB.
-``bpf_jet_finder``     either ``JETS 8`` at 40 %                           45,156  Not started, because it was to run alone after
-                                                                                   the jet sorter. 45,156 cells is its product size.
+``bpf_jet_sorter``     either whole, at 40 %                               21,444  Routed with no DRC violation (22,184 cells, 8.8 GB
+                                                                                   in detailed routing), hold met at both corners
+                                                                                   (+50.1 and +39.0 ps), but 20.0 ps short of setup
+                                                                                   at WC on the port path from ``entry_q`` to
+                                                                                   ``jets_o``, which leaves the unit unregistered.
+                                                                                   In the stage this path ends at the bank's flops.
+``bpf_jet_finder``     either ``JETS 8`` at 40 %                           45,156  Started after the jet sorter and still running
+                                                                                   when these figures were written. 45,156 cells is
+                                                                                   its product size.
 ``bpf_object_stage``   either ``JETS 4`` at 40 %, redesigned stage         102,293 Not started, for the same reason. 102,293 cells
                                                                                    is its product size.
 ====================== ====== ============================================ ======= ==================================================

@@ -123,7 +123,7 @@ before its last commits, which changed documents only.
 | objects stage size | 120,000 cells at 16 jets | 102,293 cells | `make synth SYNTH_TOP=bpf_object_stage` |
 | core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +597.7 ps | `make synth SYNTH_TOP=bpf_object_stage` |
 | core clock, objects units alone | 440.88 MHz (2.268 ns), setup met at WC | from +208.6 ps (jet sorter) to +823.9 ps (jet finder), unit table below | `make synth SYNTH_TOP=<module>` |
-| layout of the objects units | routed, DRC clean, setup and hold met at both corners | pass for the tau decision, the tau sorter and the energy sums, the jet sorter, jet finder and reduced stage not finished (known issues) | `make pnr PNR_TOP=<module> JOBS=3` |
+| layout of the objects units | routed, DRC clean, setup and hold met at both corners | pass for the tau decision, the tau sorter and the energy sums; the jet sorter routed and DRC clean but 20.0 ps short of setup at WC on its unregistered output ports, missed; the jet finder and the reduced stage not finished (known issues) | `make pnr PNR_TOP=<module> JOBS=3` |
 | missing transverse energy, model | within 2 units plus SS / 65536, direction within 1 unit where bounded | worst 0.347 of the magnitude bound, 0.506 units of direction | `make weights` |
 | missing transverse energy, RTL | equal to the model | equal on every event of the `met_*` tests | `make test TEST_FILTER='met_*'` |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
@@ -145,7 +145,8 @@ block was laid out unit by unit (`make pnr PNR_TOP=<module>`). A unit above abou
 laid out through its children and a reduced-size run of its own, such as the ingress with 2 of 16
 links, the regionizer with 1 of 9 regions and the vertex finder with 8 of 128 bins. The error
 controller and the register block of the large build were laid out whole. Every layout that
-finished passes routing, DRC, and setup and hold at both corners. On the synthesized
+finished passes routing, DRC, and setup and hold at both corners, apart from the jet sorter cut
+out alone, which misses setup at WC by 20.0 ps on its unregistered output ports. On the synthesized
 small-build top the reset check from X passes, and so do the replays of `tb_gate_smoke` (seeds 1
 and 2) with flops and macro words started at random values (`make gate`). The replay of `tb_ties`
 passed on the netlist of the tree before the region slots stopped clearing their bodies and was
@@ -154,7 +155,8 @@ not repeated on this one.
 The following is not done in this release:
 
 - layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine), of
-  the jet sorter, the jet finder and the event objects stage at its reduced size (not finished),
+  the jet sorter (setup missed on its output ports), the jet finder and the event objects stage
+  at its reduced size (not finished),
   and of the block as a whole (known issues, sections Missed targets and Units not laid out),
 - a synthesis of the whole small top with the event objects stage, and a gate-level check of such
   a netlist (known issues, section Missed targets),
@@ -336,6 +338,7 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_tau_decide` | none | whole | 10,506 | +339.3 ps | +69.1 ps / +28.9 ps | 0 | 0 | pass, detailed routing 17 min at 7.7 GB |
 | `bpf_tau_sorter` | none | whole | 7,836 | +164.1 ps | +51.7 ps / +40.7 ps | 0 | 0 | pass, detailed routing 27 min at 6.9 GB |
 | `bpf_object_met` | none | whole | 17,546 | +328.1 ps | +37.8 ps / +24.4 ps | 0 | 0 | pass, detailed routing 30 min at 6.1 GB |
+| `bpf_jet_sorter` | none | whole | 22,184 | -20.0 ps, port path from `entry_q` to `jets_o` | +50.1 ps / +39.0 ps | 0 | 0 | fail on setup at WC, detailed routing 81 min at 8.8 GB |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
@@ -345,7 +348,7 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_pu_weight` | LANES 2, with CORE_UTILIZATION 6 | 2 of 32 lanes | 38,739 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time after clock tree synthesis |
 | `bpf_pu_weight` | LANES 2, with PNR_PINS=dense and CORE_UTILIZATION 35 | 2 of 32 lanes | 38,739 after synthesis | -58.0 ps after global routing, port path into `scaled_pt_q` | not reached | not reached | not reached | not finished, stopped at 20 % of the first detailed routing pass at 10.0 GB |
 
-Every run that finished passes. The rows of the link lane and of the reduced ingress predate the
+Every run that finished passes, apart from the jet sorter's. The rows of the link lane and of the reduced ingress predate the
 change that keeps a delivered buffer half over a header that arrives while the link is down, which
 adds one input to the clear of the half. The reduced region engine passes with its link stage, pile-up
 weighting, region sorter and candidate buffer inside it. Its detailed routing took 1 h 2 min on 3
