@@ -155,6 +155,13 @@ slot is written, because a slot whose valid bit is clear is presented as zero. P
 truncation and halo drop counts and the overflow bit go to the error controller as
 ``bpf_region_report_t``.
 
+Each track lane also decides whether its track is displaced, with one 10-bit magnitude compare of
+the saturated ``|d0|`` against ``DISP_D0`` from the bank of the row tag's epoch. The track slot
+keeps the one-bit result (``bpf_trk_t.displaced``) in place of d0, and every copy of a track,
+core or halo, takes it from the same compare. From here on the flag is one more bit of its track
+or candidate in every stage it passes. No stage gains a wide add for it, so the schedule and
+``L`` are the same with and without displaced tracks.
+
 Vertex finder (``bpf_vertex_finder``)
 -------------------------------------
 
@@ -190,7 +197,9 @@ One engine per region, with four stages.
   (``bpf_closest_match``), which carry the stream position beside the distance pipelines and
   keep each lane's closest object within its limit. Then identities, per-cluster charged sums,
   residuals and neutrals are formed, and the result is handed over as ``bpf_linked_t`` at
-  ``W + 150``, stable for 66 clocks.
+  ``W + 150``, stable for 66 clocks. The linkers' track view carries the displaced flag
+  (``bpf_trk_t.displaced``) but no linker reads it, and the result passes it on in
+  ``bpf_charged_t.displaced``.
 * The pile-up stage (``bpf_pu_weight``) latches the vertex and the linked event at ``W + 150``,
   with each track's ``p`` shifted up to its leading one. On the next clock it squares that value
   into the rounded mantissa ``R`` and the bit length ``c`` of ``P2``. It runs 32 pair lanes
@@ -199,7 +208,13 @@ One engine per region, with four stages.
   of the 64-word T table (value and slope in one word), and the product ``R x V`` shifted into
   place. The terms are summed in an adder tree, and alpha, the deviation and the weight are taken
   in a pipeline. The stage hands 68 candidate slots (``bpf_cand_t``, index order of the interface
-  rules) to the sorter at ``W + 215``.
+  rules) to the sorter at ``W + 215``. Per track lane the stage selects the z window of
+  ``PU_ZCUT`` or of ``DISP_ZCUT`` by the track's displaced flag, and masks a displaced track out of
+  the neighbour decision, kept or not. The charged candidate takes the flag into bit 1
+  (``bpf_cand_t.displaced``) when it is built. The region sorter, the candidate buffer and the
+  global sorter carry the bit with the rest of the word, and none of their keys contains it. Two
+  assertions check that a neutral candidate or a null word never has the bit set and that a
+  displaced track is never a neighbour.
 * The region sorter (``bpf_region_sorter``) orders the 68 slots by pT and index and writes ranks
   0 to 31 into the candidate buffer by ``W + 255``, well before the merge reads it.
 * The candidate buffer (``bpf_cand_buffer``) has two banks, even ranks and odd ranks, each a
@@ -371,8 +386,10 @@ next jet, or sets the overflow flag when 16 exist. For the second candidate, a j
 first on the same clock counts toward the 16. New seeds are written into the table at the end of
 that clock. On the next clock each jet adds the pT of the candidates that joined it and counts
 them, with pT saturated at 65535. When both candidates of a pair join one jet, it adds their sum,
-formed when they entered, and one adder per jet is enough. The finder registers ``JET_SEED_PT``
-from the bank of the event's epoch with each pair.
+formed when they entered, and one adder per jet is enough. Beside the constituent count each jet
+keeps a 4-bit count of the constituents with the displaced bit, which saturates at 15
+(``bpf_jet_t.displaced``, bits 16:13 of the jet word). The finder registers ``JET_SEED_PT`` from
+the bank of the event's epoch with each pair.
 
 Each cone tester forms both signs of each difference, and the magnitude is then a select. It
 compares ``|deta|`` and the wrapped ``|dphi|`` with 91 separately and keeps the low seven bits of
@@ -696,11 +713,12 @@ Register block (``bpf_apb_regs``, ``bpf_cfg_ctrl``)
 
 The APB slave holds the shadow set and the APB-domain registers in ``pclk_i``. The core side holds
 the two configuration banks (``bpf_cfg_t``), the epoch, and the copy engine that answers a
-commit. A commit is a four-phase request and acknowledge across the clock domains. The shadow set
-is stable while locked, so the core samples it directly once it sees the request. Core-side
-register reads use a second four-phase handshake carrying the address and the read data. The
-core reset state reaches the APB domain through a synchronizer, so a read or commit that waits for
-a core in reset is ended by the APB side.
+commit. ``DISP_D0`` and ``DISP_ZCUT`` are the bank fields ``disp_d0`` and ``disp_zcut`` and are
+copied with the rest of the shadow set. A commit is a four-phase request and acknowledge across
+the clock domains. The shadow set is stable while locked, so the core samples it directly once it
+sees the request. Core-side register reads use a second four-phase handshake carrying the address
+and the read data. The core reset state reaches the APB domain through a synchronizer, so a read
+or commit that waits for a core in reset is ended by the APB side.
 
 Memories
 ========

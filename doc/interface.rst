@@ -322,7 +322,8 @@ Object formats
 
 Every payload word holds one object. Bit 63 is the valid bit, and a word with bit 63 low is a null
 word whatever its other bits. pT and ET are unsigned in units of 0.25 GeV. Eta and phi are signed
-in units of pi/720, phi nominally from -720 to 719. z0 is signed in units of 0.05 cm.
+in units of pi/720, phi nominally from -720 to 719. z0 is signed in units of 0.05 cm. d0, the
+transverse impact parameter of a track, is signed in units of 0.01 cm, from -1024 to 1023.
 
 ============ ======== =================================================================
 kind         bits     fields
@@ -334,7 +335,7 @@ track        63       valid
              24:15    z0
              14       charge (1 = positive)
              13:11    quality
-             10:0     reserved
+             10:0     d0
 hadronic, EM 63       valid
              62:47    ET
              46:36    eta
@@ -362,6 +363,26 @@ Rows
 An event's 62 rows are processed in order. Row ``i`` holds payload word ``i`` of every link, with
 undelivered links and words lost to an uncorrectable memory error replaced by null words. Null
 words take no part in any of the processing below.
+
+Displaced tracks
+----------------
+
+Every track is either displaced or prompt. The magnitude of its d0 is saturated to 10 bits
+(``m = 1023`` for ``d0 = -1024`` and ``m = |d0|`` otherwise), so -1024, -1023 and 1023 all have
+magnitude 1023. A track is displaced when ``m > DISP_D0`` and prompt otherwise, with ``DISP_D0``
+taken from the configuration bank of the event's epoch like every other setting of the event. For
+example, with ``DISP_D0 = 10`` a track with d0 11 or -11 is displaced and one with d0 10 or -10 is
+prompt.
+
+At its reset value of 1023, ``DISP_D0`` makes every track prompt, so no output then depends on
+the d0 of any track.
+
+The displaced flag of a track changes the z cut and the neighbours of the pile-up weighting
+(Pile-up weighting), bit 1 of the candidate word (Candidate word) and the displaced count of the
+jets (Jets), and nothing else. The vertex and the linking do not look at it, so a displaced track
+enters the vertex histogram under the same cuts as any other track and links like any other
+track. The flag takes no part in any sort key, tie, distance or cone test. A displaced charged
+hadron, for example, is a tau prong like any other.
 
 Regions
 -------
@@ -473,15 +494,23 @@ Pile-up weighting
 -----------------
 
 A track is kept when the vertex is valid and ``z + f - zcut <= z0 <= z + zcut``, where ``z`` is
-the vertex z, ``f`` its fraction flag and ``zcut`` is ``PU_ZCUT``. This is exactly
-``|z0 - zv| <= zcut`` for the true mean ``zv``. Charged candidates whose track is not kept are
-removed. Kept charged candidates have weight 256 (1.0) and their pT unchanged.
+the vertex z, ``f`` its fraction flag, and ``zcut`` is ``PU_ZCUT`` for a prompt track and
+``DISP_ZCUT`` for a displaced track. This is exactly ``|z0 - zv| <= zcut`` for the true mean
+``zv``. Charged candidates whose track is not kept are removed, so with an invalid vertex every
+charged candidate is removed, displaced or not. Kept charged candidates have weight 256 (1.0) and
+their pT unchanged.
+
+For example, with vertex z 40, the fraction flag set, ``PU_ZCUT`` 20 and ``DISP_ZCUT`` 200, a
+prompt track is kept for z0 from 21 to 60 and a displaced track for z0 from -159 to 240. A
+displaced track at z0 239 is kept and one at 241 is removed, while a prompt track at 61 is
+removed.
 
 When the vertex is invalid, every neutral candidate gets weight 256. Otherwise each neutral
 candidate ``n`` gets its weight from the following steps, which are exact integer arithmetic.
 
-1. Neighbours are the kept tracks ``j`` of the region (core and halo, electron and muon tracks
-   included) with ``|deta| <= 91``, ``|dphi| <= 91`` and ``dr2 <= 8403``, which is ``dR < 0.4``.
+1. Neighbours are the kept prompt tracks ``j`` of the region (core and halo, electron and muon
+   tracks included) with ``|deta| <= 91``, ``|dphi| <= 91`` and ``dr2 <= 8403``, which is
+   ``dR < 0.4``. A displaced track is never a neighbour, even when it is kept.
 2. For each neighbour, ``p = min(pT_j, 4095)`` and ``P2 = p^2``. A neighbour with ``p = 0`` adds
    nothing. Otherwise let ``c`` be the bit length of ``P2`` (1 to 24). The mantissa
    ``R = ((P2 << 14) + 2^c) >> (c + 1)`` is ``P2 x 2^(13 - c)`` rounded half up, 4096 to 8191 (no
@@ -574,7 +603,8 @@ bits   field     value
 21:12  z0        track z0 for charged candidates, 0 for neutrals
 11:3   weight    256 for charged candidates
 2      charge    track charge for charged candidates, 0 for neutrals
-1:0    reserved  0
+1      displaced 1 for a charged candidate whose track is displaced, 0 for neutrals
+0      reserved  0
 ====== ========= ==================================================================
 
 Vertex word
@@ -714,6 +744,10 @@ the highest remaining candidate as a seed, claims every remaining candidate in i
 repeats, up to the jet limit. Note that a candidate can lie in two cones, and then belongs to the
 older jet only.
 
+A jet's displaced count is the number of its constituents, out of those in its count, whose
+candidate word has the displaced bit (bit 1) set, saturated at 15. For example, a jet of 20
+constituents of which 17 are displaced has count 20 and displaced count 15.
+
 The jets sent are those with pT at least ``JET_PT_MIN``, ordered by pT, highest first, ties
 broken by creation order, earliest first. ``HT`` is the sum of the pT of the jets sent.
 
@@ -776,7 +810,8 @@ word   bits         field
        46:36        eta of the seed
        35:25        phi of the seed
        24:17        constituent count, 1 to 128
-       16:0         reserved, 0
+       16:13        displaced count, 0 to 15
+       12:0         reserved, 0
 18..25 63           valid, 1 for a tau, the whole word is zero for an unused word
        62:47        tau pT ``PT``, 0.25 GeV
        46:36        eta of the jet's seed
@@ -894,8 +929,11 @@ offset    name             access reset         fields
 0x01C     VTX_CUT          RW     0x00080001    [2:0] QUAL_MIN, [31:16] PT_MIN
 0x020     VTX_SAT          RW     400           [15:0] pT saturation of vertex weights
 0x024     LINK_LIMIT       RW     0x14141E      [7:0] HAD, [15:8] EM, [23:16] MU
-0x028     PU_ZCUT          RW     20            [9:0] z0 cut
+0x028     PU_ZCUT          RW     20            [9:0] z0 cut of prompt tracks, 0.05 cm
 0x02C     NEUTRAL_PT_MIN   RW     4             [15:0]
+0x030     DISP_D0          RW     1023          [9:0] threshold on the saturated ``|d0|``,
+                                                0.01 cm
+0x034     DISP_ZCUT        RW     200           [9:0] z0 cut of displaced tracks, 0.05 cm
 0x040+4i  PU_MEDIAN[i]     RW     0x040000      [23:0] signed, 2^-16 units, i = 0 to 7
 0x060+4i  PU_INVRMS[i]     RW     0x2000        [15:0] unsigned, 2^-14 units, i = 0 to 7
 0x080     JET_SEED_PT      RW     8             [15:0] jet seed threshold, 0.25 GeV
