@@ -75,6 +75,8 @@ package bpf_pkg;
   localparam int unsigned ETA_W = 11;
   localparam int unsigned PHI_W = 11;
   localparam int unsigned Z0_W = 10;
+  localparam int unsigned D0_W = 11;
+  localparam int unsigned D0_MAG_W = 10;
   localparam int unsigned WEIGHT_W = 9;
   localparam int unsigned WEIGHT_ONE = 256;
   localparam int unsigned WORD_W = 64;
@@ -84,6 +86,7 @@ package bpf_pkg;
   typedef logic signed [ETA_W-1:0] bpf_eta_t;
   typedef logic signed [PHI_W-1:0] bpf_phi_t;
   typedef logic signed [Z0_W-1:0] bpf_z0_t;
+  typedef logic signed [D0_W-1:0] bpf_d0_t;
   typedef logic [WORD_W-1:0] bpf_word_t;
 
   // Timing reference and event schedule
@@ -134,14 +137,14 @@ package bpf_pkg;
 
   // Payload words, one object each; valid low means a null word
   typedef struct packed {
-    logic        valid;
-    bpf_pt_t     pt;
-    bpf_eta_t    eta;
-    bpf_phi_t    phi;
-    bpf_z0_t     z0;
-    logic        charge;
-    logic [2:0]  quality;
-    logic [10:0] reserved;
+    logic       valid;
+    bpf_pt_t    pt;
+    bpf_eta_t   eta;
+    bpf_phi_t   phi;
+    bpf_z0_t    z0;
+    logic       charge;
+    logic [2:0] quality;
+    bpf_d0_t    d0;
   } bpf_track_word_t;
 
   typedef struct packed {
@@ -232,6 +235,7 @@ package bpf_pkg;
     bpf_z0_t    z0;
     logic       charge;
     logic [2:0] quality;
+    logic       displaced;
   } bpf_trk_t;
 
   typedef struct packed {
@@ -319,6 +323,7 @@ package bpf_pkg;
     bpf_phi_t phi;
     bpf_z0_t  z0;
     logic     charge;
+    logic     displaced;
   } bpf_charged_t;
 
   typedef struct packed {
@@ -345,7 +350,8 @@ package bpf_pkg;
     bpf_z0_t             z0;
     logic [WEIGHT_W-1:0] weight;
     logic                charge;
-    logic [1:0]          reserved;
+    logic                displaced;
+    logic                reserved;
   } bpf_cand_t;
 
   // Output words
@@ -390,6 +396,7 @@ package bpf_pkg;
   localparam int unsigned OBJ_TAU_WORD = OBJ_JET_WORD + MAX_JETS;
   localparam int unsigned OBJ_LIVE_WORDS = OBJ_TAU_WORD + MAX_TAUS;
   localparam int unsigned JET_COUNT_W = 8;
+  localparam int unsigned JET_DISP_W = 4;
   localparam int unsigned JET_DR2_MAX = PU_DR2_MAX;
   localparam int unsigned JET_DCOORD_MAX = PU_DCOORD_MAX;
   localparam int unsigned TRIG_QUARTER = 360;
@@ -427,7 +434,8 @@ package bpf_pkg;
     bpf_eta_t               eta;
     bpf_phi_t               phi;
     logic [JET_COUNT_W-1:0] count;
-    logic [16:0]            reserved;
+    logic [JET_DISP_W-1:0]  displaced;
+    logic [12:0]            reserved;
   } bpf_jet_word_t;
 
   typedef struct packed {
@@ -447,6 +455,7 @@ package bpf_pkg;
     bpf_eta_t               eta;
     bpf_phi_t               phi;
     logic [JET_COUNT_W-1:0] count;
+    logic [JET_DISP_W-1:0]  displaced;
   } bpf_jet_t;
 
   // Hadronic taus
@@ -528,6 +537,8 @@ package bpf_pkg;
     logic [7:0]                          limit_em;
     logic [7:0]                          limit_mu;
     logic [Z0_W-1:0]                     pu_zcut;
+    logic [D0_MAG_W-1:0]                 disp_d0;
+    logic [Z0_W-1:0]                     disp_zcut;
     bpf_pt_t                             neutral_pt_min;
     bpf_pt_t                             jet_seed_pt;
     bpf_pt_t                             jet_pt_min;
@@ -554,6 +565,8 @@ package bpf_pkg;
       limit_em: 8'd20,
       limit_mu: 8'd20,
       pu_zcut: 10'd20,
+      disp_d0: 10'd1023,
+      disp_zcut: 10'd200,
       neutral_pt_min: 16'd4,
       jet_seed_pt: 16'd8,
       jet_pt_min: 16'd60,

@@ -23,6 +23,8 @@ package bpf_reg_pkg;
   localparam bpf_addr_t REG_LINK_LIMIT = 12'h024;
   localparam bpf_addr_t REG_PU_ZCUT = 12'h028;
   localparam bpf_addr_t REG_NEUTRAL_PT_MIN = 12'h02C;
+  localparam bpf_addr_t REG_DISP_D0 = 12'h030;
+  localparam bpf_addr_t REG_DISP_ZCUT = 12'h034;
   localparam bpf_addr_t REG_PU_MEDIAN = 12'h040;
   localparam bpf_addr_t REG_PU_INVRMS = 12'h060;
   localparam bpf_addr_t REG_JET_SEED_PT = 12'h080;
