@@ -23,6 +23,7 @@ typedef struct {
   int z0;
   int charge;
   int quality;
+  int d0;
 } object_t;
 
 typedef struct {
@@ -63,11 +64,13 @@ static setting_t settings[] = {
     {"target_sector", -1},   // phi sector of the directed modes, -1 rotates
     {"load_had_per_region", 24}, // core hadronic clusters per region in the full load mode
     {"edge_kept", 128},      // middle of the kept track counts of the rank edge mode
+    {"displaced_x10", 0},    // mean long-lived decays per physics event, times 10, 0 is off
     {NULL, 0}};
 
 static struct {
   int large;
   uint64_t state;
+  uint64_t displaced_state;
   int sector_turn;
   int edge_turn;
   int info_dropped;
@@ -75,6 +78,7 @@ static struct {
   int info_target_row;
   int info_target_link;
   int info_alpha_hits;
+  int info_displaced_tracks;
   int pv_z;
   object_list_t lists[KINDS];
   int target_index[KINDS];
@@ -86,12 +90,14 @@ static struct {
 
 // Random numbers
 
-static uint64_t next_random(void) {
-  uint64_t z = (gen.state += 0x9E3779B97F4A7C15ull);
+static uint64_t stream_next(uint64_t *state) {
+  uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
   z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
   z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
   return z ^ (z >> 31);
 }
+
+static uint64_t next_random(void) { return stream_next(&gen.state); }
 
 static double uniform(void) { return (double)(next_random() >> 11) * (1.0 / 9007199254740992.0); }
 
@@ -130,6 +136,36 @@ static double exponential(double mean) {
   double u = uniform();
   if (u < 1e-12) u = 1e-12;
   return -mean * log(u);
+}
+
+// Displaced tracks draw from a stream of their own. With the setting off it is never used, so
+// the events of every seed stay as they were before d0 existed.
+static double displaced_uniform(void) {
+  return (double)(stream_next(&gen.displaced_state) >> 11) * (1.0 / 9007199254740992.0);
+}
+
+static int displaced_range(int lo, int hi) {
+  if (hi <= lo) return lo;
+  return lo + (int)(stream_next(&gen.displaced_state) % (uint64_t)(hi - lo + 1));
+}
+
+static double displaced_gaussian(void) {
+  double u = displaced_uniform();
+  double v = displaced_uniform();
+  if (u < 1e-12) u = 1e-12;
+  return sqrt(-2.0 * log(u)) * cos(2.0 * M_PI * v);
+}
+
+static int displaced_poisson(double mean) {
+  if (mean <= 0.0) return 0;
+  double limit = exp(-mean);
+  double product = displaced_uniform();
+  int n = 0;
+  while (product > limit && n < 100) {
+    n++;
+    product *= displaced_uniform();
+  }
+  return n;
 }
 
 // Settings
@@ -217,6 +253,8 @@ int bpf_gen_in_extended(int region, int eta, int phi) {
 
 static int clamp(int value, int lo, int hi) { return value < lo ? lo : value > hi ? hi : value; }
 
+static int displaced_on(void) { return setting("displaced_x10") > 0; }
+
 static void add_object(int kind, int pt, int eta, int phi, int z0, int charge, int quality) {
   object_list_t *list = &gen.lists[kind];
   if (list->count >= MAX_OBJECTS) return;
@@ -228,6 +266,12 @@ static void add_object(int kind, int pt, int eta, int phi, int z0, int charge, i
   o->z0 = clamp(z0, Z_MIN, Z_MAX);
   o->charge = charge;
   o->quality = quality;
+  o->d0 = 0;
+
+  // Prompt resolution of about 0.02 cm
+  if (kind == KIND_TRACK && displaced_on()) {
+    o->d0 = clamp((int)lround(2.0 * displaced_gaussian()), -1024, 1023);
+  }
 }
 
 static int random_charge(void) { return (int)(next_random() & 1); }
@@ -340,6 +384,42 @@ static void add_pileup_vertex(void) {
   }
 }
 
+// Long-lived particle from the hard scatter: it decays at radius r (0.5 to 30 cm) and phi_decay,
+// and a daughter at phi gets d0 = r sin(phi - phi_decay) in 0.01 cm. Some decays also leave a
+// hadronic cluster on their tracks, so that displaced tracks link.
+static void add_long_lived(int pv_z) {
+  double radius = 50.0 + 2950.0 * displaced_uniform();
+  int phi_decay = displaced_range(-720, 719);
+  int eta_axis = displaced_range(-520, 520);
+  int tracks = displaced_range(2, 5);
+  double sum = 0.0;
+  double eta_sum = 0.0;
+  double phi_sum = 0.0;
+
+  for (int i = 0; i < tracks; i++) {
+    int dphi = (int)lround(60.0 * displaced_gaussian());
+    int eta = eta_axis + (int)lround(40.0 * displaced_gaussian());
+    int pt = 4 + (int)lround(-25.0 * log(1e-12 + displaced_uniform()));
+    int z0 = pv_z + (int)lround(6.0 * displaced_gaussian());
+    int d0 = (int)lround(radius * sin(dphi * M_PI / 720.0));
+    int charge = displaced_range(0, 1);
+    int quality = displaced_range(1, 7);
+    object_list_t *list = &gen.lists[KIND_TRACK];
+    int before = list->count;
+    add_object(KIND_TRACK, pt, eta, phi_decay + dphi, z0, charge, quality);
+    if (list->count == before) return;
+    list->items[before].d0 = clamp(d0, -1024, 1023);
+    gen.info_displaced_tracks++;
+    sum += pt;
+    eta_sum += (double)pt * eta;
+    phi_sum += (double)pt * dphi;
+  }
+  if (displaced_uniform() < 0.4) {
+    int et = (int)lround(sum * (0.7 + 0.5 * displaced_uniform()));
+    add_cluster(KIND_HAD, et, (int)lround(eta_sum / sum), phi_decay + (int)lround(phi_sum / sum));
+  }
+}
+
 static void generate_physics(int with_tracks) {
   int jets = random_range(setting("jets_min"), setting("jets_max"));
   for (int i = 0; i < jets; i++) add_jet(gen.pv_z);
@@ -347,6 +427,10 @@ static void generate_physics(int with_tracks) {
   if (chance(setting("electron_pct"))) add_lepton(gen.pv_z, 0);
   int vertices = poisson(setting("pileup_x10") / 10.0);
   for (int i = 0; i < vertices; i++) add_pileup_vertex();
+  if (displaced_on()) {
+    int decays = displaced_poisson(setting("displaced_x10") / 10.0);
+    for (int i = 0; i < decays; i++) add_long_lived(gen.pv_z);
+  }
   if (!with_tracks) gen.lists[KIND_TRACK].count = 0;
 }
 
@@ -795,7 +879,13 @@ static uint64_t pack(const object_t *o) {
   switch (o->kind) {
     case KIND_TRACK:
       word |= field(o->z0, 10, 15) | field(o->charge, 1, 14) | field(o->quality, 3, 11);
-      if (setting("reserved_noise")) word |= next_random() & 0x7FF;
+
+      // The noise is drawn even when d0 takes its bits, to keep the main stream in step
+      if (setting("reserved_noise")) {
+        uint64_t noise = next_random() & 0x7FF;
+        if (!displaced_on()) word |= noise;
+      }
+      if (displaced_on()) word |= field(o->d0, 11, 0);
       break;
     case KIND_MUON:
       word |= field(o->charge, 1, 24) | field(o->quality, 4, 20);
@@ -884,6 +974,7 @@ void bpf_gen_init(int large, int seed) {
   memset(&gen, 0, sizeof gen);
   gen.large = large;
   gen.state = 0x5EED0000ull + (uint64_t)(unsigned)seed * 0x100000001B3ull;
+  gen.displaced_state = 0xD0D00000ull + (uint64_t)(unsigned)seed * 0x9E3779B97F4A7C15ull;
   build_tables();
 }
 
@@ -897,6 +988,7 @@ int bpf_gen_event(int mode, unsigned long long *payload) {
   gen.info_target_row = -1;
   gen.info_target_link = -1;
   gen.info_alpha_hits = 0;
+  gen.info_displaced_tracks = 0;
   gen.pv_z = clamp((int)lround(setting("pv_sigma") * gaussian()), -400, 400);
 
   int gaps = 0;
@@ -950,6 +1042,7 @@ int bpf_gen_info(const char *name) {
   if (strcmp(name, "target_row") == 0) return gen.info_target_row;
   if (strcmp(name, "target_link") == 0) return gen.info_target_link;
   if (strcmp(name, "alpha_hits") == 0) return gen.info_alpha_hits;
+  if (strcmp(name, "displaced_tracks") == 0) return gen.info_displaced_tracks;
   fprintf(stderr, "bpf_gen: unknown info %s\n", name);
   abort();
 }

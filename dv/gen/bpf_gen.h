@@ -37,7 +37,8 @@ int bpf_gen_event(int mode, unsigned long long *payload);
 
 // Facts about the last event: "dropped" (objects beyond link capacity), "target_region",
 // "target_row", "target_link" (position of the object placed last on purpose), "alpha_hits"
-// (neutrals placed with alpha within 2 units of their median)
+// (neutrals placed with alpha within 2 units of their median), "displaced_tracks" (tracks of
+// long-lived decays added, before any drop at the link capacity)
 int bpf_gen_info(const char *name);
 
 // Ethernet CRC-32 of count words, least significant byte first

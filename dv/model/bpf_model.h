@@ -174,6 +174,11 @@ void bpf_model_objects_from_ranks(const unsigned long long *ranks, unsigned int 
 int bpf_model_jets_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
                               unsigned int *jet_pt, int *jet_eta, int *jet_phi,
                               unsigned int *jet_count, int *overflow, int *member);
+// Displaced constituents of the jets of 128 rank words (candidate word bit 1), in creation order
+// as bpf_model_jets_from_ranks, 16 entries, saturated at 15 and zero past the count. Returns the
+// number of jets created.
+int bpf_model_jet_displaced_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
+                                       unsigned int *displaced);
 // Signal-cone sums of the jets of 128 rank words, in creation order, 16 entries each, zero past
 // the count: N (0 to 4), Q (exact charge sum over all charged hadrons in the signal cone), PC and
 // PG (each saturated at 65535) and E (0 or 1). Returns the number of jets created.

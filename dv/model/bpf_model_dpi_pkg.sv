@@ -130,6 +130,11 @@ package bpf_model_dpi_pkg;
     output int overflow,
     output int member[128]
   );
+  import "DPI-C" function int bpf_model_jet_displaced_from_ranks(
+    input longint unsigned ranks[128],
+    input int unsigned jet_seed_pt,
+    output int unsigned displaced[16]
+  );
   import "DPI-C" function int bpf_model_tau_sums_from_ranks(
     input longint unsigned ranks[128],
     input int unsigned jet_seed_pt,

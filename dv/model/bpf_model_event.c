@@ -26,6 +26,7 @@ typedef struct {
   int z0;
   int weight;
   int charge;
+  int displaced;
   int index;
   int region;
   int rank;
@@ -57,6 +58,7 @@ static void collect_objects(const uint64_t *payload, bpf_event_result_t *result)
         object->z0 = (int)bpf_field_signed(word, 24, 15);
         object->charge = (int)bpf_field(word, 14, 14);
         object->quality = (int)bpf_field(word, 13, 11);
+        object->d0 = (int)bpf_field_signed(word, 10, 0);
       } else if (object->kind == KIND_MUON) {
         object->charge = (int)bpf_field(word, 24, 24);
         object->quality = (int)bpf_field(word, 23, 20);
@@ -64,6 +66,17 @@ static void collect_objects(const uint64_t *payload, bpf_event_result_t *result)
       object->core_region = -1;
       object->core_slot = -1;
     }
+  }
+}
+
+// The flag goes with the object, so its core and halo copies agree
+static void mark_displaced(const bpf_config_t *config, bpf_event_result_t *result) {
+  int threshold = (int)(config->disp_d0 & 0x3FF);
+  for (int o = 0; o < result->object_count; o++) {
+    bpf_object_t *object = &result->objects[o];
+    if (object->kind != KIND_TRACK) continue;
+    int magnitude = object->d0 == -1024 ? 1023 : abs(object->d0);
+    object->displaced = magnitude > threshold;
   }
 }
 
@@ -326,13 +339,18 @@ static int process_region(int region, const region_store_t *store, const bpf_con
 
   // Kept tracks
   int kept[32];
-  int zcut = (int)(config->pu_zcut & 0x3FF);
+  int neighbour[32];
+  int prompt_zcut = (int)(config->pu_zcut & 0x3FF);
+  int displaced_zcut = (int)(config->disp_zcut & 0x3FF);
   for (int s = 0; s < 32; s++) {
     kept[s] = 0;
+    neighbour[s] = 0;
     if (tracks[s].copy == COPY_NONE || !result->vertex_valid) continue;
-    int z0 = objects[tracks[s].object].z0;
+    const bpf_object_t *track = &objects[tracks[s].object];
+    int zcut = track->displaced ? displaced_zcut : prompt_zcut;
     int z = result->vertex_z;
-    kept[s] = z + result->vertex_frac - zcut <= z0 && z0 <= z + zcut;
+    kept[s] = z + result->vertex_frac - zcut <= track->z0 && track->z0 <= z + zcut;
+    neighbour[s] = kept[s] && !track->displaced;
   }
 
   // Candidates from core copies
@@ -350,6 +368,7 @@ static int process_region(int region, const region_store_t *store, const bpf_con
     candidate->z0 = track->z0;
     candidate->weight = 256;
     candidate->charge = track->charge;
+    candidate->displaced = track->displaced;
     candidate->index = s;
   }
   for (int n = 0; n < 36; n++) {
@@ -368,7 +387,7 @@ static int process_region(int region, const region_store_t *store, const bpf_con
       unsigned neighbour_dr2[32];
       int neighbours = 0;
       for (int s = 0; s < 32; s++) {
-        if (!kept[s]) continue;
+        if (!neighbour[s]) continue;
         const bpf_object_t *track = &objects[tracks[s].object];
         int64_t deta = cluster->eta - track->eta;
         int64_t dphi = wrap_phi(cluster->phi - track->phi);
@@ -422,6 +441,7 @@ static uint64_t candidate_word(const candidate_t *candidate) {
   word |= (uint64_t)(candidate->z0 & 0x3FF) << 12;
   word |= (uint64_t)(candidate->weight & 0x1FF) << 3;
   word |= (uint64_t)(candidate->charge & 1) << 2;
+  word |= (uint64_t)(candidate->displaced & 1) << 1;
   return word;
 }
 
@@ -504,6 +524,7 @@ void bpf_event_process(const uint64_t *payload, const bpf_config_t *config, cons
   result->object_config.tau_iso = config->tau_iso & 0xFFFF;
 
   collect_objects(payload, result);
+  mark_displaced(config, result);
   regionize(result, stores);
   find_vertex(config, result);
 

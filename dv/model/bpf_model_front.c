@@ -598,6 +598,8 @@ static uint32_t *shadow_register(unsigned addr, uint32_t *mask) {
     case 0x024: *mask = 0xFFFFFF; return &s->link_limit;
     case 0x028: *mask = 0x3FF; return &s->pu_zcut;
     case 0x02C: *mask = 0xFFFF; return &s->neutral_pt_min;
+    case 0x030: *mask = 0x3FF; return &s->disp_d0;
+    case 0x034: *mask = 0x3FF; return &s->disp_zcut;
     case 0x080: *mask = 0xFFFF; return &s->jet_seed_pt;
     case 0x084: *mask = 0xFFFF; return &s->jet_pt_min;
     case 0x088: *mask = 0xFFFF; return &s->tau_signal_dr2;

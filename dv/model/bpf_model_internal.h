@@ -39,6 +39,8 @@ typedef struct {
   uint32_t link_limit;
   uint32_t pu_zcut;
   uint32_t neutral_pt_min;
+  uint32_t disp_d0;
+  uint32_t disp_zcut;
   uint32_t pu_median[8];
   uint32_t pu_invrms[8];
   uint32_t res_thr[64];
@@ -86,6 +88,8 @@ typedef struct {
   int z0;
   int charge;
   int quality;
+  int d0;
+  int displaced;
   int core_region;
   int core_slot;
 } bpf_object_t;

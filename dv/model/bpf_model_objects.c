@@ -115,6 +115,7 @@ typedef struct {
   int eta[MAX_JETS];
   int phi[MAX_JETS];
   unsigned size[MAX_JETS];
+  unsigned displaced[MAX_JETS];
   int overflow;
   int member[128];
   unsigned prongs[MAX_JETS];
@@ -156,6 +157,7 @@ static void find_jets(const uint64_t *ranks, unsigned seed_pt, unsigned signal_d
     if (joined < 0) continue;
     jets->pt[joined] = add_saturated(jets->pt[joined], pt);
     jets->size[joined]++;
+    if (bpf_field(word, 1, 1) && jets->displaced[joined] < 15) jets->displaced[joined]++;
 
     // Signal cone sums
     if (distance2(eta, phi, jets->eta[joined], jets->phi[joined]) > signal) continue;
@@ -262,7 +264,8 @@ static void live_words(const uint64_t *ranks, const bpf_object_config_t *config,
     ht += jets.pt[jet];
     words[2 + j] = 1ull << 63 | (uint64_t)jets.pt[jet] << 47 |
                    (uint64_t)(jets.eta[jet] & 0x7FF) << 36 |
-                   (uint64_t)(jets.phi[jet] & 0x7FF) << 25 | (uint64_t)jets.size[jet] << 17;
+                   (uint64_t)(jets.phi[jet] & 0x7FF) << 25 | (uint64_t)jets.size[jet] << 17 |
+                   (uint64_t)jets.displaced[jet] << 13;
   }
   words[0] = (uint64_t)met << 48 | (uint64_t)(met_phi & 0x7FF) << 37 |
              (scalar > 1048575 ? 1048575 : scalar);
@@ -327,6 +330,14 @@ int bpf_model_jets_from_ranks(const unsigned long long *ranks, unsigned int jet_
   }
   *overflow = jets.overflow;
   for (int rank = 0; rank < 128; rank++) member[rank] = jets.member[rank];
+  return jets.count;
+}
+
+int bpf_model_jet_displaced_from_ranks(const unsigned long long *ranks, unsigned int jet_seed_pt,
+                                       unsigned int *displaced) {
+  static jets_t jets;
+  find_jets((const uint64_t *)ranks, jet_seed_pt & 0xFFFF, 0, &jets);
+  for (int jet = 0; jet < MAX_JETS; jet++) displaced[jet] = jets.displaced[jet];
   return jets.count;
 }
 

@@ -599,9 +599,15 @@ static void test_registers(void) {
   check("JET_PT_MIN write", bpf_model_apb_write(0x084, 0x12345) == 0);
   check_value("JET_PT_MIN masked", bpf_model_apb_read(0x084, &pslverr), 0x2345);
   check("write read-only", bpf_model_apb_write(0x000, 1) == 1);
-  check("write unmapped", bpf_model_apb_write(0x030, 1) == 1);
-  bpf_model_apb_read(0x030, &pslverr);
+  check("write unmapped", bpf_model_apb_write(0x038, 1) == 1);
+  bpf_model_apb_read(0x038, &pslverr);
   check("read unmapped", pslverr == 1);
+  check_value("DISP_D0 reset", bpf_model_apb_read(0x030, &pslverr), 1023);
+  check_value("DISP_ZCUT reset", bpf_model_apb_read(0x034, &pslverr), 200);
+  check("DISP_D0 write", bpf_model_apb_write(0x030, 0xFFFFF80A) == 0);
+  check_value("DISP_D0 masked", bpf_model_apb_read(0x030, &pslverr), 0x00A);
+  check("DISP_ZCUT write", bpf_model_apb_write(0x034, 0x12345) == 0);
+  check_value("DISP_ZCUT masked", bpf_model_apb_read(0x034, &pslverr), 0x345);
   check("shadow write", bpf_model_apb_write(0x014, 0xFFFFFFFF) == 0);
   check_value("shadow masked", bpf_model_apb_read(0x014, &pslverr), 0x0FFF007F);
   check("commit", bpf_model_apb_write(0x008, 1) == 0);
@@ -610,6 +616,9 @@ static void test_registers(void) {
   check("JET_SEED_PT locked", bpf_model_apb_write(0x080, 1) == 1);
   check("second commit refused", bpf_model_apb_write(0x008, 1) == 1);
   check("mask locked", bpf_model_apb_write(0x010, 3) == 1);
+  check("DISP_D0 locked", bpf_model_apb_write(0x030, 1) == 1);
+  check("DISP_ZCUT locked", bpf_model_apb_write(0x034, 1) == 1);
+  check_value("DISP_D0 kept", bpf_model_apb_read(0x030, &pslverr), 0x00A);
   bpf_model_commit_complete();
   check_value("commit done", bpf_model_apb_read(0x00C, &pslverr), 0);
   bpf_model_core_reset();

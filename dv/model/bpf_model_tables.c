@@ -130,6 +130,8 @@ void bpf_config_reset(bpf_config_t *config) {
   config->link_limit = 0x14141E;
   config->pu_zcut = 20;
   config->neutral_pt_min = 4;
+  config->disp_d0 = 1023;
+  config->disp_zcut = 200;
   for (int i = 0; i < 8; i++) {
     config->pu_median[i] = 0x040000;
     config->pu_invrms[i] = 0x2000;

@@ -35,6 +35,8 @@ REG_VTX_SAT = 0x020
 REG_LINK_LIMIT = 0x024
 REG_PU_ZCUT = 0x028
 REG_NEUTRAL_PT_MIN = 0x02C
+REG_DISP_D0 = 0x030
+REG_DISP_ZCUT = 0x034
 REG_PU_MEDIAN = 0x040
 REG_PU_INVRMS = 0x060
 REG_RES_THR = 0x100
@@ -64,6 +66,12 @@ COVER_POINTS = [
     "tau not isolated", "tau positive", "tau negative", "tau overflow", "tau pT tie",
     "tau below TAU_PT_MIN", "tau vetoed by a lepton", "more than three prongs",
     "prong charge three", "jet in the signal cone of another", "tau of a jet not sent",
+    "d0 -1024", "d0 -1023", "d0 1023", "d0 at DISP_D0", "d0 one above DISP_D0",
+    "negative d0 one above DISP_D0", "displaced kept outside PU_ZCUT",
+    "displaced removed by DISP_ZCUT", "displaced at a DISP_ZCUT edge", "displaced halo copy",
+    "displaced charged hadron", "displaced electron", "displaced muon",
+    "displaced track linked", "displaced near a neutral", "displaced with invalid vertex",
+    "jet displaced count saturated", "displaced tau prong",
 ]
 COVER = Counter()
 
@@ -104,6 +112,8 @@ class Config:
         self.limit_mu = 0x14
         self.zcut = 20
         self.neutral_pt_min = 4
+        self.disp_d0 = 1023
+        self.disp_zcut = 200
         self.median = [0x40000] * 8
         self.invrms = [0x2000] * 8
         self.res_thr = [16] * 64
@@ -121,6 +131,8 @@ class Config:
             (REG_LINK_LIMIT, self.limit_had | self.limit_em << 8 | self.limit_mu << 16),
             (REG_PU_ZCUT, self.zcut),
             (REG_NEUTRAL_PT_MIN, self.neutral_pt_min),
+            (REG_DISP_D0, self.disp_d0),
+            (REG_DISP_ZCUT, self.disp_zcut),
         ]
         writes += [(REG_PU_MEDIAN + 4 * i, m & 0xFFFFFF) for i, m in enumerate(self.median)]
         writes += [(REG_PU_INVRMS + 4 * i, v) for i, v in enumerate(self.invrms)]
@@ -134,6 +146,7 @@ class Config:
         return (f"QUAL_MIN {self.qual_min} PT_MIN {self.pt_min} VTX_SAT {self.vtx_sat} "
                 f"LINK_LIMIT {self.limit_had}/{self.limit_em}/{self.limit_mu} "
                 f"PU_ZCUT {self.zcut} NEUTRAL_PT_MIN {self.neutral_pt_min} "
+                f"DISP_D0 {self.disp_d0} DISP_ZCUT {self.disp_zcut} "
                 f"JET_SEED_PT {self.jet_seed_pt} JET_PT_MIN {self.jet_pt_min} "
                 f"TAU_SIGNAL_DR2 {self.tau_signal_dr2} TAU_PT_MIN {self.tau_pt_min} "
                 f"TAU_PI0_PT {self.tau_pi0_pt} TAU_ISO {self.tau_iso}")
@@ -191,11 +204,14 @@ class Object:
             self.z0 = signed(word >> 15, 10)
             self.charge = (word >> 14) & 1
             self.quality = (word >> 11) & 7
+            self.d0 = signed(word, 11)
         elif kind == "muon":
             self.charge = (word >> 24) & 1
             self.quality = (word >> 20) & 15
         self.core_region = -1
         self.core_slot = -1
+        self.displaced = False
+        self.halo_copies = 0
 
 
 def objects_of(payload, large):
@@ -298,10 +314,30 @@ def regionize(large, objects):
         copies[core].append((obj, True))
         for region in halo:
             copies[region].append((obj, False))
+        obj.halo_copies = len(halo)
     for r, region_copies in copies.items():
         for obj, is_core in region_copies:
             regions[r].store(obj, is_core)
     return regions
+
+
+# Displaced tracks
+
+def mark_displaced(config, objects):
+    """Sets the flag of every track from its d0, whose magnitude is held in 10 bits."""
+    for obj in objects:
+        if obj.kind != "track":
+            continue
+        magnitude = min(abs(obj.d0), 1023)
+        obj.displaced = magnitude > config.disp_d0
+        COVER["d0 -1024"] += int(obj.d0 == -1024)
+        COVER["d0 -1023"] += int(obj.d0 == -1023)
+        COVER["d0 1023"] += int(obj.d0 == 1023)
+        if config.disp_d0 < 1023:
+            COVER["d0 at DISP_D0"] += int(magnitude == config.disp_d0)
+            COVER["d0 one above DISP_D0"] += int(obj.d0 == config.disp_d0 + 1)
+            COVER["negative d0 one above DISP_D0"] += int(obj.d0 == -config.disp_d0 - 1)
+        COVER["displaced halo copy"] += int(obj.displaced and obj.halo_copies > 0)
 
 
 # Vertex
@@ -402,7 +438,7 @@ def pu_weight(neighbours, median, invrms):
 
 
 class Candidate:
-    def __init__(self, pt, eta, phi, identity, z0, weight, charge, index):
+    def __init__(self, pt, eta, phi, identity, z0, weight, charge, index, displaced=False):
         self.pt = pt
         self.eta = eta
         self.phi = phi
@@ -411,11 +447,12 @@ class Candidate:
         self.weight = weight
         self.charge = charge
         self.index = index
+        self.displaced = displaced
 
     def word(self):
         return (1 << 63 | self.pt << 47 | (self.eta & 0x7FF) << 36 | (self.phi & 0x7FF) << 25
                 | self.identity << 22 | (self.z0 & 0x3FF) << 12 | self.weight << 3
-                | self.charge << 2)
+                | self.charge << 2 | int(self.displaced) << 1)
 
 
 def process_region(config, vertex, region):
@@ -434,6 +471,8 @@ def process_region(config, vertex, region):
     muon_track = [closest(obj, track_objects, limit_mu) for _, obj, _ in muons]
     em_track = [closest(obj, track_objects, limit_em) for _, obj, _ in ems]
     COVER["track linked"] += sum(link is not None for link in cluster_link)
+    COVER["displaced track linked"] += sum(link is not None and obj.displaced
+                                           for obj, link in zip(track_objects, cluster_link))
     COVER["muon assigned"] += sum(link is not None for link in muon_track)
     COVER["EM assigned"] += sum(link is not None for link in em_track)
 
@@ -465,16 +504,28 @@ def process_region(config, vertex, region):
         clusters[slot] = {"kind": 1 if is_core else 2, "et": cluster.pt,
                           "charged": cluster.pt - neutral, "neutral": neutral}
 
-    # Pile-up selection of tracks
+    # Pile-up selection of tracks, each with the window of its kind
+    def inside(obj, zcut):
+        return vertex["z"] + vertex["frac"] - zcut <= obj.z0 <= vertex["z"] + zcut
+
     if vertex["valid"]:
-        low = vertex["z"] + vertex["frac"] - config.zcut
-        high = vertex["z"] + config.zcut
-        kept = [low <= obj.z0 <= high for obj in track_objects]
+        kept = [inside(obj, config.disp_zcut if obj.displaced else config.zcut)
+                for obj in track_objects]
     else:
         kept = [False] * len(track_objects)
-    kept_tracks = [obj for obj, keep in zip(track_objects, kept) if keep]
+        COVER["displaced with invalid vertex"] += sum(obj.displaced for obj in track_objects)
+    kept_tracks = [obj for obj, keep in zip(track_objects, kept) if keep and not obj.displaced]
     if vertex["valid"]:
         COVER["track removed by z cut"] += kept.count(False)
+        for obj, keep in zip(track_objects, kept):
+            if not obj.displaced:
+                continue
+            COVER["displaced kept outside PU_ZCUT"] += int(keep and not inside(obj, config.zcut))
+            COVER["displaced removed by DISP_ZCUT"] += int(not keep)
+            low = vertex["z"] + vertex["frac"] - config.disp_zcut
+            high = vertex["z"] + config.disp_zcut
+            COVER["displaced at a DISP_ZCUT edge"] += int(obj.z0 in (low - 1, low, high, high + 1))
+    displaced_kept = [obj for obj, keep in zip(track_objects, kept) if keep and obj.displaced]
 
     def neutral_weight(obj):
         if not vertex["valid"]:
@@ -487,6 +538,9 @@ def process_region(config, vertex, region):
             if abs(deta) <= 91 and abs(dphi) <= 91 and distance <= 8403:
                 neighbours.append((track.pt, distance))
                 COVER["neighbour at dr2 8402"] += int(distance == 8402)
+        COVER["displaced near a neutral"] += sum(
+            abs(t.eta - obj.eta) <= 91 and abs(wrap(t.phi - obj.phi)) <= 91
+            and dr2_of(t, obj) <= 8403 for t in displaced_kept)
         eta_bin = min(abs(obj.eta) >> 7, 7)
         return pu_weight(neighbours, config.median[eta_bin], config.invrms[eta_bin])
 
@@ -494,7 +548,10 @@ def process_region(config, vertex, region):
     for t, (slot, track, is_core) in enumerate(tracks):
         if is_core and kept[t]:
             candidates.append(Candidate(track.pt, track.eta, track.phi, identity[t], track.z0,
-                                        256, track.charge, slot))
+                                        256, track.charge, slot, track.displaced))
+            if track.displaced:
+                COVER[{CHARGED_HADRON: "displaced charged hadron", ELECTRON: "displaced electron",
+                       MUON: "displaced muon"}[identity[t]]] += 1
     neutrals = []
     for slot, cluster, is_core in hadronic:
         if is_core and clusters[slot]["neutral"]:
@@ -639,6 +696,10 @@ def find_jets(candidates, seed_pt):
         jet["pt"] = min(jet["pt"] + candidate[0], 65535)
         jet["count"] += 1
         jet["members"].append(candidate)
+    for jet in jets:
+        displaced = sum(member[5] for member in jet["members"])
+        COVER["jet displaced count saturated"] += int(displaced > 15)
+        jet["displaced"] = min(displaced, 15)
     COVER["jet overflow"] += int(overflow)
     return jets, overflow
 
@@ -655,7 +716,7 @@ def iterative_jets(candidates, seed_pt):
         claimed = [c for _, c in remaining if in_cone(c, seed)]
         remaining = [(rank, c) for rank, c in remaining if not in_cone(c, seed)]
         jets.append({"seed": seed, "pt": min(sum(c[0] for c in claimed), 65535),
-                     "count": len(claimed)})
+                     "count": len(claimed), "displaced": min(sum(c[5] for c in claimed), 15)})
     overflow = len(jets) == MAX_JETS and any(c[0] >= seed_pt for _, c in remaining)
     return jets, overflow
 
@@ -665,7 +726,8 @@ JET_ALGORITHMS = Counter()
 
 def compare_jet_algorithms(candidates, seed_pt, jets, overflow):
     iterative, iterative_overflow = iterative_jets(candidates, seed_pt)
-    one_pass = [{"seed": j["seed"], "pt": j["pt"], "count": j["count"]} for j in jets]
+    one_pass = [{"seed": j["seed"], "pt": j["pt"], "count": j["count"],
+                 "displaced": j["displaced"]} for j in jets]
     JET_ALGORITHMS["compared"] += 1
     JET_ALGORITHMS["with jets"] += int(bool(jets))
     if one_pass != iterative or overflow != iterative_overflow:
@@ -678,6 +740,7 @@ def tau_of(jet, config):
     seed = jet["seed"]
     signal = [c for c in jet["members"] if distance(c, seed) <= cone]
     prongs = [c for c in signal if c[3] == CHARGED_HADRON]
+    COVER["displaced tau prong"] += sum(c[5] for c in prongs)
     charge = sum(1 if c[4] else -1 for c in prongs)
     charged_pt = min(sum(c[0] for c in prongs), 65535)
     photon_pt = min(sum(c[0] for c in signal if c[3] == PHOTON), 65535)
@@ -709,7 +772,7 @@ def event_objects(output_ranks, config):
     for word in output_ranks:
         if word >> 63:
             candidates.append((word >> 47 & 0xFFFF, signed(word >> 36, 11), signed(word >> 25, 11),
-                               word >> 22 & 7, word >> 2 & 1))
+                               word >> 22 & 7, word >> 2 & 1, word >> 1 & 1))
         else:
             candidates.append(None)
     valid = [c for c in candidates if c is not None]
@@ -774,7 +837,7 @@ def objects_frame(output_ranks, config, tag, late=(0, 0), objects=None):
     for j, jet in enumerate(sent):
         _, eta, phi, *_ = jet["seed"]
         words[2 + j] = (1 << 63 | jet["pt"] << 47 | (eta & 0x7FF) << 36 | (phi & 0x7FF) << 25
-                        | jet["count"] << 17)
+                        | jet["count"] << 17 | jet["displaced"] << 13)
     for t, tau in enumerate(taus):
         _, eta, phi, *_ = tau["jet"]["seed"]
         words[18 + t] = (1 << 63 | tau["pt"] << 47 | (eta & 0x7FF) << 36 | (phi & 0x7FF) << 25
@@ -788,6 +851,7 @@ def objects_frame(output_ranks, config, tag, late=(0, 0), objects=None):
 def spec_event(large, config, payload, error, tag):
     objects = objects_of(payload, large)
     regions = regionize(large, objects)
+    mark_displaced(config, objects)
     vertex = find_vertex(config, objects)
     ranked = []
     clusters = []
@@ -978,7 +1042,7 @@ MET_FIELDS = [("MET", 48, 16), ("MET direction", 37, 11), ("reserved", 20, 17),
 COUNT_FIELDS = [("HT", 44, 20), ("jets sent", 39, 5), ("taus sent", 35, 4),
                 ("jet overflow", 34, 1), ("tau overflow", 33, 1), ("reserved", 0, 33)]
 JET_FIELDS = [("valid", 63, 1), ("pT", 47, 16), ("eta", 36, 11), ("phi", 25, 11),
-              ("count", 17, 8), ("reserved", 0, 17)]
+              ("count", 17, 8), ("displaced count", 13, 4), ("reserved", 0, 13)]
 TAU_FIELDS = [("valid", 63, 1), ("tau pT", 47, 16), ("eta", 36, 11), ("phi", 25, 11),
               ("decay mode", 23, 2), ("charge", 22, 1), ("isolation bit", 21, 1),
               ("isolation", 5, 16), ("reserved", 0, 5)]
@@ -1195,8 +1259,9 @@ def tau_payload(large, candidates, vertex_z=0):
     return payload
 
 
-def rank_words(rng, candidates, nulls=0.0):
-    """Output ranks of candidates in descending pT, with null ranks placed at random."""
+def rank_words(rng, candidates, nulls=0.0, flags=None, displaced=0.5):
+    """Output ranks of candidates in descending pT, with null ranks placed at random. With flags,
+    a random stream of its own, charged candidates carry the displaced bit at the given rate."""
     words = []
     for pt, eta, phi, kind, charge in sorted(candidates, key=lambda c: -c[0]):
         while rng is not None and rng.random() < nulls:
@@ -1204,7 +1269,9 @@ def rank_words(rng, candidates, nulls=0.0):
         charged = kind in (CHARGED_HADRON, ELECTRON, MUON)
         z0 = int(rng.integers(-512, 512)) if rng is not None and charged else 0
         weight = 256 if charged or rng is None else int(rng.integers(1, 257))
-        words.append(Candidate(pt, eta, phi, kind, z0, weight, charge if charged else 0, 0).word())
+        flag = charged and flags is not None and flags.random() < displaced
+        words.append(Candidate(pt, eta, phi, kind, z0, weight, charge if charged else 0, 0,
+                               flag).word())
     return (words + [0] * 128)[:128]
 
 
@@ -1469,9 +1536,7 @@ def run_build(lib, large, seed, events, report):
     lib.bpf_gen_init(large, seed)
     config = Config()
     apply_config(lib, config)
-    stats = {"events": 0, "lost": 0, "objects": 0, "candidates": 0, "overflow": 0,
-             "vertex": 0, "empty": 0, "full": 0, "known": 0, "failed": 0, "taus": 0,
-             "tau overflow": 0}
+    stats = new_stats()
     for event in range(events):
         # Default registers for the first third, then a new random set every 8 events
         if event >= events // 3 and event % 8 == 0:
@@ -1507,42 +1572,162 @@ def run_build(lib, large, seed, events, report):
             source = f"crowded region {region}"
             payload = edge_event(rng, large, full_region=region)
 
-        tag = [int(rng.integers(0, 594)), int(rng.integers(0, 3564)), int(rng.integers(0, 1 << 24)),
-               int(rng.integers(0, 2))]
-        error = random_error(rng, large)
-        spec = spec_event(large, config, payload, error, tag)
-        model = model_event(lib, large, payload, error, tag)
-        case = {"large": large, "seed": seed, "event": event, "source": source, "config": config,
-                "spec": spec}
-        differences = compare(large, spec, model)
+        check_event(lib, large, rng, config, payload, (seed, event, source), stats, report)
+    return stats
 
-        if rng.random() < 0.4:
-            lost = random_lost(rng, [len(r) for r in spec["ranked"]])
-            lost_ranks = global_sort(spec["ranked"], lost)
-            lost_words, lost_objects = model_lost(lib, large, lost)
-            differences += compare_lost(lost_ranks, lost_words)
-            differences += compare_objects("lost ranks, ", objects_frame(lost_ranks, config, tag),
-                                           lost_objects)
-            stats["lost"] += 1
 
-        stats["events"] += 1
-        stats["objects"] += len(spec["objects"])
-        stats["candidates"] += sum(len(r) for r in spec["ranked"])
-        stats["overflow"] += int(spec["words"][FRAME_WORDS] >> 48 & 0x1FF != 0)
-        stats["vertex"] += spec["vertex"]["valid"]
-        stats["empty"] += int(not spec["objects"])
-        stats["full"] += int(any(sum(r.counts["track"]) == 32 for r in spec["regions"]))
-        stats["taus"] += len(spec["event_objects"]["all_taus"])
-        stats["tau overflow"] += int(spec["event_objects"]["tau_overflow"])
-        if not differences:
-            continue
-        known = [known_reason(d, case) for d in differences]
-        if all(known):
-            stats["known"] += 1
-            report.append(("known", case, differences, known))
+def new_stats():
+    return {"events": 0, "lost": 0, "objects": 0, "candidates": 0, "overflow": 0, "vertex": 0,
+            "empty": 0, "full": 0, "known": 0, "failed": 0, "taus": 0, "tau overflow": 0,
+            "displaced": 0}
+
+
+def check_event(lib, large, rng, config, payload, origin, stats, report):
+    """One event through the spec side and the model, with a lost-rank sort now and then."""
+    seed, event, source = origin
+    tag = [int(rng.integers(0, 594)), int(rng.integers(0, 3564)), int(rng.integers(0, 1 << 24)),
+           int(rng.integers(0, 2))]
+    error = random_error(rng, large)
+    spec = spec_event(large, config, payload, error, tag)
+    model = model_event(lib, large, payload, error, tag)
+    case = {"large": large, "seed": seed, "event": event, "source": source, "config": config,
+            "spec": spec}
+    differences = compare(large, spec, model)
+
+    if rng.random() < 0.4:
+        lost = random_lost(rng, [len(r) for r in spec["ranked"]])
+        lost_ranks = global_sort(spec["ranked"], lost)
+        lost_words, lost_objects = model_lost(lib, large, lost)
+        differences += compare_lost(lost_ranks, lost_words)
+        differences += compare_objects("lost ranks, ", objects_frame(lost_ranks, config, tag),
+                                       lost_objects)
+        stats["lost"] += 1
+
+    stats["events"] += 1
+    stats["objects"] += len(spec["objects"])
+    stats["candidates"] += sum(len(r) for r in spec["ranked"])
+    stats["overflow"] += int(spec["words"][FRAME_WORDS] >> 48 & 0x1FF != 0)
+    stats["vertex"] += spec["vertex"]["valid"]
+    stats["empty"] += int(not spec["objects"])
+    stats["full"] += int(any(sum(r.counts["track"]) == 32 for r in spec["regions"]))
+    stats["taus"] += len(spec["event_objects"]["all_taus"])
+    stats["tau overflow"] += int(spec["event_objects"]["tau_overflow"])
+    stats["displaced"] += sum(w >> 63 & w >> 1 & 1 for w in spec["output_ranks"])
+    if not differences:
+        return
+    known = [known_reason(d, case) for d in differences]
+    if all(known):
+        stats["known"] += 1
+        report.append(("known", case, differences, known))
+    else:
+        stats["failed"] += 1
+        report.append(("fail", case, differences, known))
+
+
+# Displaced tracks
+
+def displaced_config(rng):
+    """Random registers with the displaced rule on, DISP_D0 often low and DISP_ZCUT on either
+    side of PU_ZCUT."""
+    config = random_config(rng)
+    config.disp_d0 = pick(rng, [0, 1, 2, 5, 10, 10, 100, 500, 1022, 1023,
+                                int(rng.integers(0, 1024))])
+    config.disp_zcut = pick(rng, [0, 1, 5, 20, 25, 100, 200, 1023, int(rng.integers(0, 1024))])
+    return config
+
+
+def with_d0(rng, large, payload, threshold):
+    """Track words of a payload given d0 values on the magnitude edges and around DISP_D0."""
+    edges = [-1024, -1023, 1023, 0, threshold - 1, threshold, threshold + 1, 1 - threshold,
+             -threshold, -threshold - 1]
+    for link in KIND_LINKS[large]["track"]:
+        for row in range(ROWS):
+            index = row * MAX_LINKS + link
+            word = int(payload[index])
+            if not word >> 63:
+                continue
+            roll = rng.random()
+            if roll < 0.4:
+                d0 = pick(rng, edges)
+            elif roll < 0.7:
+                d0 = int(rng.integers(-1024, 1024))
+            else:
+                continue
+            d0 = max(-1024, min(1023, d0))
+            payload[index] = word & ~0x7FF | d0 & 0x7FF
+
+
+def aim_at_windows(rng, large, config, payload):
+    """Moves tracks that stay out of the vertex histogram onto the edges of the two z windows and
+    makes most of them displaced. The vertex is the same afterwards."""
+    vertex = find_vertex(config, objects_of(payload, large))
+    if not vertex["valid"]:
+        return
+    edges = []
+    for zcut in (config.zcut, config.disp_zcut):
+        low = vertex["z"] + vertex["frac"] - zcut
+        high = vertex["z"] + zcut
+        edges += [low - 1, low, high, high + 1]
+    edges = [z for z in edges if -512 <= z <= 511]
+    if not edges:
+        return
+    displaced = [config.disp_d0 + 1, -config.disp_d0 - 1, -1024, 1023]
+    displaced = [d for d in displaced if -1024 <= d <= 1023 and min(abs(d), 1023) > config.disp_d0]
+    for link in KIND_LINKS[large]["track"]:
+        for row in range(ROWS):
+            index = row * MAX_LINKS + link
+            word = int(payload[index])
+            quality = word >> 11 & 7
+            pt = word >> 47 & 0xFFFF
+            if not word >> 63 or (quality >= config.qual_min and pt >= config.pt_min):
+                continue
+            if rng.random() < 0.5:
+                continue
+            word = word & ~(0x3FF << 15) | (pick(rng, edges) & 0x3FF) << 15
+            if displaced and rng.random() < 0.7:
+                word = word & ~0x7FF | pick(rng, displaced) & 0x7FF
+            payload[index] = word
+
+
+DISPLACED_MODES = [0, 0, 12, 3, 10, 0, 4, 9]
+
+
+def run_displaced_build(lib, large, seed, events, report):
+    """Events with displaced tracks under registers with the displaced rule on: the generator's
+    long-lived decays and prompt d0, and own edge events with d0 on its edges."""
+    rng = np.random.default_rng([seed, large, 13])
+    lib.bpf_model_init(large)
+    lib.bpf_gen_init(large, seed + 29)
+    lib.bpf_gen_set(b"displaced_x10", 30)
+    config = Config()
+    config.disp_d0 = 10
+    config.disp_zcut = 100
+    apply_config(lib, config)
+    stats = new_stats()
+    for event in range(events):
+        if event > 0 and event % 8 == 0:
+            config = displaced_config(rng)
+            apply_config(lib, config)
+        payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+        choice = event % 4
+        if choice in (0, 1):
+            mode = DISPLACED_MODES[(event // 2) % len(DISPLACED_MODES)]
+            source = f"displaced generator mode {mode}"
+            lib.bpf_gen_set(b"reserved_noise", int(event % 3 == 0))
+            lib.bpf_gen_event(mode, payload)
+        elif choice == 2:
+            source = "edge event with d0"
+            payload = edge_event(rng, large)
+            with_d0(rng, large, payload, config.disp_d0)
         else:
-            stats["failed"] += 1
-            report.append(("fail", case, differences, known))
+            region = int(rng.integers(0, REGIONS[large]))
+            source = f"crowded region {region} with d0"
+            payload = edge_event(rng, large, full_region=region)
+            with_d0(rng, large, payload, config.disp_d0)
+        aim_at_windows(rng, large, config, payload)
+        check_event(lib, large, rng, config, payload, (seed, event, source), stats, report)
+    lib.bpf_gen_set(b"displaced_x10", 0)
+    lib.bpf_gen_set(b"reserved_noise", 0)
     return stats
 
 
@@ -1591,6 +1776,7 @@ def run_tau_cases(lib, large, seed):
 def run_rank_checks(lib, seed, count):
     """Objects of random tau-rich rank lists under random registers. Returns the failures."""
     rng = np.random.default_rng([seed, 5])
+    flags = np.random.default_rng([seed, 5, 1])
     failures = []
     for index in range(count):
         config = Config() if index % 4 == 0 else random_config(rng)
@@ -1598,11 +1784,27 @@ def run_rank_checks(lib, seed, count):
             config.jet_seed_pt = min(config.jet_seed_pt, 60)
             config.tau_pt_min = min(config.tau_pt_min, 200)
         candidates = tau_candidates(rng, config.tau_signal_dr2)
-        ranks = rank_words(rng, candidates, float(rng.choice([0.0, 0.0, 0.05, 0.3])))
+        ranks = rank_words(rng, candidates, float(rng.choice([0.0, 0.0, 0.05, 0.3])), flags,
+                           float(flags.choice([0.0, 0.1, 0.5, 1.0])))
         expected = objects_frame(ranks, config, [0, 0, 0, 0])[:OBJECT_WORDS]
         for field, a, b in compare_objects("", expected, model_objects(lib, ranks, config)):
             failures.append(f"rank list {index} ({config.describe()}): {field}: spec {a}, "
                             f"model {b}")
+
+    # Crowded jets, whose displaced counts reach and pass 15
+    for index, members in enumerate([14, 15, 16, 17, 40, 128]):
+        config = Config()
+        candidates = [(200 - k, int(flags.integers(-40, 41)), int(flags.integers(-40, 41)),
+                       CHARGED_HADRON, k & 1) for k in range(members)]
+        ranks = rank_words(None, candidates, 0.0, flags, float(flags.choice([0.9, 1.0])))
+        objects = event_objects(ranks, config)
+        expected = objects_frame(ranks, config, [0, 0, 0, 0], objects=objects)[:OBJECT_WORDS]
+        for field, a, b in compare_objects("", expected, model_objects(lib, ranks, config)):
+            failures.append(f"crowded jet {index}: {field}: spec {a}, model {b}")
+        displaced = sum(w >> 63 & w >> 1 & 1 for w in ranks)
+        if objects["sent"][0]["displaced"] != min(displaced, 15):
+            failures.append(f"crowded jet {index}: the jet did not take its {displaced} "
+                            f"displaced constituents")
     return failures
 
 
@@ -1626,6 +1828,27 @@ def link_frame(link, crossing, orbit, rows):
     return body + [0xE7A5 << 48 | crc32(body)]
 
 
+def signal_payload(large):
+    """Eight tracks of pT 80 at z0 120 with d0 of 300 or -300 and a pile-up vertex of 40 units
+    at z0 -100, with a photon between the signal tracks. With DISP_D0 below 300 the signal tracks
+    are displaced, so the photon has no neighbours."""
+    words = {kind: [] for kind in KINDS}
+    for k in range(8):
+        d0 = 300 if k % 2 else -300
+        words["track"].append(1 << 63 | 80 << 47 | (20 * k & 0x7FF) << 36 | (15 * k & 0x7FF) << 25
+                              | (120 & 0x3FF) << 15 | (k & 1) << 14 | 7 << 11 | d0 & 0x7FF)
+    for k in range(10):
+        words["track"].append(1 << 63 | 4 << 47 | (-500 + 30 * k & 0x7FF) << 36
+                              | (-300 & 0x7FF) << 25 | (-100 & 0x3FF) << 15 | 7 << 11)
+    words["em"].append(1 << 63 | 50 << 47 | (70 & 0x7FF) << 36 | (52 & 0x7FF) << 25)
+    payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
+    for kind, kind_words in words.items():
+        links = KIND_LINKS[large][kind]
+        for index, word in enumerate(kind_words):
+            payload[index // len(links) * MAX_LINKS + links[index % len(links)]] = word
+    return payload
+
+
 def clocked_run(lib, large, seed):
     """Frames through the model's front end over an orbit boundary. Output buffer double-bit
     errors, a commit of new jet and tau thresholds, CTRL.CLEAR and the EVENTS, JET_OVERFLOW and
@@ -1644,6 +1867,8 @@ def clocked_run(lib, large, seed):
     banks[1].tau_pt_min = 100
     banks[1].tau_pi0_pt = 20
     banks[1].tau_iso = 128
+    banks[1].disp_d0 = 10
+    banks[1].disp_zcut = 100
     failures = []
 
     # Slots with content: generator events, and directed ones for the overflow flags. The nine
@@ -1663,6 +1888,8 @@ def clocked_run(lib, large, seed):
             else:
                 payload = np.zeros(ROWS * MAX_LINKS, dtype=np.uint64)
                 lib.bpf_gen_event(int(slot % GEN_MODES), payload)
+                if slot % 8 == 7:
+                    payload = signal_payload(large)
             content[(orbit, slot)] = payload
 
     # Double-bit errors in the output buffers, two bits of one word
@@ -1703,7 +1930,8 @@ def clocked_run(lib, large, seed):
         if clock == commit_clock:
             for address, value in banks[1].registers():
                 if address in (REG_JET_SEED_PT, REG_JET_PT_MIN, REG_TAU_SIGNAL_DR2,
-                               REG_TAU_PT_MIN, REG_TAU_PI0_PT, REG_TAU_ISO):
+                               REG_TAU_PT_MIN, REG_TAU_PI0_PT, REG_TAU_ISO, REG_DISP_D0,
+                               REG_DISP_ZCUT):
                     lib.bpf_model_apb_write(address, value)
             lib.bpf_model_apb_write(REG_CTRL, 1)
         if clock == complete_clock:
@@ -1713,6 +1941,8 @@ def clocked_run(lib, large, seed):
             lib.bpf_model_apb_write(REG_JET_PT_MIN, 0)
             lib.bpf_model_apb_write(REG_TAU_SIGNAL_DR2, 0)
             lib.bpf_model_apb_write(REG_TAU_PT_MIN, 65535)
+            lib.bpf_model_apb_write(REG_DISP_D0, 1023)
+            lib.bpf_model_apb_write(REG_DISP_ZCUT, 0)
         if clock == clear_clock:
             lib.bpf_model_apb_write(REG_CTRL, 4)
 
@@ -1740,6 +1970,11 @@ def clocked_run(lib, large, seed):
                         if len(taus) != 10 or not any(bank_tau(t) for t in taus):
                             failures.append(f"clocked run slot {slot} of orbit {orbit} did not "
                                             f"make the taus of its bank")
+                    if slot % 8 == 7:
+                        flagged = sum(w >> 63 & w >> 1 & 1 for w in spec["output_ranks"])
+                        if flagged != [0, 8][orbit]:
+                            failures.append(f"clocked run slot {slot} of orbit {orbit} has "
+                                            f"{flagged} displaced candidates")
                     ranks = [spec["words"][(r % 2) * FRAME_WORDS + 1 + r // 2] for r in range(128)]
                     touched = late.get((orbit, slot), [0, 0])
                     lost_words = list(spec["words"])
@@ -1852,6 +2087,8 @@ def main():
     parser.add_argument("--model", type=Path, default=ROOT / "dv" / "model",
                         help="folder of the model sources, for a modified copy")
     parser.add_argument("--events", type=int, default=500, help="events per build")
+    parser.add_argument("--displaced-events", type=int, default=300,
+                        help="events per build with the displaced rule on")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--show", type=int, default=5, help="failing events printed")
     parser.add_argument("--rank-lists", type=int, default=2000,
@@ -1872,6 +2109,18 @@ def main():
               f"{stats['known']} with known differences only")
         if stats["events"] == 0 or stats["objects"] == 0 or stats["candidates"] == 0:
             failures.append(f"{build}: nothing was compared")
+        if stats["displaced"]:
+            failures.append(f"{build}: {stats['displaced']} displaced candidates at the reset "
+                            f"DISP_D0")
+    for large in (0, 1):
+        stats = run_displaced_build(lib, large, options.seed, options.displaced_events, report)
+        build = "large" if large else "small"
+        print(f"{build} displaced: {stats['events']} events ({stats['vertex']} with a vertex), "
+              f"{stats['objects']} objects, {stats['candidates']} ranked candidates, "
+              f"{stats['displaced']} displaced output ranks, {stats['lost']} lost-rank sorts, "
+              f"{stats['failed']} events differ, {stats['known']} with known differences only")
+        if stats["events"] == 0 or stats["displaced"] == 0:
+            failures.append(f"{build}: no displaced candidate was compared")
 
     print(f"jets, one pass against iterative: {JET_ALGORITHMS['compared']} frames compared "
           f"({JET_ALGORITHMS['with jets']} with jets), {JET_ALGORITHMS['differ']} differ")
