@@ -399,6 +399,7 @@ module bpf_link_stage
           charged.phi = store.trk[slot].phi;
           charged.z0 = store.trk[slot].z0;
           charged.charge = store.trk[slot].charge;
+          charged.displaced = store.trk[slot].displaced;
         end
         result_q.trk[slot] <= charged;
       end

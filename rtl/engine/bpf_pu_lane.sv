@@ -20,7 +20,7 @@ module bpf_pu_lane
     input  bpf_phi_t                  neutral_phi_i,
     input  bpf_eta_t                  track_eta_i,
     input  bpf_phi_t                  track_phi_i,
-    input  logic                      track_kept_i,
+    input  logic                      track_neighbour_i,
     input  logic     [MANTISSA_W-1:0] track_mantissa_i,
     input  logic     [  LENGTH_W-1:0] track_length_i,
     output logic                      term_valid_o,
@@ -112,7 +112,7 @@ module bpf_pu_lane
     logic [Dr2W-1:0] dr2;
 
     dr2 = distance(eta_diff_q, phi_diff_q);
-    near_q <= window_q && track_kept_i && track_mantissa_i[MANTISSA_W-1] &&
+    near_q <= window_q && track_neighbour_i && track_mantissa_i[MANTISSA_W-1] &&
         dr2 <= Dr2W'(PU_DR2_MAX);
     dist_q <= dr2[DistW-1:0];
   end

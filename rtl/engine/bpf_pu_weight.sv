@@ -1,8 +1,9 @@
 // Pile-up weighting of one region. At the start the vertex and the event's configuration are
-// latched and every track is tested against the vertex window. The 36 neutrals are then
-// broadcast one per clock to 32 pair lanes, one per track slot, whose terms are summed in an
-// adder tree and turned into a weight by bpf_pu_alpha. The candidates are assembled and handed
-// to the sorter at a fixed offset from the start, stable until the next event's handoff.
+// latched and every track is tested against its vertex window, the prompt or the displaced
+// one. The 36 neutrals are then broadcast one per clock to 32 pair lanes, one per track
+// slot, whose terms are summed in an adder tree and turned into a weight by bpf_pu_alpha. Only
+// kept prompt tracks are neighbours. The candidates are assembled and handed to the sorter at a
+// fixed offset from the start, stable until the next event's handoff.
 
 `include "bpf_assert.svh"
 
@@ -117,8 +118,10 @@ module bpf_pu_weight
   // Event state latched at the start
   bpf_tag_t                                     tag_q;
   logic                                         vertex_ok_q;
-  logic signed [         ZW-1:0]                z_low_q;
-  logic signed [         ZW-1:0]                z_high_q;
+  logic signed [         ZW-1:0]                prompt_low_q;
+  logic signed [         ZW-1:0]                prompt_high_q;
+  logic signed [         ZW-1:0]                displaced_low_q;
+  logic signed [         ZW-1:0]                displaced_high_q;
   bpf_pt_t                                      pt_min_q;
   logic        [PU_ETA_BINS-1:0][  ALPHA_W-1:0] median_q;
   logic        [PU_ETA_BINS-1:0][         15:0] invrms_q;
@@ -128,17 +131,21 @@ module bpf_pu_weight
   always_ff @(posedge clk_i) begin
     if (start) begin
       logic signed [ZW-1:0] z;
-      logic signed [ZW-1:0] zcut;
+      logic signed [ZW-1:0] prompt_cut;
+      logic signed [ZW-1:0] displaced_cut;
 
       z = ZW'(vertex_z_q);
-      zcut = signed'(ZW'(cfg_i[linked_tag_i.epoch].pu_zcut));
-      tag_q       <= linked_tag_i;
-      vertex_ok_q <= vertex_held_q && vertex_valid_q;
-      z_low_q     <= z + signed'(ZW'(vertex_frac_q)) - zcut;
-      z_high_q    <= z + zcut;
-      pt_min_q    <= cfg_i[linked_tag_i.epoch].neutral_pt_min;
-      median_q    <= cfg_i[linked_tag_i.epoch].pu_median;
-      invrms_q    <= cfg_i[linked_tag_i.epoch].pu_invrms;
+      prompt_cut = signed'(ZW'(cfg_i[linked_tag_i.epoch].pu_zcut));
+      displaced_cut = signed'(ZW'(cfg_i[linked_tag_i.epoch].disp_zcut));
+      tag_q            <= linked_tag_i;
+      vertex_ok_q      <= vertex_held_q && vertex_valid_q;
+      prompt_low_q     <= z + signed'(ZW'(vertex_frac_q)) - prompt_cut;
+      prompt_high_q    <= z + prompt_cut;
+      displaced_low_q  <= z + signed'(ZW'(vertex_frac_q)) - displaced_cut;
+      displaced_high_q <= z + displaced_cut;
+      pt_min_q         <= cfg_i[linked_tag_i.epoch].neutral_pt_min;
+      median_q         <= cfg_i[linked_tag_i.epoch].pu_median;
+      invrms_q         <= cfg_i[linked_tag_i.epoch].pu_invrms;
       for (int unsigned lane = 0; lane < NumSlots; lane++) begin
         logic [   PtSatW-1:0] p;
         logic [PtLengthW-1:0] length;
@@ -158,12 +165,14 @@ module bpf_pu_weight
     end
   end
 
-  // Vertex window and the mantissa R and bit length c of P2 per track, ready on the second clock
-  // of the event. The square of the normalized p has the same rounding as P2, and its top bit is
-  // known from p alone (2896^2 < 2^23 <= 2897^2), so the rounding constant enters the product.
+  // Vertex window, neighbour enable and the mantissa R and bit length c of P2 per track, ready on
+  // the second clock of the event. The square of the normalized p has the same rounding as P2,
+  // and its top bit is known from p alone (2896^2 < 2^23 <= 2897^2), so the rounding constant
+  // enters the product.
   localparam int unsigned SquareHalf = 2897;
 
   logic [NumSlots-1:0]                kept_q;
+  logic [NumSlots-1:0]                neighbour_q;
   logic [NumSlots-1:0][MantissaW-1:0] track_mantissa_q;
   logic [NumSlots-1:0][  LengthW-1:0] track_length_q;
 
@@ -171,15 +180,22 @@ module bpf_pu_weight
     if (running_q && count_q == CountW'(1)) begin
       for (int unsigned lane = 0; lane < NumSlots; lane++) begin
         logic signed [     ZW-1:0] z0;
+        logic signed [     ZW-1:0] low;
+        logic signed [     ZW-1:0] high;
+        logic                      kept;
         logic                      upper;
         logic        [SquareW-1:0] square;
 
         z0 = ZW'(linked_i.trk[lane].z0);
+        low = linked_i.trk[lane].displaced ? displaced_low_q : prompt_low_q;
+        high = linked_i.trk[lane].displaced ? displaced_high_q : prompt_high_q;
+        kept = vertex_ok_q && linked_i.trk[lane].valid && z0 >= low && z0 <= high;
         upper = track_norm_q[lane] >= PtSatW'(SquareHalf);
         square = SquareW'(track_norm_q[lane]) * SquareW'(track_norm_q[lane]) +
             (upper ? SquareW'(1) << (SquareW - MantissaW - 1) :
                      SquareW'(1) << (SquareW - MantissaW - 2));
-        kept_q[lane] <= vertex_ok_q && linked_i.trk[lane].valid && z0 >= z_low_q && z0 <= z_high_q;
+        kept_q[lane]      <= kept;
+        neighbour_q[lane] <= kept && !linked_i.trk[lane].displaced;
         if (upper) begin
           track_mantissa_q[lane] <= MantissaW'(square >> (SquareW - MantissaW));
           track_length_q[lane]   <= LengthW'(2 * track_p_length_q[lane]);
@@ -232,18 +248,18 @@ module bpf_pu_weight
         .LENGTH_W  (LengthW),
         .TERM_W    (TermW)
     ) u_lane (
-        .clk_i           (clk_i),
-        .rst_ni          (rst_ni),
-        .neutral_valid_i (bcast_valid_q),
-        .neutral_eta_i   (bcast_eta_q),
-        .neutral_phi_i   (bcast_phi_q),
-        .track_eta_i     (linked_i.trk[lane].eta),
-        .track_phi_i     (linked_i.trk[lane].phi),
-        .track_kept_i    (kept_q[lane]),
-        .track_mantissa_i(track_mantissa_q[lane]),
-        .track_length_i  (track_length_q[lane]),
-        .term_valid_o    (term_valid[lane]),
-        .term_o          (term[lane])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .neutral_valid_i  (bcast_valid_q),
+        .neutral_eta_i    (bcast_eta_q),
+        .neutral_phi_i    (bcast_phi_q),
+        .track_eta_i      (linked_i.trk[lane].eta),
+        .track_phi_i      (linked_i.trk[lane].phi),
+        .track_neighbour_i(neighbour_q[lane]),
+        .track_mantissa_i (track_mantissa_q[lane]),
+        .track_length_i   (track_length_q[lane]),
+        .term_valid_o     (term_valid[lane]),
+        .term_o           (term[lane])
     );
   end
 
@@ -362,6 +378,7 @@ module bpf_pu_weight
               z0: linked_i.trk[slot].z0,
               weight: WEIGHT_W'(WEIGHT_ONE),
               charge: linked_i.trk[slot].charge,
+              displaced: linked_i.trk[slot].displaced,
               reserved: '0
           };
         end
@@ -378,6 +395,7 @@ module bpf_pu_weight
               z0: '0,
               weight: neutral_weight_q[index],
               charge: 1'b0,
+              displaced: 1'b0,
               reserved: '0
           };
         end
@@ -413,6 +431,22 @@ module bpf_pu_weight
               clk_i, rst_ni)
   `BPF_ASSERT(LinkedKnown, linked_valid_i |-> !$isunknown(linked_i) && !$isunknown(linked_tag_i),
               clk_i, rst_ni)
+
+  // The neighbour enables are written on the second clock and the linked event is held until
+  // the next start, so they can be compared with the flags from the third clock to the copy.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_neighbour_check
+    `BPF_ASSERT(
+        DisplacedNoNeighbour,
+        running_q && count_q > CountW'(1) && linked_i.trk[lane].displaced |-> !neighbour_q[lane],
+        clk_i, rst_ni)
+  end
+
+  for (genvar slot = 0; slot < NUM_REGION_CANDS; slot++) begin : g_displaced_check
+    `BPF_ASSERT(DisplacedCharged,
+                cands_valid_o && cands_o[slot].displaced |->
+                cands_o[slot].valid && cands_o[slot].pid inside {PID_HADRON, PID_ELECTRON, PID_MUON},
+                clk_i, rst_ni)
+  end
 
   for (genvar index = 0; index < NumNeutrals; index++) begin : g_neutral_check
     localparam bpf_pid_e Expected = index < CAP_HAD ? PID_NEUTRAL : PID_PHOTON;

@@ -110,11 +110,11 @@ module tb_bpf_region_engine
       if (!vertex.valid || !track.valid) return 1'b0;
       z = int'(vertex.z);
       z0 = int'(track.z0);
-      zcut = int'(cfg.pu_zcut);
+      zcut = track.displaced ? int'(cfg.disp_zcut) : int'(cfg.pu_zcut);
       return z + int'(vertex.frac) - zcut <= z0 && z0 <= z + zcut;
     endfunction
 
-    // Only the tracks in the slots of the pile-up lanes give a term
+    // Only the kept prompt tracks in the slots of the pile-up lanes give a term
     static function int weight(bpf_neutral_t neutral, bpf_region_store_t store, bpf_vertex_t vertex,
                                bpf_cfg_t cfg, int lanes);
       int unsigned pt[CAP_TRACK];
@@ -131,7 +131,7 @@ module tb_bpf_region_engine
       for (int s = 0; s < lanes; s++) begin
         int deta;
         int dphi;
-        if (!kept(store.trk[s], vertex, cfg)) continue;
+        if (!kept(store.trk[s], vertex, cfg) || store.trk[s].displaced) continue;
         deta = int'(neutral.eta) - int'(store.trk[s].eta);
         dphi = link_model::wrap_difference(
             int'(neutral.phi) - link_model::wrap_once(int'(store.trk[s].phi)));
@@ -170,6 +170,7 @@ module tb_bpf_region_engine
         cand.word.z0 = store.trk[s].z0;
         cand.word.weight = WEIGHT_W'(WEIGHT_ONE);
         cand.word.charge = store.trk[s].charge;
+        cand.word.displaced = store.trk[s].displaced;
         cand.index = s;
         cands.push_back(cand);
       end
@@ -289,8 +290,17 @@ module tb_bpf_region_engine
                   '(random_value(0, 99) < 90 ? random_value(0, 600) : random_value(0, 20000));
               value.trk[s].eta = bpf_eta_t'(eta);
               value.trk[s].phi = bpf_phi_t'(phi);
-              value.trk[s].z0 = bpf_z0_t'(random_value(0, 2) == 0 ? random_value(-512, 511) :
-                                          vertex_z + random_value(-30, 30));
+              value.trk[s].displaced = random_value(0, 3) == 0;
+              if (value.trk[s].displaced) begin
+                int z0;
+                z0 = vertex_z + random_value(-280, 280);
+                if (z0 > 511) z0 = 511;
+                if (z0 < -512) z0 = -512;
+                value.trk[s].z0 = bpf_z0_t'(random_value(0, 2) == 0 ? random_value(-512, 511) : z0);
+              end else begin
+                value.trk[s].z0 = bpf_z0_t'(random_value(0, 2) == 0 ? random_value(-512, 511) :
+                                            vertex_z + random_value(-30, 30));
+              end
             end
             1, 2: begin
               bpf_calo_t calo;
@@ -325,6 +335,7 @@ module tb_bpf_region_engine
       value.limit_em = 8'(random_value(10, 40));
       value.limit_mu = 8'(random_value(10, 40));
       value.pu_zcut = 10'(random_value(5, 40));
+      value.disp_zcut = random_value(0, 2) == 0 ? CFG_RESET.disp_zcut : 10'(random_value(0, 250));
       value.neutral_pt_min = 16'(random_value(0, 20));
       foreach (value.pu_median[i]) value.pu_median[i] = ALPHA_W'(random_value(-200000, 800000));
       foreach (value.pu_invrms[i]) value.pu_invrms[i] = 16'(random_value(1000, 30000));
@@ -341,6 +352,7 @@ module tb_bpf_region_engine
   int unsigned events_done = 0;
   int unsigned candidates_seen = 0;
   int unsigned weighted_seen = 0;
+  int unsigned displaced_seen = 0;
   int unsigned lanes_changed = 0;
   int unsigned slots_changed = 0;
   int unsigned next_seq = 0;
@@ -412,6 +424,7 @@ module tb_bpf_region_engine
                    ));
           end
           if (rd_data[half].valid) candidates_seen++;
+          if (rd_data[half].valid && rd_data[half].displaced) displaced_seen++;
           if (rd_data[half].valid && rd_data[half].weight != WEIGHT_W'(WEIGHT_ONE)) begin
             weighted_seen++;
           end
@@ -536,8 +549,10 @@ module tb_bpf_region_engine
 
     $display("%0d events, %0d checks, %0d candidates, %0d with a weight below one, %0d errors",
              events_done, checks, candidates_seen, weighted_seen, errors);
+    $display("%0d displaced candidates", displaced_seen);
     if (events_done != events) report("not every event was read back");
     if (candidates_seen == 0 || weighted_seen == 0) report("no weighted candidate was seen");
+    if (displaced_seen == 0) report("no displaced candidate was seen");
     if (Reduced) begin
       $display("reduced build: %0d events ranked otherwise with every lane, %0d with every slot",
                lanes_changed, slots_changed);

@@ -187,6 +187,7 @@ class link_model;
       result.linked.trk[t].phi = bpf_phi_t'(wrap_once(store.trk[t].phi));
       result.linked.trk[t].z0 = store.trk[t].z0;
       result.linked.trk[t].charge = store.trk[t].charge;
+      result.linked.trk[t].displaced = store.trk[t].displaced;
     end
 
     // Photons

@@ -285,6 +285,23 @@ module tb_bpf_link_stage
       return value;
     endfunction
 
+    // Displaced muon, electron and two hadrons in one cluster, one of them displaced, beside a
+    // prompt hadron
+    static function bpf_region_store_t case_displaced();
+      bpf_region_store_t value;
+      value = empty_store();
+      value.trk[0] = make_track(300, 0, 0, make_src(1, 0));
+      value.mu[0] = make_muon(290, 0, 2, make_src(1, 5));
+      value.trk[1] = make_track(300, 0, 200, make_src(2, 0));
+      value.em[0] = make_calo(250, 0, 205, make_src(2, 4));
+      value.trk[2] = make_track(200, 0, -400, make_src(3, 0));
+      value.trk[3] = make_track(100, 0, -405, make_src(3, 1));
+      value.had[0] = make_calo(1000, 0, -402, make_src(3, 2));
+      value.trk[4] = make_track(50, 300, 300, make_src(4, 0));
+      for (int s = 0; s < 5; s++) value.trk[s].displaced = s < 3;
+      return value;
+    endfunction
+
     // In every tie the object in the lower slot has the higher input position
     static function bpf_region_store_t case_ties();
       bpf_region_store_t value;
@@ -413,8 +430,8 @@ module tb_bpf_link_stage
   int unsigned       next_seq = 0;
   int unsigned       last_link = 0;
   bit                any_link = 1'b0;
-  link_event         to_link               [$];
-  link_event         to_hand               [$];
+  link_event         to_link                     [$];
+  link_event         to_hand                     [$];
   bit                holding = 1'b0;
   int unsigned       hold_until = 0;
   bit                stable_check = 1'b0;
@@ -431,6 +448,9 @@ module tb_bpf_link_stage
   int unsigned       seen_electron = 0;
   int unsigned       seen_muon = 0;
   int unsigned       seen_unbuilt = 0;
+  int unsigned       seen_displaced_hadron = 0;
+  int unsigned       seen_displaced_electron = 0;
+  int unsigned       seen_displaced_muon = 0;
 
   function automatic void report(string what);
     errors++;
@@ -553,6 +573,14 @@ module tb_bpf_link_stage
     for (int s = 0; s < CAP_TRACK; s++) begin
       if (linked.trk[s].valid && linked.trk[s].pid == PID_ELECTRON) seen_electron++;
       if (linked.trk[s].valid && linked.trk[s].pid == PID_MUON) seen_muon++;
+      if (linked.trk[s].valid && linked.trk[s].displaced) begin
+        case (linked.trk[s].pid)
+          PID_HADRON: seen_displaced_hadron++;
+          PID_ELECTRON: seen_displaced_electron++;
+          PID_MUON: seen_displaced_muon++;
+          default: ;
+        endcase
+      end
     end
     check_by_hand(ev);
   endfunction
@@ -641,6 +669,23 @@ module tb_bpf_link_stage
         expect_neutral(ev, CAP_HAD + 2, 180);
         expect_neutral(ev, 0, 600);
         expect_neutral(ev, 1, 700);
+      end
+      "displaced": begin
+        expect_pid(ev, 0, PID_MUON);
+        expect_pid(ev, 1, PID_ELECTRON);
+        expect_pid(ev, 2, PID_HADRON);
+        expect_pid(ev, 3, PID_HADRON);
+        expect_pid(ev, 4, PID_HADRON);
+        for (int s = 0; s < CAP_TRACK; s++) begin
+          checks++;
+          if (linked.trk[s].displaced !== (s < 3)) begin
+            report($sformatf("displaced: by hand, trk[%0d] displaced %b", s, linked.trk[s].displaced
+                   ));
+          end
+        end
+        expect_neutral(ev, 0, 700);
+        expect_share(ev, 0, 300);
+        expect_neutral(ev, CAP_HAD + 0, -1);
       end
       "ties": begin
         expect_neutral(ev, 0, 500);
@@ -826,6 +871,7 @@ module tb_bpf_link_stage
     run_one("threshold", region_maker::case_threshold(), bank);
     run_one("photon_muon", region_maker::case_photon_muon(), region_maker::base_cfg());
     run_one("ties", region_maker::case_ties(), region_maker::base_cfg());
+    run_one("displaced", region_maker::case_displaced(), region_maker::base_cfg());
     bank = region_maker::base_cfg();
     bank.limit_had = 8'd200;
     bank.limit_em = 8'd45;
@@ -964,6 +1010,8 @@ module tb_bpf_link_stage
              handoffs, dropped, checks, errors);
     $display("seen: %0d neutrals, %0d photons, %0d electrons, %0d muons, %0d negative residuals",
              seen_neutral, seen_photon, seen_electron, seen_muon, seen_negative);
+    $display("seen displaced: %0d hadrons, %0d electrons, %0d muons", seen_displaced_hadron,
+             seen_displaced_electron, seen_displaced_muon);
     if (Reduced) begin
       $display("built slots %0d tracks, %0d hadronic, %0d EM, %0d muons; %0d events changed by %s",
                TRACKS, HAD_CLUSTERS, EM_CLUSTERS, MUONS, seen_unbuilt, "the slots not built");
@@ -974,6 +1022,10 @@ module tb_bpf_link_stage
         (seen_neutral == 0 || seen_photon == 0 || seen_electron == 0 || seen_muon == 0 ||
          seen_negative == 0 || seen_share_below == 0)) begin
       report("random traffic did not reach every identity and residual case");
+    end
+    if (test_case != "reset" && (seen_displaced_hadron == 0 || seen_displaced_electron == 0 ||
+                                 seen_displaced_muon == 0)) begin
+      report("no displaced track of every identity was handed over");
     end
     if (Reduced && test_case != "reset" && seen_unbuilt == 0) begin
       report("no event had an object above the built slots that would change a result");

@@ -34,11 +34,25 @@ enum {
   COVER_BEYOND_LOW_EDGE,
   COVER_VERTEX_INVALID,
   COVER_HALO_NEIGHBOUR,
+  COVER_DISP_KEPT_OUTSIDE_PROMPT,
+  COVER_DISP_REMOVED_INSIDE_PROMPT,
+  COVER_DISP_HIGH_EDGE,
+  COVER_DISP_BEYOND_HIGH_EDGE,
+  COVER_DISP_LOW_EDGE_FRAC0,
+  COVER_DISP_BEYOND_LOW_EDGE_FRAC0,
+  COVER_DISP_LOW_EDGE_FRAC1,
+  COVER_DISP_BEYOND_LOW_EDGE_FRAC1,
+  COVER_DISP_VERTEX_INVALID,
+  COVER_DISP_HADRON,
+  COVER_DISP_ELECTRON,
+  COVER_DISP_MUON,
+  COVER_DISP_MASKED_KEPT,
+  COVER_DISP_MASKED_PROMPT_WINDOW,
   COVER_ITEMS
 };
 
 typedef struct {
-  int valid, core, pid, pt, eta, phi, z0, charge;
+  int valid, core, pid, pt, eta, phi, z0, charge, displaced;
 } track_t;
 
 typedef struct {
@@ -48,7 +62,7 @@ typedef struct {
 static track_t tracks[NUM_TRACKS];
 static neutral_t neutrals[NUM_NEUTRALS];
 static int vertex_valid, vertex_z, vertex_frac;
-static int zcut, pt_min;
+static int zcut, disp_zcut, pt_min;
 static int64_t medians[NUM_BINS];
 static int64_t invrms[NUM_BINS];
 
@@ -109,12 +123,18 @@ static int bit_length(int64_t value) {
   return length;
 }
 
-static int track_kept(const track_t* track) {
-  if (!vertex_valid || !track->valid) return 0;
-  return vertex_z + vertex_frac - zcut <= track->z0 && track->z0 <= vertex_z + zcut;
+static int in_window(const track_t* track, int cut) {
+  return vertex_z + vertex_frac - cut <= track->z0 && track->z0 <= vertex_z + cut;
 }
 
-static uint64_t pack(int valid, int pt, int eta, int phi, int pid, int z0, int weight, int charge) {
+// Displaced tracks have their own z0 cut
+static int track_kept(const track_t* track) {
+  if (!vertex_valid || !track->valid) return 0;
+  return in_window(track, track->displaced ? disp_zcut : zcut);
+}
+
+static uint64_t pack(int valid, int pt, int eta, int phi, int pid, int z0, int weight, int charge,
+                     int displaced) {
   if (!valid) return 0;
   uint64_t word = 0;
   word |= UINT64_C(1) << 63;
@@ -125,6 +145,7 @@ static uint64_t pack(int valid, int pt, int eta, int phi, int pid, int z0, int w
   word |= (uint64_t)(z0 & 0x3FF) << 12;
   word |= (uint64_t)(weight & 0x1FF) << 3;
   word |= (uint64_t)(charge & 1) << 2;
+  word |= (uint64_t)(displaced & 1) << 1;
   return word;
 }
 
@@ -141,6 +162,19 @@ static int neutral_weight(int n) {
 
   for (int j = 0; j < NUM_TRACKS; j++) {
     const track_t* track = &tracks[j];
+
+    // A displaced track is never a neighbour. Count the ones that would be, kept or in the
+    // prompt window, for coverage.
+    if (track->displaced) {
+      if (!track->valid || !neutral->valid) continue;
+      int deta = neutral->eta - track->eta;
+      int dphi = wrap_phi(neutral->phi - track->phi);
+      if (abs(deta) > 91 || abs(dphi) > 91 || deta * deta + dphi * dphi > 8403) continue;
+      if (track_kept(track)) coverage[COVER_DISP_MASKED_KEPT]++;
+      else if (in_window(track, zcut)) coverage[COVER_DISP_MASKED_PROMPT_WINDOW]++;
+      continue;
+    }
+
     if (!track_kept(track)) continue;
     int deta = neutral->eta - track->eta;
     int raw = neutral->phi - track->phi;
@@ -230,10 +264,13 @@ static int neutral_weight(int n) {
 
 extern "C" {
 
+// A track is prompt until pum_set_displaced marks it
 void pum_set_track(int slot, int valid, int core, int pid, int pt, int eta, int phi, int z0,
                    int charge) {
-  tracks[slot] = track_t{valid, core, pid, pt, eta, phi, z0, charge};
+  tracks[slot] = track_t{valid, core, pid, pt, eta, phi, z0, charge, 0};
 }
+
+void pum_set_displaced(int slot, int displaced) { tracks[slot].displaced = displaced != 0; }
 
 void pum_set_neutral(int index, int valid, int pid, int pt, int eta, int phi) {
   neutrals[index] = neutral_t{valid, pid, pt, eta, phi};
@@ -250,6 +287,8 @@ void pum_set_config(int z_cut, int neutral_pt_min) {
   pt_min = neutral_pt_min;
 }
 
+void pum_set_disp_zcut(int z_cut) { disp_zcut = z_cut; }
+
 void pum_set_bin(int bin, int median, int inverse_rms) {
   medians[bin] = median;
   invrms[bin] = inverse_rms;
@@ -262,14 +301,37 @@ void pum_run(void) {
   for (int s = 0; s < NUM_TRACKS; s++) {
     const track_t* track = &tracks[s];
     int candidate = track->core && track_kept(track);
-    if (vertex_valid && track->valid && track->core) {
+    if (vertex_valid && track->valid && track->core && !track->displaced) {
       if (track->z0 == vertex_z + zcut) coverage[COVER_KEPT_HIGH_EDGE]++;
       if (track->z0 == vertex_z + vertex_frac - zcut) coverage[COVER_KEPT_LOW_EDGE]++;
       if (track->z0 == vertex_z + zcut + 1) coverage[COVER_BEYOND_HIGH_EDGE]++;
       if (track->z0 == vertex_z + vertex_frac - zcut - 1) coverage[COVER_BEYOND_LOW_EDGE]++;
     }
+    if (track->valid && track->core && track->displaced) {
+      if (!vertex_valid) {
+        coverage[COVER_DISP_VERTEX_INVALID]++;
+      } else {
+        int low = vertex_z + vertex_frac - disp_zcut;
+        if (candidate && !in_window(track, zcut)) coverage[COVER_DISP_KEPT_OUTSIDE_PROMPT]++;
+        if (!candidate && in_window(track, zcut)) coverage[COVER_DISP_REMOVED_INSIDE_PROMPT]++;
+        if (track->z0 == vertex_z + disp_zcut) coverage[COVER_DISP_HIGH_EDGE]++;
+        if (track->z0 == vertex_z + disp_zcut + 1) coverage[COVER_DISP_BEYOND_HIGH_EDGE]++;
+        if (track->z0 == low) {
+          coverage[vertex_frac ? COVER_DISP_LOW_EDGE_FRAC1 : COVER_DISP_LOW_EDGE_FRAC0]++;
+        }
+        if (track->z0 == low - 1) {
+          coverage[vertex_frac ? COVER_DISP_BEYOND_LOW_EDGE_FRAC1
+                               : COVER_DISP_BEYOND_LOW_EDGE_FRAC0]++;
+        }
+      }
+      if (candidate) {
+        if (track->pid == 1) coverage[COVER_DISP_HADRON]++;
+        if (track->pid == 2) coverage[COVER_DISP_ELECTRON]++;
+        if (track->pid == 3) coverage[COVER_DISP_MUON]++;
+      }
+    }
     cand_words[s] = pack(candidate, track->pt, track->eta, track->phi, track->pid, track->z0, 256,
-                         track->charge);
+                         track->charge, track->displaced);
   }
 
   for (int n = 0; n < NUM_NEUTRALS; n++) {
@@ -282,7 +344,7 @@ void pum_run(void) {
     if (neutral->valid && weighted != 0 && weighted == pt_min) coverage[COVER_PT_MIN_EQUAL]++;
     weights[n] = weight;
     cand_words[NUM_TRACKS + n] =
-        pack(keep, weighted, neutral->eta, neutral->phi, neutral->pid, 0, weight, 0);
+        pack(keep, weighted, neutral->eta, neutral->phi, neutral->pid, 0, weight, 0, 0);
   }
 }
 
@@ -307,7 +369,14 @@ const char* pum_cover_name(int item) {
       "S = 0, neighbours",  "S with e <= 17",     "D = 0",             "D < 0",
       "t >= 4",             "pt min cut",         "weighted pt = min", "weighted pt zero",
       "z0 = z + zcut",      "z0 = z + f - zcut",  "z0 = z + zcut + 1", "z0 = z + f - zcut - 1",
-      "vertex invalid",     "halo neighbour"};
+      "vertex invalid",     "halo neighbour",
+      "displaced kept outside PU_ZCUT",       "displaced removed inside PU_ZCUT",
+      "displaced z0 = z + dcut",              "displaced z0 = z + dcut + 1",
+      "displaced z0 = z - dcut",              "displaced z0 = z - dcut - 1",
+      "displaced z0 = z + 1 - dcut",          "displaced z0 = z - dcut (f 1)",
+      "displaced, vertex invalid",            "displaced hadron kept",
+      "displaced electron kept",              "displaced muon kept",
+      "displaced kept next to a neutral",     "displaced in PU_ZCUT next to a neutral"};
   return names[item];
 }
 

@@ -14,6 +14,10 @@ module tb_bpf_pu_weight;
     input int z0,
     input int charge
   );
+  import "DPI-C" function void pum_set_displaced(
+    input int slot,
+    input int displaced
+  );
   import "DPI-C" function void pum_set_neutral(
     input int index,
     input int valid,
@@ -31,6 +35,7 @@ module tb_bpf_pu_weight;
     input int z_cut,
     input int neutral_pt_min
   );
+  import "DPI-C" function void pum_set_disp_zcut(input int z_cut);
   import "DPI-C" function void pum_set_bin(
     input int bin,
     input int median,
@@ -100,6 +105,8 @@ module tb_bpf_pu_weight;
   class pu_factory;
     logic [2:0] next_seq = '0;
     int unsigned lone_lane_flat = 0;
+    int unsigned displaced_model_errors = 0;
+    int unsigned displaced_insensitive = 0;
 
     function int rand_range(int low, int high);
       return low + int'($urandom_range(high - low));
@@ -181,15 +188,16 @@ module tb_bpf_pu_weight;
     endfunction
 
     function void set_track(pu_event ev, int slot, int pt, int eta, int phi, int z0,
-                            bit core = 1'b1);
-      ev.linked.trk[slot].valid  = 1'b1;
-      ev.linked.trk[slot].core   = core;
-      ev.linked.trk[slot].pid    = charged_pid();
-      ev.linked.trk[slot].pt     = PT_W'(pt);
-      ev.linked.trk[slot].eta    = ETA_W'(eta);
-      ev.linked.trk[slot].phi    = PHI_W'(phi);
-      ev.linked.trk[slot].z0     = Z0_W'(z0);
-      ev.linked.trk[slot].charge = 1'($urandom);
+                            bit core = 1'b1, bit displaced = 1'b0);
+      ev.linked.trk[slot].valid     = 1'b1;
+      ev.linked.trk[slot].displaced = displaced;
+      ev.linked.trk[slot].core      = core;
+      ev.linked.trk[slot].pid       = charged_pid();
+      ev.linked.trk[slot].pt        = PT_W'(pt);
+      ev.linked.trk[slot].eta       = ETA_W'(eta);
+      ev.linked.trk[slot].phi       = PHI_W'(phi);
+      ev.linked.trk[slot].z0        = Z0_W'(z0);
+      ev.linked.trk[slot].charge    = 1'($urandom);
     endfunction
 
     function void set_neutral(pu_event ev, int index, int pt, int eta, int phi);
@@ -211,6 +219,7 @@ module tb_bpf_pu_weight;
                       int'(ev.linked.trk[s].pid), int'(ev.linked.trk[s].pt), int'($signed(
                       ev.linked.trk[s].eta)), int'($signed(ev.linked.trk[s].phi)), int'($signed(
                       ev.linked.trk[s].z0)), int'(ev.linked.trk[s].charge));
+        pum_set_displaced(s, int'(ev.linked.trk[s].displaced));
       end
       for (int n = 0; n < NUM_NEUTRALS; n++) begin
         pum_set_neutral(n, int'(ev.linked.neu[n].valid), int'(ev.linked.neu[n].pid),
@@ -219,6 +228,7 @@ module tb_bpf_pu_weight;
       end
       pum_set_vertex(int'(ev.vertex.valid), vertex_z(ev), int'(ev.vertex.frac));
       pum_set_config(int'(ev.cfg.pu_zcut), int'(ev.cfg.neutral_pt_min));
+      pum_set_disp_zcut(int'(ev.cfg.disp_zcut));
       for (int b = 0; b < PU_ETA_BINS; b++) begin
         pum_set_bin(b, int'($signed(ev.cfg.pu_median[b])), int'(ev.cfg.pu_invrms[b]));
       end
@@ -236,14 +246,17 @@ module tb_bpf_pu_weight;
     // Random region around one centre. Dense regions fill every slot close together, give every
     // neutral a large pT so that weight 0 is the only way to lose it, and put each bin median
     // near the alpha of one of its neutrals.
-    function pu_event random_event(bit dense);
+    function pu_event random_event(bit dense, bit mixed = 1'b0);
       pu_event ev;
       int eta_centre;
       int phi_centre;
       int spread;
       int tracks;
+      int displaced_share;
+      int displaced_reach;
 
-      ev = empty_event(dense ? "dense" : "random");
+      ev = empty_event(mixed ? (dense ? "dense, displaced" : "random, displaced") :
+                       (dense ? "dense" : "random"));
       eta_centre = rand_range(-800, 800);
       phi_centre = rand_range(-720, 719);
       spread = dense ? rand_range(20, 70) : rand_range(30, 250);
@@ -261,6 +274,26 @@ module tb_bpf_pu_weight;
         set_track(ev, s, random_pt(), clamp(eta_centre + rand_range(-spread, spread), -1024, 1023),
                   wrap_phi(phi_centre + rand_range(-spread, spread)), clamp(
                   vertex_z(ev) + rand_range(-60, 60), -512, 511), $urandom_range(9) < 7);
+      end
+
+      // Displaced tracks, spread a little beyond their own cut
+      if (mixed) begin
+        case ($urandom_range(
+            3
+        ))
+          0: ev.cfg.disp_zcut = Z0_W'(CFG_RESET.disp_zcut);
+          1: ev.cfg.disp_zcut = Z0_W'(rand_range(0, 1023));
+          default: ev.cfg.disp_zcut = Z0_W'(rand_range(0, 80));
+        endcase
+        displaced_share = rand_range(10, 70);
+        displaced_reach = int'(ev.cfg.disp_zcut) + 30;
+        for (int s = 0; s < tracks; s++) begin
+          if ($urandom_range(99) < displaced_share) begin
+            ev.linked.trk[s].displaced = 1'b1;
+            ev.linked.trk[s].z0 = Z0_W
+                '(clamp(vertex_z(ev) + rand_range(-displaced_reach, displaced_reach), -512, 511));
+          end
+        end
       end
       for (int n = 0; n < NUM_NEUTRALS; n++) begin
         if (dense || $urandom_range(9) < 8) begin
@@ -322,10 +355,10 @@ module tb_bpf_pu_weight;
       return ev;
     endfunction
 
-    function pu_event invalid_vertex_event();
+    function pu_event invalid_vertex_event(bit mixed = 1'b0);
       pu_event ev;
-      ev = random_event(1'b0);
-      ev.name = "invalid vertex";
+      ev = random_event(1'b0, mixed);
+      ev.name = mixed ? "invalid vertex, displaced" : "invalid vertex";
       ev.vertex.valid = 1'b0;
       model_run(ev);
       return ev;
@@ -462,6 +495,102 @@ module tb_bpf_pu_weight;
       model_run(ev);
       return ev;
     endfunction
+
+    // Displaced tracks at both edges of their own window and one past them, with prompt tracks
+    // at the edges of theirs. A wide DISP_ZCUT puts the displaced edges outside PU_ZCUT, a
+    // narrow one puts the tracks just past them inside PU_ZCUT.
+    function pu_event displaced_window_event(bit frac, bit wide);
+      pu_event ev;
+      int z;
+      int zcut;
+      int dcut;
+      ev = empty_event($sformatf("displaced window, %s, frac %0d", wide ? "wide" : "narrow", frac));
+      ev.vertex.frac = frac;
+      z = vertex_z(ev);
+      if (wide) begin
+        zcut = rand_range(0, 40);
+        dcut = zcut + rand_range(2, 160);
+      end else begin
+        zcut = rand_range(20, 80);
+        dcut = rand_range(0, zcut - 3);
+      end
+      ev.cfg.pu_zcut   = Z0_W'(zcut);
+      ev.cfg.disp_zcut = Z0_W'(dcut);
+      set_track(ev, 0, 60, 0, 0, z + dcut, 1'b1, 1'b1);
+      set_track(ev, 1, 60, 0, 0, z + dcut + 1, 1'b1, 1'b1);
+      set_track(ev, 2, 60, 0, 0, z + int'(frac) - dcut, 1'b1, 1'b1);
+      set_track(ev, 3, 60, 0, 0, z + int'(frac) - dcut - 1, 1'b1, 1'b1);
+      set_track(ev, 4, 60, 0, 0, z, 1'b1, 1'b1);
+      set_track(ev, 5, 60, 0, 0, z + dcut, 1'b0, 1'b1);
+      set_track(ev, 6, 60, 0, 0, z + zcut);
+      set_track(ev, 7, 60, 0, 0, z + zcut + 1);
+      set_track(ev, 8, 60, 0, 0, z + int'(frac) - zcut);
+      set_track(ev, 9, 60, 0, 0, z + int'(frac) - zcut - 1);
+      model_run(ev);
+      return ev;
+    endfunction
+
+    // Displaced tracks next to three neutrals, each in its own eta bin: one kept beside a prompt
+    // neighbour, one removed but inside PU_ZCUT beside a prompt neighbour, and one kept alone.
+    // The neutrals must come out as in the same event without the displaced tracks, whose
+    // medians put the first two weights near 0.68 and the third at one once it has a
+    // neighbour. Marked prompt, the displaced tracks would change all three neutrals, which the
+    // test checks so that it cannot pass by accident.
+    function pu_event displaced_neighbour_event();
+      pu_event ev;
+      pu_event twin;
+      pu_event prompt;
+      int z;
+      int neutral_bins[3] = '{0, 2, 3};
+
+      ev = empty_event("displaced next to neutrals");
+      z = vertex_z(ev);
+      ev.cfg.pu_zcut = Z0_W'(40);
+      ev.cfg.disp_zcut = Z0_W'(10);
+      set_neutral(ev, 0, 900, 100, 0);
+      set_track(ev, 0, rand_range(100, 2000), 110, 10, z);
+      set_track(ev, 1, rand_range(100, 2000), 95, -5, z + 5, 1'b1, 1'b1);
+      set_neutral(ev, 1, 900, -300, 200);
+      set_track(ev, 2, rand_range(100, 2000), -290, 210, z);
+      set_track(ev, 3, rand_range(100, 2000), -305, 195, z + 25, 1'b1, 1'b1);
+      set_neutral(ev, 2, 900, 500, -400);
+      set_track(ev, 4, rand_range(100, 2000), 505, -395, z - 3, 1'b0, 1'b1);
+
+      twin = new();
+      twin.name = "twin";
+      twin.linked = ev.linked;
+      twin.vertex = ev.vertex;
+      twin.cfg = ev.cfg;
+      foreach (twin.linked.trk[s])
+      if (twin.linked.trk[s].displaced) twin.linked.trk[s].valid = 1'b0;
+      model_run(twin);
+      for (int n = 0; n < 2; n++) begin
+        twin.cfg.pu_median[neutral_bins[n]] = ALPHA_W'(pum_alpha(n) - 65536);
+        twin.cfg.pu_invrms[neutral_bins[n]] = 16'd16384;
+      end
+      twin.cfg.pu_median[neutral_bins[2]] = ALPHA_W'(-(1 << 23));
+      twin.cfg.pu_invrms[neutral_bins[2]] = 16'd16384;
+      model_run(twin);
+
+      ev.cfg = twin.cfg;
+      model_run(ev);
+      for (int n = 0; n < NUM_NEUTRALS; n++) begin
+        if (ev.expected[CAP_TRACK+n] != twin.expected[CAP_TRACK+n]) displaced_model_errors++;
+        ev.expected[CAP_TRACK+n] = twin.expected[CAP_TRACK+n];
+        ev.reference[n] = twin.reference[n];
+      end
+
+      prompt = new();
+      prompt.linked = ev.linked;
+      prompt.vertex = ev.vertex;
+      prompt.cfg = ev.cfg;
+      foreach (prompt.linked.trk[s]) prompt.linked.trk[s].displaced = 1'b0;
+      model_run(prompt);
+      for (int n = 0; n < 3; n++) begin
+        if (prompt.expected[CAP_TRACK+n] == twin.expected[CAP_TRACK+n]) displaced_insensitive++;
+      end
+      return ev;
+    endfunction
   endclass
 
   // Output checks and the accuracy statistics
@@ -481,7 +610,7 @@ module tb_bpf_pu_weight;
       phi = int'($signed(cand[35:25]));
       z0  = int'($signed(cand[21:12]));
       return $sformatf(
-          "v%0d pt %0d eta %0d phi %0d pid %0d z0 %0d w %0d q %0d",
+          "v%0d pt %0d eta %0d phi %0d pid %0d z0 %0d w %0d q %0d d %0d",
           cand.valid,
           cand.pt,
           eta,
@@ -489,7 +618,8 @@ module tb_bpf_pu_weight;
           cand.pid,
           z0,
           cand.weight,
-          cand.charge
+          cand.charge,
+          cand.displaced
       );
     endfunction
 
@@ -654,9 +784,13 @@ module tb_bpf_pu_weight;
   initial begin
     int unsigned random_events;
     int unsigned dense_events;
+    int unsigned mixed_events;
+    int unsigned mixed_dense_events;
 
     if (!$value$plusargs("events=%d", random_events)) random_events = 3000;
     if (!$value$plusargs("dense=%d", dense_events)) dense_events = 1500;
+    if (!$value$plusargs("mixed=%d", mixed_events)) mixed_events = 1500;
+    if (!$value$plusargs("mixed_dense=%d", mixed_dense_events)) mixed_dense_events = 500;
 
     rst_n = 1'b0;
     linked_valid = 1'b0;
@@ -747,6 +881,38 @@ module tb_bpf_pu_weight;
       schedule(factory.random_event(1'b1), SLOT_CLOCKS);
     end
     drain();
+
+    // Displaced tracks: window edges, neighbour mask, invalid vertex and random mixes
+    schedule(factory.displaced_window_event(1'b0, 1'b1), SLOT_CLOCKS);
+    schedule(factory.displaced_window_event(1'b1, 1'b1), SLOT_CLOCKS);
+    run_until_room();
+    schedule(factory.displaced_window_event(1'b0, 1'b0), SLOT_CLOCKS);
+    schedule(factory.displaced_window_event(1'b1, 1'b0), SLOT_CLOCKS);
+    run_until_room();
+    schedule(factory.displaced_neighbour_event(), SLOT_CLOCKS);
+    schedule(factory.invalid_vertex_event(1'b1), SLOT_CLOCKS);
+    drain();
+    for (int unsigned k = 0; k < mixed_events; k++) begin
+      run_until_room();
+      schedule(factory.random_event(1'b0, 1'b1), ($urandom_range(2) == 0) ? factory.rand_range(
+               67, 200) : SLOT_CLOCKS);
+    end
+    drain();
+    for (int unsigned k = 0; k < mixed_dense_events; k++) begin
+      run_until_room();
+      schedule(factory.random_event(1'b1, 1'b1), SLOT_CLOCKS);
+    end
+    drain();
+    if (factory.displaced_model_errors != 0) begin
+      board.errors++;
+      $display("error: the model weights %0d neutrals differently with the displaced tracks",
+               factory.displaced_model_errors);
+    end
+    if (factory.displaced_insensitive != 0) begin
+      board.errors++;
+      $display("error: %0d neutrals of the mask event keep their weight with the tracks prompt",
+               factory.displaced_insensitive);
+    end
 
     // Coverage of the corner cases in the model
     for (int item = 0; item < pum_cover_items(); item++) begin
