@@ -173,6 +173,7 @@ module bpf_top
       .row_index_i  (row_index),
       .row_data_i   (row_data),
       .row_tag_i    (row_tag),
+      .cfg_i        (cfg),
       .sched_i      (sched),
       .store_o      (store),
       .store_valid_o(store_valid),

@@ -85,6 +85,17 @@
 #define BPF_NEUTRAL_PT_MIN_PT_SHIFT     0u
 #define BPF_NEUTRAL_PT_MIN_PT_MASK      0x0000FFFFu
 
+/* DISP_D0 is the threshold on |d0| with -1024 taken as 1023, so 1023 flags no track */
+#define BPF_DISP_D0                     0x030u
+#define BPF_DISP_D0_RESET               1023u
+#define BPF_DISP_D0_D0_SHIFT            0u
+#define BPF_DISP_D0_D0_MASK             0x000003FFu
+
+#define BPF_DISP_ZCUT                   0x034u
+#define BPF_DISP_ZCUT_RESET             200u
+#define BPF_DISP_ZCUT_CUT_SHIFT         0u
+#define BPF_DISP_ZCUT_CUT_MASK          0x000003FFu
+
 /* Per eta bin, i = 0 to 7 */
 #define BPF_PU_ETA_BINS                 8u
 #define BPF_PU_MEDIAN(i)                (0x040u + 4u * (unsigned)(i))

@@ -172,6 +172,8 @@ module bpf_apb_regs
         end
         REG_PU_ZCUT: local_rdata[Z0_W-1:0] = shadow_q.pu_zcut;
         REG_NEUTRAL_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.neutral_pt_min;
+        REG_DISP_D0: local_rdata[D0_MAG_W-1:0] = shadow_q.disp_d0;
+        REG_DISP_ZCUT: local_rdata[Z0_W-1:0] = shadow_q.disp_zcut;
         REG_JET_SEED_PT: local_rdata[PT_W-1:0] = shadow_q.jet_seed_pt;
         REG_JET_PT_MIN: local_rdata[PT_W-1:0] = shadow_q.jet_pt_min;
         REG_TAU_SIGNAL_DR2: local_rdata[TAU_DR2_W-1:0] = shadow_q.tau_signal_dr2;
@@ -273,6 +275,8 @@ module bpf_apb_regs
           end
           REG_PU_ZCUT: shadow_q.pu_zcut <= pwdata_i[Z0_W-1:0];
           REG_NEUTRAL_PT_MIN: shadow_q.neutral_pt_min <= pwdata_i[PT_W-1:0];
+          REG_DISP_D0: shadow_q.disp_d0 <= pwdata_i[D0_MAG_W-1:0];
+          REG_DISP_ZCUT: shadow_q.disp_zcut <= pwdata_i[Z0_W-1:0];
           REG_JET_SEED_PT: shadow_q.jet_seed_pt <= pwdata_i[PT_W-1:0];
           REG_JET_PT_MIN: shadow_q.jet_pt_min <= pwdata_i[PT_W-1:0];
           REG_TAU_SIGNAL_DR2: shadow_q.tau_signal_dr2 <= pwdata_i[TAU_DR2_W-1:0];

@@ -2,7 +2,9 @@
 // Each row is registered, every lane gets its core and halo regions from bpf_region_member, and one
 // bpf_region_slots per region and kind allocates slots and writes the copies into the store bank of
 // the event's sequence parity. The bank, the event tag and the drop counts are shown from
-// W + T_STORE for one slot period, while the other bank takes the next event.
+// W + T_STORE for one slot period, while the other bank takes the next event. Each track lane
+// compares its saturated |d0| with DISP_D0 of the row's epoch once, so the core copy and every halo
+// copy of a track carry the same displaced flag.
 
 `include "bpf_assert.svh"
 
@@ -29,6 +31,10 @@ module bpf_regionizer
     input  logic               [                 5:0]             row_index_i,
     input  bpf_word_t          [num_links(LARGE)-1:0]             row_data_i,
     input  bpf_tag_t                                              row_tag_i,
+    // Only the displacement threshold is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bpf_cfg_t           [                 1:0]             cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Only the store strobe is used, by the schedule checks
     /* verilator lint_off UNUSEDSIGNAL */
     input  bpf_sched_t                                            sched_i,
@@ -83,6 +89,7 @@ module bpf_regionizer
   logic                     in_valid_q;
   logic      [         5:0] in_index_q;
   logic                     in_bank_q;
+  logic                     in_epoch_q;
   bpf_word_t [NumLinks-1:0] in_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,10 +97,12 @@ module bpf_regionizer
       in_valid_q <= 1'b0;
       in_index_q <= '0;
       in_bank_q  <= 1'b0;
+      in_epoch_q <= 1'b0;
     end else begin
       in_valid_q <= row_valid_i;
       in_index_q <= row_index_i;
       in_bank_q  <= row_tag_i.seq[0];
+      in_epoch_q <= row_tag_i.epoch;
     end
   end
 
@@ -105,6 +114,7 @@ module bpf_regionizer
   logic                                      member_valid_q;
   logic                                      member_first_q;
   logic                                      member_bank_q;
+  logic                                      member_epoch_q;
   logic      [         5:0]                  member_index_q;
   bpf_word_t [NumLinks-1:0]                  member_data_q;
   bpf_phi_t  [NumLinks-1:0]                  member_phi;
@@ -134,11 +144,13 @@ module bpf_regionizer
       member_valid_q <= 1'b0;
       member_first_q <= 1'b0;
       member_bank_q  <= 1'b0;
+      member_epoch_q <= 1'b0;
       member_index_q <= '0;
     end else begin
       member_valid_q <= in_valid_q;
       member_first_q <= in_valid_q && in_index_q == '0;
       member_bank_q  <= in_bank_q;
+      member_epoch_q <= in_epoch_q;
       member_index_q <= in_index_q;
     end
   end
@@ -152,20 +164,39 @@ module bpf_regionizer
   localparam int unsigned CaloW = CaloSlotW - 2;
   localparam int unsigned MuonW = MuonSlotW - 2;
 
+  logic [D0_MAG_W-1:0] disp_d0;
+  logic [TrackLanes-1:0] track_displaced;
+
   logic [TrackLanes-1:0][TrackW-1:0] track_entry;
   logic [  HadLanes-1:0][ CaloW-1:0] had_entry;
   logic [   EmLanes-1:0][ CaloW-1:0] em_entry;
   logic [ MuonLanes-1:0][ MuonW-1:0] muon_entry;
 
-  // Valid, raw phi and reserved bits of the words are not copied
+  // Read two clocks after the row, which is safe because a bank is never written while events of
+  // its epoch are in flight
+  assign disp_d0 = cfg_i[member_epoch_q].disp_d0;
+
+  // Valid, raw phi, d0 and reserved bits of the words are not copied
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    bpf_track_word_t track_word;
-    bpf_calo_word_t  calo_word;
-    bpf_muon_word_t  muon_word;
+    bpf_track_word_t                track_word;
+    bpf_calo_word_t                 calo_word;
+    bpf_muon_word_t                 muon_word;
+    logic            [D0_MAG_W-1:0] d0_magnitude;
 
     for (int lane = 0; lane < TrackLanes; lane++) begin
       track_word = member_data_q[TrackFirst+lane];
+
+      // Saturated |d0|, where -1024 counts as 1023
+      if (!track_word.d0[D0_W-1]) begin
+        d0_magnitude = track_word.d0[D0_MAG_W-1:0];
+      end else if (track_word.d0[D0_MAG_W-1:0] == '0) begin
+        d0_magnitude = '1;
+      end else begin
+        d0_magnitude = D0_MAG_W'(-track_word.d0);
+      end
+      track_displaced[lane] = d0_magnitude > disp_d0;
+
       track_entry[lane] = {
         member_index_q,
         4'(TrackFirst + lane),
@@ -174,7 +205,8 @@ module bpf_regionizer
         member_phi[TrackFirst+lane],
         track_word.z0,
         track_word.charge,
-        track_word.quality
+        track_word.quality,
+        track_displaced[lane]
       };
     end
     for (int lane = 0; lane < HadLanes; lane++) begin
@@ -363,5 +395,22 @@ module bpf_regionizer
   `BPF_ASSERT(StrobeHasStore, sched_i.store.pulse |-> store_valid_o, clk_i, rst_ni)
   `BPF_ASSERT(StoreTagMatches, store_valid_o |-> store_tag_o == sched_i.store.tag, clk_i, rst_ni)
   `BPF_ASSERT(StoreValidSingle, store_valid_o |=> !store_valid_o, clk_i, rst_ni)
+
+  // Displaced flag against the signed form of the rule, d0 > DISP_D0 or d0 < -DISP_D0, which
+  // would flag d0 = -1024 at DISP_D0 = 1023 without the saturation
+  for (genvar lane = 0; lane < TrackLanes; lane++) begin : g_flag_check
+    bpf_d0_t d0;
+
+    assign d0 = member_data_q[TrackFirst+lane][D0_W-1:0];
+
+    `BPF_ASSERT(DisplacedFlagRule,
+                member_valid_q |-> track_displaced[lane] == (disp_d0 != '1
+                && (int'(d0) > int'(disp_d0) || int'(d0) < -int'(disp_d0))),
+                clk_i, rst_ni)
+  end
+
+  `BPF_ASSERT(NoFlagAtMaxThreshold, member_valid_q && disp_d0 == '1 |-> track_displaced == '0,
+              clk_i, rst_ni)
+  `BPF_COVER(DisplacedTrackSeen, member_valid_q && track_displaced != '0, clk_i, rst_ni)
 
 endmodule

@@ -28,6 +28,12 @@ module tb_bpf_regionizer;
     // Directed geometry: expected core region and copy count per input position, -1 if none
     int want_region[Rows][MAX_LINKS];
     int want_copies[Rows][MAX_LINKS];
+    // Epoch of the tag and DISP_D0 of both banks while the rows are in, random when negative
+    int epoch = -1;
+    int disp_d0[2] = '{-1, -1};
+    // Directed flags per input position, -1 if none, and d0 left as written
+    int want_flag[Rows][MAX_LINKS];
+    bit fixed_d0 = 1'b0;
 
     function new(string event_name);
       name = event_name;
@@ -36,6 +42,7 @@ module tb_bpf_regionizer;
           words[row][link] = '0;
           want_region[row][link] = -1;
           want_copies[row][link] = -1;
+          want_flag[row][link] = -1;
         end
       end
     endfunction
@@ -48,6 +55,7 @@ module tb_bpf_regionizer;
   logic [5:0] row_index;
   bpf_word_t [NumLinks-1:0] row_data;
   bpf_tag_t row_tag;
+  bpf_cfg_t [1:0] cfg;
   bpf_sched_t sched;
   bpf_region_store_t [NumRegions-1:0] store;
   logic store_valid;
@@ -65,6 +73,7 @@ module tb_bpf_regionizer;
       .row_index_i  (row_index),
       .row_data_i   (row_data),
       .row_tag_i    (row_tag),
+      .cfg_i        (cfg),
       .sched_i      (sched),
       .store_o      (store),
       .store_valid_o(store_valid),
@@ -152,10 +161,18 @@ module tb_bpf_regionizer;
     return value;
   endfunction
 
+  // Displaced rule on the signed d0 of bits 10:0, with -1024 taken as 1023
+  function automatic bit is_displaced(input bpf_word_t word, input int threshold);
+    int d0 = signed_field(word, 10, 0);
+    int magnitude = d0 < 0 ? -d0 : d0;
+    if (magnitude > 1023) magnitude = 1023;
+    return magnitude > threshold;
+  endfunction
+
   // Store entry of a copy
   function automatic void put_entry(ref bpf_region_store_t store_entry, input int kind,
                                     input int slot, input bpf_word_t word, input int row,
-                                    input int link, input bit core_copy);
+                                    input int link, input bit core_copy, input int threshold);
     bpf_src_t src;
     bpf_phi_t phi;
 
@@ -172,6 +189,7 @@ module tb_bpf_regionizer;
         store_entry.trk[slot].z0 = word[24:15];
         store_entry.trk[slot].charge = word[14];
         store_entry.trk[slot].quality = word[13:11];
+        store_entry.trk[slot].displaced = is_displaced(word, threshold);
       end
       1: begin
         store_entry.had[slot] = '{1'b1, core_copy, src, word[62:47], word[46:36], phi};
@@ -201,6 +219,7 @@ module tb_bpf_regionizer;
     int nh = 0;
     int trunc = 0;
     int drop = 0;
+    int threshold = ev.disp_d0[ev.tag.epoch];
 
     for (int row = 0; row < Rows; row++) begin
       for (int link = 0; link < NumLinks; link++) begin
@@ -213,10 +232,10 @@ module tb_bpf_regionizer;
         phi = signed_field(word, 35, 25);
         if (is_core(region, eta, phi)) begin
           if (nc + nh < cap) begin
-            put_entry(ev.store[region], kind, nc, word, row, link, 1'b1);
+            put_entry(ev.store[region], kind, nc, word, row, link, 1'b1, threshold);
             nc++;
           end else if (nh > 0) begin
-            put_entry(ev.store[region], kind, cap - nh, word, row, link, 1'b1);
+            put_entry(ev.store[region], kind, cap - nh, word, row, link, 1'b1, threshold);
             nc++;
             nh--;
             drop++;
@@ -226,7 +245,7 @@ module tb_bpf_regionizer;
           end
         end else if (is_extended(region, eta, phi)) begin
           if (nc + nh < cap) begin
-            put_entry(ev.store[region], kind, cap - 1 - nh, word, row, link, 1'b0);
+            put_entry(ev.store[region], kind, cap - 1 - nh, word, row, link, 1'b0, threshold);
             nh++;
           end else begin
             drop++;
@@ -521,6 +540,124 @@ module tb_bpf_regionizer;
     return ev;
   endfunction
 
+  // Track lanes in a region core with the given d0 values and their flags as the rule gives them,
+  // and two tracks on a sector edge whose core copy and halo copy must carry the same flag
+  function automatic event_c flag_event(
+      input string name, input int epoch, input int bank_0, input int bank_1,
+      input int d0_values[$], input int flags[$], input int halo_d0[2], input int halo_flags[2]);
+    event_c ev = new(name);
+    int track_lanes = num_kind_links(LARGE, KIND_TRACK);
+    int grid_row = LARGE ? 1 : 0;
+
+    ev.epoch = epoch;
+    ev.disp_d0 = '{bank_0, bank_1};
+    ev.fixed_d0 = 1'b1;
+    foreach (d0_values[i]) begin
+      int row = 2 + i / track_lanes;
+      int lane = i % track_lanes;
+      int eta, phi;
+      region_centre(3 * grid_row + 1, eta, phi);
+      ev.words[row][lane] = make_word(0, 50 + i, eta, phi);
+      ev.words[row][lane][10:0] = 11'(d0_values[i]);
+      ev.want_flag[row][lane] = flags[i];
+    end
+
+    // Phi 260 lies in the core of sector 2 and the halo of sector 1, eta 0 in one grid row
+    for (int i = 0; i < 2; i++) begin
+      int row = 40 + 3 * i;
+      ev.words[row][0] = make_word(0, 90 + i, 0, 260);
+      ev.words[row][0][10:0] = 11'(halo_d0[i]);
+      ev.want_flag[row][0] = halo_flags[i];
+      ev.want_region[row][0] = 3 * grid_row + 2;
+      ev.want_copies[row][0] = 2;
+    end
+    return ev;
+  endfunction
+
+  // Flag values worked out by hand from the rule, checked beside the model's
+  task automatic flag_events(ref event_c list[$]);
+    event_c ev;
+    int swap_d0[$] = '{11, 499, 500, 501, -500, -501, 10, -1024};
+
+    ev = flag_event(
+        "flags at 10",
+        1,
+        1023,
+        10,
+        '{-1024, -1023, 1023, 9, 10, 11, -9, -10, -11, 0},
+        '{1, 1, 1, 0, 0, 1, 0, 0, 1, 0},
+        '{11, -10},
+        '{1, 0}
+    );
+    list.push_back(ev);
+    ev = flag_event(
+        "flags at 1023",
+        0,
+        1023,
+        10,
+        '{-1024, -1023, 1023, 1022, -1022, 0, 1, -1},
+        '{0, 0, 0, 0, 0, 0, 0, 0},
+        '{1023, -1024},
+        '{0, 0}
+    );
+    list.push_back(ev);
+    ev = flag_event(
+        "flags at 1022",
+        1,
+        1023,
+        1022,
+        '{-1024, -1023, 1023, 1022, -1022, 1021},
+        '{1, 1, 1, 0, 0, 0},
+        '{-1023, 1022},
+        '{1, 0}
+    );
+    list.push_back(ev);
+    ev = flag_event(
+        "flags at 0",
+        0,
+        0,
+        1022,
+        '{0, 1, -1, -1024, 1023, 2},
+        '{0, 1, 1, 1, 1, 1},
+        '{-1, 0},
+        '{1, 0}
+    );
+    list.push_back(ev);
+
+    // Back-to-back events whose epochs differ and whose banks hold different thresholds
+    for (int i = 0; i < 3; i++) begin
+      if (i % 2 == 0) begin
+        ev = flag_event(
+            $sformatf(
+                "epoch swap %0d", i
+            ),
+            1,
+            10,
+            500,
+            swap_d0,
+            '{0, 0, 0, 1, 0, 1, 0, 1},
+            '{501, 11},
+            '{1, 0}
+        );
+      end else begin
+        ev = flag_event(
+            $sformatf(
+                "epoch swap %0d", i
+            ),
+            0,
+            10,
+            500,
+            swap_d0,
+            '{1, 1, 1, 1, 1, 1, 0, 1},
+            '{501, 11},
+            '{1, 1}
+        );
+      end
+      ev.gap = 0;
+      list.push_back(ev);
+    end
+  endtask
+
   // Schedule, drive and check
 
   event_c events[$];
@@ -531,19 +668,72 @@ module tb_bpf_regionizer;
   int stores_seen = 0;
   int stores_wanted = 0;
 
+  int disp_edge_percent;
+
+  function automatic int random_threshold();
+    case ($urandom_range(
+        5
+    ))
+      0, 1: return 1023;
+      2: return 10;
+      3: return 0;
+      default: return $urandom_range(1023);
+    endcase
+  endfunction
+
+  // Values on both sides of the threshold, and the ends of the range
+  function automatic int edge_d0(input int threshold);
+    int d0;
+    case ($urandom_range(
+        9
+    ))
+      0: d0 = threshold - 1;
+      1: d0 = threshold;
+      2: d0 = threshold + 1;
+      3: d0 = 1 - threshold;
+      4: d0 = -threshold;
+      5: d0 = -threshold - 1;
+      6: d0 = -1024;
+      7: d0 = -1023;
+      8: d0 = 1023;
+      default: d0 = 0;
+    endcase
+    return d0 < -1024 || d0 > 1023 ? 0 : d0;
+  endfunction
+
+  // A random bank change comes only while the event before uses the other bank, as after a commit
   task automatic schedule(ref event_c list[$], input int first_deadline, input int gaps_max,
                           output int next_deadline);
     int deadline = first_deadline;
     int seq = 0;
+    int bank[2] = '{1023, 1023};
+    int last_epoch = -1;
     foreach (list[i]) begin
+      int epoch = list[i].epoch >= 0 ? list[i].epoch : int'($urandom_range(1));
       list[i].deadline = deadline;
       list[i].tag = '{
           seq: 3'(seq),
-          epoch: 1'($urandom),
+          epoch: 1'(epoch),
           slot: 10'($urandom),
           bx: 12'($urandom),
           orbit: 24'($urandom)
       };
+      if (list[i].disp_d0[0] >= 0) begin
+        bank = list[i].disp_d0;
+      end else if (epoch != last_epoch && $urandom_range(1) == 0) begin
+        bank[epoch] = random_threshold();
+      end
+      list[i].disp_d0 = bank;
+      last_epoch = epoch;
+      if (!list[i].fixed_d0) begin
+        for (int row = 0; row < Rows; row++) begin
+          for (int link = 0; link < NumLinks; link++) begin
+            if (kind_of(link) == 0 && $urandom_range(99) < disp_edge_percent) begin
+              list[i].words[row][link][10:0] = 11'(edge_d0(bank[epoch]));
+            end
+          end
+        end
+      end
       model_event(list[i]);
       seq++;
       if (list[i].gap >= 0) begin
@@ -741,6 +931,57 @@ module tb_bpf_regionizer;
 
   int overflow_events = 0;
   int eviction_events = 0;
+  int displaced_copies = 0;
+  int displaced_halo_copies = 0;
+  int directed_flags = 0;
+
+  // Directed flags of every copy, and every directed track stored at least once
+  function automatic void check_flags(event_c ev);
+    int copies[Rows][MAX_LINKS];
+
+    for (int row = 0; row < Rows; row++) begin
+      for (int link = 0; link < MAX_LINKS; link++) copies[row][link] = 0;
+    end
+    for (int region = 0; region < NumRegions; region++) begin
+      for (int slot = 0; slot < CAP_TRACK; slot++) begin
+        bpf_trk_t entry = store[region].trk[slot];
+        int want;
+        if (!entry.valid) continue;
+        if (entry.displaced) displaced_copies++;
+        if (entry.displaced && !entry.core) displaced_halo_copies++;
+        want = ev.want_flag[entry.src.row][entry.src.link];
+        if (want < 0) continue;
+        copies[entry.src.row][entry.src.link]++;
+        directed_flags++;
+        checks++;
+        if (int'(entry.displaced) != want) begin
+          fail($sformatf(
+               "%s region %0d %s copy of %0d/%0d, d0 %0d at DISP_D0 %0d: flag %b, want %0d",
+               ev.name,
+               region,
+               entry.core ? "core" : "halo",
+               entry.src.row,
+               entry.src.link,
+               signed_field(
+                   ev.words[entry.src.row][entry.src.link], 10, 0
+               ),
+               ev.disp_d0[ev.tag.epoch],
+               entry.displaced,
+               want
+               ));
+        end
+      end
+    end
+    for (int row = 0; row < Rows; row++) begin
+      for (int link = 0; link < MAX_LINKS; link++) begin
+        if (ev.want_flag[row][link] >= 0) begin
+          checks++;
+          if (copies[row][link] == 0)
+            fail($sformatf("%s track %0d/%0d not stored", ev.name, row, link));
+        end
+      end
+    end
+  endfunction
 
   function automatic void check_store(event_c ev);
     checks++;
@@ -759,6 +1000,7 @@ module tb_bpf_regionizer;
     if (ev.evictions > 0) eviction_events++;
     compare_store(ev, "at strobe");
     check_accounting(ev);
+    check_flags(ev);
   endfunction
 
   initial begin
@@ -776,6 +1018,9 @@ module tb_bpf_regionizer;
     if (!$value$plusargs("events=%d", random_events)) begin
       random_events = 24;
     end
+    if (!$value$plusargs("disp_edge_percent=%d", disp_edge_percent)) begin
+      disp_edge_percent = 15;
+    end
 
     // First run: directed cases between random events, ended by a reset during rows
     first.push_back(random_event("empty", 0));
@@ -785,6 +1030,7 @@ module tb_bpf_regionizer;
     first.push_back(full_event("full 1 again", 1));
     first.push_back(full_event("full 0", 0));
     first.push_back(random_event("after full", 20));
+    flag_events(first);
     for (int region = 0; region < NumRegions; region++) begin
       first.push_back(evict_event($sformatf("evict %0d", region), region));
     end
@@ -817,6 +1063,7 @@ module tb_bpf_regionizer;
     row_data  = '0;
     row_tag   = '0;
     sched     = '0;
+    cfg       = {CFG_RESET, CFG_RESET};
 
     for (int cycle = 0; cycle <= last_cycle; cycle++) begin
       // Inputs of this clock
@@ -831,6 +1078,7 @@ module tb_bpf_regionizer;
         row_index = 6'(row);
         row_tag   = ev.tag;
         for (int link = 0; link < NumLinks; link++) row_data[link] = ev.words[row][link];
+        for (int bank = 0; bank < 2; bank++) cfg[bank].disp_d0 = D0_MAG_W'(ev.disp_d0[bank]);
       end
       sched.store = '0;
       if (store_event.exists(cycle)) begin
@@ -868,6 +1116,14 @@ module tb_bpf_regionizer;
       fail($sformatf("%0d stores seen, %0d wanted", stores_seen, stores_wanted));
     end
     checks++;
+    if (displaced_halo_copies == 0 || directed_flags == 0) begin
+      fail($sformatf(
+           "no coverage: %0d displaced halo copies, %0d directed flags",
+           displaced_halo_copies,
+           directed_flags
+           ));
+    end
+    checks++;
     if (overflow_events == 0 || eviction_events == 0) begin
       fail($sformatf(
            "no coverage: %0d overflowing regions, %0d events with evictions",
@@ -878,6 +1134,8 @@ module tb_bpf_regionizer;
 
     $display("%0d events, %0d stores, %0d overflowing regions, %0d events with evictions",
              events.size(), stores_seen, overflow_events, eviction_events);
+    $display("%0d displaced copies, %0d of them in halos, %0d directed flags checked",
+             displaced_copies, displaced_halo_copies, directed_flags);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
       $display("PASS regionizer %s", LARGE ? "large" : "small");

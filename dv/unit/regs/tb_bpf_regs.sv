@@ -299,7 +299,7 @@ module tb_bpf_regs;
     if (a == 'h000 || a == 'h004) return KIND_RO;
     if (a == 'h008) return KIND_CTRL;
     if (a == 'h00C) return KIND_STATUS;
-    if (a >= 'h010 && a <= 'h02C) return KIND_SHADOW;
+    if (a >= 'h010 && a <= 'h034) return KIND_SHADOW;
     if (a >= 'h040 && a <= 'h094) return KIND_SHADOW;
     if (a >= 'h100 && a < 'h200) return KIND_SHADOW;
     return KIND_UNMAPPED;
@@ -319,6 +319,8 @@ module tb_bpf_regs;
       'h024:   return 32'h00FF_FFFF;
       'h028:   return 32'h0000_03FF;
       'h02C:   return 32'h0000_FFFF;
+      'h030:   return 32'h0000_03FF;
+      'h034:   return 32'h0000_03FF;
       'h080:   return 32'h0000_FFFF;
       'h084:   return 32'h0000_FFFF;
       'h088:   return 32'h0000_FFFF;
@@ -343,6 +345,8 @@ module tb_bpf_regs;
       'h024:   return 32'h0014_141E;
       'h028:   return 32'd20;
       'h02C:   return 32'd4;
+      'h030:   return 32'd1023;
+      'h034:   return 32'd200;
       'h080:   return 32'd8;
       'h084:   return 32'd60;
       'h088:   return 32'd525;
@@ -386,6 +390,8 @@ module tb_bpf_regs;
     c.limit_mu = m_reg['h024/4][23:16];
     c.pu_zcut = m_reg['h028/4][9:0];
     c.neutral_pt_min = m_reg['h02C/4][15:0];
+    c.disp_d0 = m_reg['h030/4][9:0];
+    c.disp_zcut = m_reg['h034/4][9:0];
     c.jet_seed_pt = m_reg['h080/4][15:0];
     c.jet_pt_min = m_reg['h084/4][15:0];
     c.tau_signal_dr2 = m_reg['h088/4][15:0];
@@ -573,7 +579,7 @@ module tb_bpf_regs;
     not_writable[15] = '{
         12'h000,
         12'h004,
-        12'h030,
+        12'h038,
         12'h03C,
         12'h098,
         12'h0FC,
@@ -618,6 +624,12 @@ module tb_bpf_regs;
       check($sformatf("tau fields of bank %0d at reset", b),
             cfg[b].tau_signal_dr2 == 16'd525 && cfg[b].tau_pt_min == 16'd80 &&
             cfg[b].tau_pi0_pt == 16'd10 && cfg[b].tau_iso == 16'd64);
+    end
+    read_value_expect(REG_DISP_D0, 32'd1023);
+    read_value_expect(REG_DISP_ZCUT, 32'd200);
+    for (int b = 0; b < 2; b++) begin
+      check($sformatf("displacement fields of bank %0d at reset", b),
+            cfg[b].disp_d0 == 10'd1023 && cfg[b].disp_zcut == 10'd200);
     end
 
     // Unmapped core addresses and writes to read-only registers
@@ -753,6 +765,41 @@ module tb_bpf_regs;
     pulse_orbit_start();
     wait_clocks(2);
     check("tau bank active after the flip", flips == start_flips + 1 && cfg[epoch] == expected);
+
+    // Displacement registers: unused bits, both ends of the field, the lock while the commit
+    // waits for the guard, and the copy into the bank
+    phase = "displacement registers";
+    write_model(REG_DISP_D0, 32'hFFFF_FFFF);
+    write_model(REG_DISP_ZCUT, 32'h0000_0000);
+    read_value_expect(REG_DISP_D0, 32'h0000_03FF);
+    read_value_expect(REG_DISP_ZCUT, 32'h0000_0000);
+    write_model(REG_DISP_D0, 32'hFFFF_FC0A);
+    write_model(REG_DISP_ZCUT, 32'h8000_0555);
+    read_value_expect(REG_DISP_D0, 32'h0000_000A);
+    read_value_expect(REG_DISP_ZCUT, 32'h0000_0155);
+    expected = model_cfg();
+    previous = cfg[epoch];
+    start_flips = flips;
+    commit();
+    write_expect(REG_DISP_D0, 32'd500, 1'b1);
+    write_expect(REG_DISP_ZCUT, 32'd20, 1'b1);
+    check("displacement writes inside the guard", clocks - last_flip < FlipGuard);
+    read_local_expect(REG_STATUS);
+    read_value_expect(REG_DISP_D0, 32'h0000_000A);
+    read_value_expect(REG_DISP_ZCUT, 32'h0000_0155);
+    wait_commit();
+    check("displacement fields copied into the inactive bank",
+          cfg[!epoch].disp_d0 == 10'd10 && cfg[!epoch].disp_zcut == 10'h155);
+    check("inactive bank holds the displacement commit", cfg[!epoch] == expected);
+    check("active bank unchanged by the displacement commit", cfg[epoch] == previous);
+    pulse_orbit_start();
+    wait_clocks(2);
+    check("displacement bank active after the flip",
+          flips == start_flips + 1 && cfg[epoch] == expected);
+    write_model(REG_DISP_D0, 32'd500);
+    write_model(REG_DISP_ZCUT, 32'd20);
+    read_value_expect(REG_DISP_D0, 32'd500);
+    read_value_expect(REG_DISP_ZCUT, 32'd20);
 
     // Counters and CLEAR across the handshake
     phase = "counters";
