@@ -1,8 +1,8 @@
 // Jet sorter of the objects link. Jets below the event's threshold are cleared on entry. On the
 // next clock every jet's rank is the number of jets that beat it, with higher pT or equal pT and
 // earlier creation, so the ranks are distinct, ties leave in creation order and the cleared jets
-// sink to the end. Each output slot then takes the jet of its rank. HT and the jet count are formed
-// on the same clock.
+// sink to the end. Each slot takes the jet of its rank into a register, and the outputs are
+// registered once more while HT is summed in two steps of one add each.
 
 `include "bpf_assert.svh"
 
@@ -28,6 +28,9 @@ module bpf_jet_sorter
 
   localparam int unsigned LogJets = $clog2(JETS);
   localparam int unsigned CountW = $clog2(JETS + 1);
+  localparam int unsigned Quarters = (JETS < 4) ? JETS : 4;
+  localparam int unsigned QuarterJets = JETS / Quarters;
+  localparam int unsigned QuarterW = PT_W + 2;
 
   // The count port and the HT width hold at most 16 jets
   if (JETS != (1 << LogJets) || JETS < 2 || JETS > 16) begin : g_bad_jets
@@ -35,6 +38,22 @@ module bpf_jet_sorter
   end
 
   typedef logic [LogJets-1:0] index_t;
+  typedef logic [HT_W-1:0] ht_t;
+
+  // Sum of four through two carry-save rows and one carry-propagate add. The sums never reach
+  // 2^HT_W, so the carries dropped at the top are zero.
+  function automatic ht_t sum_of_four(ht_t a, ht_t b, ht_t c, ht_t d);
+    ht_t first_sum;
+    ht_t first_carry;
+    ht_t second_sum;
+    ht_t second_carry;
+
+    first_sum    = a ^ b ^ c;
+    first_carry  = ((a & b) | (a & c) | (b & c)) << 1;
+    second_sum   = first_sum ^ first_carry ^ d;
+    second_carry = ((first_sum & first_carry) | (first_sum & d) | (first_carry & d)) << 1;
+    return second_sum + second_carry;
+  endfunction
 
   // Threshold and entry
   bpf_jet_t [JETS-1:0] passed;
@@ -110,30 +129,81 @@ module bpf_jet_sorter
     end
   end
 
-  // HT and count over the entry
-  logic [  HT_W-1:0] ht;
-  logic [CountW-1:0] count;
+  // Count and the partial HT sums over the entry, up to four jets each
+  logic [  CountW-1:0]               count;
+  logic [Quarters-1:0][QuarterW-1:0] quarter_sum;
 
   always_comb begin
-    ht    = '0;
     count = '0;
     for (int unsigned j = 0; j < JETS; j++) begin
-      ht    = ht + HT_W'(entry_q[j].pt);
       count = count + CountW'(entry_q[j].valid);
+    end
+    for (int unsigned q = 0; q < Quarters; q++) begin
+      ht_t [3:0] operand;
+
+      operand = '0;
+      for (int unsigned k = 0; k < QuarterJets; k++) begin
+        operand[k] = HT_W'(entry_q[q*QuarterJets+k].pt);
+      end
+      quarter_sum[q] = QuarterW'(sum_of_four(operand[0], operand[1], operand[2], operand[3]));
     end
   end
 
-  // Outputs, which hold until the next event enters
-  assign out_valid_o = entry_valid_q;
-  assign jets_o      = sorted;
-  assign jet_count_o = 5'(count);
-  assign ht_o        = ht;
-  assign overflow_o  = entry_overflow_q;
-  assign out_tag_o   = entry_tag_q;
+  // Sorted register
+  logic                                  sorted_valid_q;
+  bpf_jet_t [    JETS-1:0]               sorted_q;
+  logic     [  CountW-1:0]               count_q;
+  logic     [Quarters-1:0][QuarterW-1:0] quarter_sum_q;
+  logic                                  sorted_overflow_q;
+  bpf_tag_t                              sorted_tag_q;
+  ht_t      [         3:0]               quarter_operand;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sorted_valid_q <= 1'b0;
+    end else begin
+      sorted_valid_q <= entry_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sorted_q          <= sorted;
+    count_q           <= count;
+    quarter_sum_q     <= quarter_sum;
+    sorted_overflow_q <= entry_overflow_q;
+    sorted_tag_q      <= entry_tag_q;
+  end
+
+  // Outputs, which hold until the next event enters, because the registers in front of them
+  // follow the entry register
+  always_comb begin
+    quarter_operand = '0;
+    for (int unsigned q = 0; q < Quarters; q++) begin
+      quarter_operand[q] = HT_W'(quarter_sum_q[q]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_o <= 1'b0;
+    end else begin
+      out_valid_o <= sorted_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    jets_o <= sorted_q;
+    jet_count_o <= 5'(count_q);
+    ht_o <= sum_of_four(
+        quarter_operand[0], quarter_operand[1], quarter_operand[2], quarter_operand[3]
+    );
+    overflow_o <= sorted_overflow_q;
+    out_tag_o <= sorted_tag_q;
+  end
 
 `ifndef SYNTHESIS
-  function automatic logic [HT_W-1:0] sent_pt_sum(bpf_jet_t [JETS-1:0] jets);
-    logic [HT_W-1:0] sum;
+  function automatic ht_t sent_pt_sum(bpf_jet_t [JETS-1:0] jets);
+    ht_t sum;
     sum = '0;
     for (int unsigned j = 0; j < JETS; j++) sum += HT_W'(jets[j].pt);
     return sum;
@@ -147,8 +217,8 @@ module bpf_jet_sorter
 
   for (genvar j = 0; j + 1 < JETS; j++) begin : g_order_check
     `BPF_ASSERT(KeysDescending,
-                out_valid_o |-> {jets_o[j].valid, jets_o[j].pt, ~sorted_index[j]}
-                    > {jets_o[j+1].valid, jets_o[j+1].pt, ~sorted_index[j+1]},
+                entry_valid_q |-> {sorted[j].valid, sorted[j].pt, ~sorted_index[j]}
+                    > {sorted[j+1].valid, sorted[j+1].pt, ~sorted_index[j+1]},
                 clk_i, rst_ni)
     `BPF_ASSERT(
         JetsSorted,

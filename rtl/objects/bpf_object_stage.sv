@@ -108,8 +108,9 @@ module bpf_object_stage #(
   // The finder holds its jets and sums until its next event, so both units start late and read
   // them there. The jets and the taus then reach the bank on the clock of the sums, 28 clocks
   // after the last pair. Earlier writes would bring the next event's jets within 7 clocks of
-  // this event's read in the small build.
-  localparam int unsigned JetWait = 19;
+  // this event's read in the small build. The jet sorter takes three clocks, and the tau
+  // decision and tau sorter take six.
+  localparam int unsigned JetWait = 17;
   localparam int unsigned TauWait = 14;
 
   logic [JetWait-1:0] finder_wait_q;
@@ -281,6 +282,7 @@ module bpf_object_stage #(
       jet_words[j].eta   = jets_q[j].eta;
       jet_words[j].phi   = jets_q[j].phi;
       jet_words[j].count = jets_q[j].count;
+      jet_words[j].displaced = jets_q[j].displaced;
     end
 
     tau_words = '0;

@@ -101,12 +101,13 @@ module tb_bpf_jet_sorter;
 
   function automatic bpf_jet_t make_jet(input int unsigned pt);
     bpf_jet_t jet;
-    jet       = '0;
-    jet.valid = 1'b1;
-    jet.pt    = bpf_pt_t'(pt);
-    jet.eta   = bpf_eta_t'($urandom());
-    jet.phi   = bpf_phi_t'($urandom());
-    jet.count = JET_COUNT_W'($urandom_range(128, 1));
+    jet           = '0;
+    jet.valid     = 1'b1;
+    jet.pt        = bpf_pt_t'(pt);
+    jet.eta       = bpf_eta_t'($urandom());
+    jet.phi       = bpf_phi_t'($urandom());
+    jet.count     = JET_COUNT_W'($urandom_range(128, 1));
+    jet.displaced = JET_DISP_W'($urandom());
     return jet;
   endfunction
 
@@ -291,7 +292,13 @@ module tb_bpf_jet_sorter;
     eta = int'(jet.eta);
     phi = int'(jet.phi);
     return $sformatf(
-        "valid %0d pt %0d eta %0d phi %0d count %0d", jet.valid, jet.pt, eta, phi, jet.count
+        "valid %0d pt %0d eta %0d phi %0d count %0d displaced %0d",
+        jet.valid,
+        jet.pt,
+        eta,
+        phi,
+        jet.count,
+        jet.displaced
     );
   endfunction
 
