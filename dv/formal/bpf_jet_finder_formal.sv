@@ -5,8 +5,8 @@
 // from an event's last pair to the next event's first, so consecutive events of both parities
 // overlap in the cone pipeline. The bmc depth of 20 takes three events to their jets, including
 // the reuse of a parity's seed table. The random runs of this harness keep the product's 64 pairs
-// per event. Cones off the grid of 46, more candidates or jets and pT saturation are left to the
-// finder's unit tests against the model. Each event draws its own signal cone limit, so the two
+// per event. Cones off the grid of 46, more candidates or jets, pT saturation and the saturation
+// of the displaced count are left to the finder's unit tests against the model. Each event draws its own signal cone limit, so the two
 // events in flight can differ. The proof takes only the limits 0 and 65535 and leaves the tau pT
 // sums to the random runs, because the steps within the cone and the pT sums each take the bmc
 // past five minutes.
@@ -96,6 +96,8 @@ module bpf_jet_finder_formal #(
       if (valid_of[lane]) begin
         pair[lane] = cand_word(bpf_pt_t'(pt_of[lane]), eta_of[lane], phi_of[lane], pid_of[lane],
                                stim_i[24+lane]);
+        pair[lane].displaced = stim_i[30+lane] && pid_of[lane] != PID_PHOTON
+            && pid_of[lane] != PID_NEUTRAL;
       end
     end
   end
@@ -231,6 +233,7 @@ module bpf_jet_finder_formal #(
           iter_jets[j].phi   = captured_q[r].phi;
           iter_jets[j].pt += captured_q[r].pt;
           iter_jets[j].count += 1'b1;
+          iter_jets[j].displaced += JET_DISP_W'(captured_q[r].displaced);
         end
       end
     end
@@ -411,7 +414,7 @@ module bpf_jet_finder_formal #(
   end
 
   logic unused_stim;
-  assign unused_stim = ^{stim_i[31:30], decide_seed};
+  assign unused_stim = ^{decide_seed};
 
   // Tau sums against the iterative jets
   logic tau_counts_match;

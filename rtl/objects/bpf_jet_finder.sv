@@ -79,6 +79,7 @@ module bpf_jet_finder
   logic     [ConeDepth:0][          1:0] stage_charge;
   logic     [ConeDepth:0][          1:0] stage_photon;
   logic     [ConeDepth:0][          1:0] stage_lepton;
+  logic     [ConeDepth:0][          1:0] stage_displaced;
   logic     [ConeDepth:0][TAU_DR2_W-1:0] stage_signal_dr2;
   logic                                  clear;
 
@@ -100,6 +101,7 @@ module bpf_jet_finder
     assign stage_photon[0][half] = in_pair_q[half].pid == PID_PHOTON;
     assign stage_lepton[0][half] = (in_pair_q[half].pid == PID_ELECTRON)
         || (in_pair_q[half].pid == PID_MUON);
+    assign stage_displaced[0][half] = in_pair_q[half].displaced;
   end
 
   for (genvar stage = 1; stage <= ConeDepth; stage++) begin : g_stage
@@ -125,6 +127,7 @@ module bpf_jet_finder
       stage_charge[stage]     <= stage_charge[stage-1];
       stage_photon[stage]     <= stage_photon[stage-1];
       stage_lepton[stage]     <= stage_lepton[stage-1];
+      stage_displaced[stage]  <= stage_displaced[stage-1];
       stage_signal_dr2[stage] <= stage_signal_dr2[stage-1];
     end
   end
@@ -326,6 +329,7 @@ module bpf_jet_finder
   logic       [          1:0] sum_charge_q;
   logic       [          1:0] sum_photon_q;
   logic       [          1:0] sum_lepton_q;
+  logic       [          1:0] sum_displaced_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -355,6 +359,7 @@ module bpf_jet_finder
     sum_charge_q     <= stage_charge[Decide];
     sum_photon_q     <= stage_photon[Decide];
     sum_lepton_q     <= stage_lepton[Decide];
+    sum_displaced_q  <= stage_displaced[Decide];
     for (int stage = ConeDepth; stage > 1; stage--) begin
       history_jet_q[stage]    <= history_jet_q[stage-1];
       history_parity_q[stage] <= history_parity_q[stage-1];
@@ -368,13 +373,16 @@ module bpf_jet_finder
   // sums instead of adding to them, and the next event's first pair reaches the sums only after
   // the output has taken this event's, which EventGap checks.
   localparam int unsigned PtMax = 2 ** PT_W - 1;
+  localparam int unsigned DisplacedMax = 2 ** JET_DISP_W - 1;
 
-  bpf_pt_t [JETS-1:0]             jet_pt_q;
-  logic    [JETS-1:0][CountW-1:0] jet_members_q;
-  logic    [JETS-1:0][       1:0] jet_add;
-  logic    [JETS-1:0]             jet_new;
-  bpf_pt_t [JETS-1:0]             jet_pt_next;
-  logic    [JETS-1:0][CountW-1:0] jet_members_next;
+  bpf_pt_t [JETS-1:0]                 jet_pt_q;
+  logic    [JETS-1:0][    CountW-1:0] jet_members_q;
+  logic    [JETS-1:0][JET_DISP_W-1:0] jet_displaced_q;
+  logic    [JETS-1:0][           1:0] jet_add;
+  logic    [JETS-1:0]                 jet_new;
+  bpf_pt_t [JETS-1:0]                 jet_pt_next;
+  logic    [JETS-1:0][    CountW-1:0] jet_members_next;
+  logic    [JETS-1:0][JET_DISP_W-1:0] jet_displaced_next;
 
   function automatic bpf_pt_t add_saturated(bpf_pt_t total, logic [1:0] add, bpf_pt_t [1:0] pt,
                                             logic [PT_W:0] pair_pt);
@@ -391,6 +399,15 @@ module bpf_jet_finder
     return (sum > SumW'(PtMax)) ? bpf_pt_t'(PtMax) : bpf_pt_t'(sum);
   endfunction
 
+  // Displaced constituents, saturating
+  function automatic logic [JET_DISP_W-1:0] add_displaced(logic [JET_DISP_W-1:0] total,
+                                                          logic [1:0] add);
+    logic [JET_DISP_W:0] sum;
+
+    sum = (JET_DISP_W + 1)'(total) + (JET_DISP_W + 1)'(add[0]) + (JET_DISP_W + 1)'(add[1]);
+    return (sum > (JET_DISP_W + 1)'(DisplacedMax)) ? JET_DISP_W'(DisplacedMax) : JET_DISP_W'(sum);
+  endfunction
+
   always_comb begin
     for (int index = 0; index < JETS; index++) begin
       for (int half = 0; half < 2; half++) begin
@@ -403,14 +420,17 @@ module bpf_jet_finder
                                          sum_pt_q, sum_pair_pt_q);
       jet_members_next[index] = (jet_new[index] ? '0 : jet_members_q[index])
           + CountW'(jet_add[index][0]) + CountW'(jet_add[index][1]);
+      jet_displaced_next[index] = add_displaced(jet_new[index] ? '0 : jet_displaced_q[index],
+                                                jet_add[index] & sum_displaced_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int index = 0; index < JETS; index++) begin
       if (jet_add[index] != '0) begin
-        jet_pt_q[index]      <= jet_pt_next[index];
-        jet_members_q[index] <= jet_members_next[index];
+        jet_pt_q[index]        <= jet_pt_next[index];
+        jet_members_q[index]   <= jet_members_next[index];
+        jet_displaced_q[index] <= jet_displaced_next[index];
       end
     end
   end
@@ -568,12 +588,13 @@ module bpf_jet_finder
         jets_o[index] <= '0;
         sums_o[index] <= '0;
         if (seed_valid_q[out_parity_q][index]) begin
-          jets_o[index].valid <= 1'b1;
-          jets_o[index].pt    <= jet_pt_q[index];
-          jets_o[index].eta   <= seed_eta_q[out_parity_q][index];
-          jets_o[index].phi   <= seed_phi_q[out_parity_q][index];
-          jets_o[index].count <= JET_COUNT_W'(jet_members_q[index]);
-          sums_o[index]       <= tau_sums_q[index];
+          jets_o[index].valid     <= 1'b1;
+          jets_o[index].pt        <= jet_pt_q[index];
+          jets_o[index].eta       <= seed_eta_q[out_parity_q][index];
+          jets_o[index].phi       <= seed_phi_q[out_parity_q][index];
+          jets_o[index].count     <= JET_COUNT_W'(jet_members_q[index]);
+          jets_o[index].displaced <= jet_displaced_q[index];
+          sums_o[index]           <= tau_sums_q[index];
         end
       end
       overflow_o <= overflow_q[out_parity_q];
@@ -708,6 +729,22 @@ module bpf_jet_finder
   end
 
   `BPF_ASSERT(ProngsAtMostFour, out_pending_q |-> prongs_in_range, clk_i, rst_ni)
+
+  // Displaced flags come on charged candidates only, and a jet never counts more of them than
+  // constituents
+  for (genvar half = 0; half < 2; half++) begin : g_displaced_check
+    `BPF_ASSERT(DisplacedCharged,
+                stage_cand[0][half] && in_pair_q[half].displaced
+                |-> !(in_pair_q[half].pid inside {PID_NEUTRAL, PID_PHOTON}),
+                clk_i, rst_ni)
+  end
+
+  for (genvar index = 0; index < JETS; index++) begin : g_displaced_count_check
+    `BPF_ASSERT(DisplacedWithinCount,
+                out_pending_q && seed_valid_q[out_parity_q][index]
+                |-> CountW'(jet_displaced_q[index]) <= jet_members_q[index],
+                clk_i, rst_ni)
+  end
 
   // The table's cone and the squared distance agree on every candidate's own jet
   for (genvar half = 0; half < 2; half++) begin : g_own_check

@@ -78,8 +78,10 @@ package bpf_objects_tb_pkg;
     return draw < hadron_weight ? PID_HADRON : others[draw-hadron_weight];
   endfunction
 
-  // Candidates
-  function automatic bpf_cand_t make_cand(input point_t p, input int hadron_weight);
+  // Candidates. A charged candidate is displaced at displaced_percent, and at 0 no draw is made,
+  // so the random stream of a testbench without displaced candidates is unchanged.
+  function automatic bpf_cand_t make_cand(input point_t p, input int hadron_weight,
+                                          input int displaced_percent = 0);
     bpf_cand_t cand;
     bpf_pid_e  pid;
     pid  = p.pid != 0 ? bpf_pid_e'(p.pid) : random_pid(hadron_weight);
@@ -90,6 +92,7 @@ package bpf_objects_tb_pkg;
       cand.z0     = bpf_z0_t'($urandom());
       cand.weight = WEIGHT_W'(WEIGHT_ONE);
       cand.charge = 1'($urandom());
+      if (displaced_percent != 0) cand.displaced = $urandom_range(99) < displaced_percent;
     end
     return cand;
   endfunction
@@ -125,7 +128,8 @@ package bpf_objects_tb_pkg;
   // Descending pT, earlier points first on a tie, then spread over random ranks unless
   // null_percent is 0
   function automatic void place_spread(input point_t points[$], input int null_percent,
-                                       input int hadron_weight, output bpf_cand_t ranks[Ranks]);
+                                       input int hadron_weight, output bpf_cand_t ranks[Ranks],
+                                       input int displaced_percent = 0);
     int     slots [$];
     int     chosen[$];
     point_t sorted[$];
@@ -134,19 +138,20 @@ package bpf_objects_tb_pkg;
     while (sorted.size() > Ranks) void'(sorted.pop_back());
     foreach (ranks[r]) ranks[r] = '0;
     if (null_percent == 0) begin
-      foreach (sorted[i]) ranks[i] = make_cand(sorted[i], hadron_weight);
+      foreach (sorted[i]) ranks[i] = make_cand(sorted[i], hadron_weight, displaced_percent);
       return;
     end
     for (int r = 0; r < Ranks; r++) slots.push_back(r);
     slots.shuffle();
     for (int i = 0; i < sorted.size(); i++) chosen.push_back(slots[i]);
     chosen.sort();
-    foreach (sorted[i]) ranks[chosen[i]] = make_cand(sorted[i], hadron_weight);
+    foreach (sorted[i]) ranks[chosen[i]] = make_cand(sorted[i], hadron_weight, displaced_percent);
   endfunction
 
   // Descending pT as the global sorter sends them, each rank null at null_percent
   function automatic void place_thinned(input point_t points[$], input int null_percent,
-                                        input int hadron_weight, output bpf_cand_t ranks[Ranks]);
+                                        input int hadron_weight, output bpf_cand_t ranks[Ranks],
+                                        input int displaced_percent = 0);
     point_t sorted[$];
     int     next;
     sorted = points;
@@ -155,7 +160,7 @@ package bpf_objects_tb_pkg;
     for (int r = 0; r < Ranks; r++) begin
       ranks[r] = '0;
       if (next < sorted.size() && $urandom_range(99) >= null_percent) begin
-        ranks[r] = make_cand(sorted[next], hadron_weight);
+        ranks[r] = make_cand(sorted[next], hadron_weight, displaced_percent);
         next++;
       end
     end

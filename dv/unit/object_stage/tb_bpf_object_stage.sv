@@ -121,6 +121,7 @@ module tb_bpf_object_stage;
   int unsigned taus_sent;
   int unsigned full_events;
   int unsigned jets_sent;
+  int unsigned displaced_jets;
   int unsigned idle_clocks;
   int unsigned scene_seen          [SCENE_COUNT];
 
@@ -136,9 +137,11 @@ module tb_bpf_object_stage;
 
   function automatic void make_ranks(input scene_e scene, input int seed, input int pt_min,
                                      input int tau_pt_min, output bpf_cand_t ranks[Ranks]);
-    point_t points       [$];
+    point_t points            [$];
     int     null_percent;
+    int     displaced_percent;
     null_percent = pick('{0, 0, 3, 10, 30});
+    displaced_percent = pick('{0, 0, 10, 50, 100});
 
     case (scene)
       // Charged hadrons with a few close neighbours on a grid of 200, mostly above the tau pT
@@ -262,7 +265,7 @@ module tb_bpf_object_stage;
       default: ;
     endcase
 
-    place_thinned(points, null_percent, HadronWeight, ranks);
+    place_thinned(points, null_percent, HadronWeight, ranks, displaced_percent);
   endfunction
 
   // Configuration banks
@@ -398,6 +401,9 @@ module tb_bpf_object_stage;
     if (e.overflow) overflow_events++;
     if (jet_count == MAX_JETS) full_events++;
     jets_sent += jet_count;
+    for (int j = 0; j < MAX_JETS; j++) begin
+      if (objects[OBJ_JET_WORD+j][16:13] != 0) displaced_jets++;
+    end
     overflow_q.push_back(e);
     if (trace) begin
       $display(
@@ -617,12 +623,13 @@ module tb_bpf_object_stage;
     if (compared >= 100 && overflow_events == 0) fail("no event set the jet overflow flag");
     if (compared >= 100 && tau_overflow_events == 0) fail("no event set the tau overflow flag");
     if (compared >= 100 && taus_sent == 0) fail("no tau sent");
+    if (compared >= 100 && displaced_jets == 0) fail("no jet with displaced constituents");
     if (failures != 0) begin
       $display("FAIL object_stage: %0d failures, %0d events compared", failures, compared);
     end else begin
       $display(
-          "PASS object_stage: %0d events compared, %0d lost to resets, %0d with jet overflow, %0d with 16 jets, %0d jets, %0d taus, %0d with tau overflow, %0d idle clocks",
-          compared, cancelled, overflow_events, full_events, jets_sent, taus_sent,
+          "PASS object_stage: %0d events compared, %0d lost to resets, %0d with jet overflow, %0d with 16 jets, %0d jets, %0d with displaced constituents, %0d taus, %0d with tau overflow, %0d idle clocks",
+          compared, cancelled, overflow_events, full_events, jets_sent, displaced_jets, taus_sent,
           tau_overflow_events, idle_clocks);
     end
     $finish;

@@ -26,6 +26,12 @@ module tb_bpf_jet_finder;
     output int lepton[16]
   );
 
+  import "DPI-C" function int bpf_model_jet_displaced_from_ranks(
+    input longint unsigned ranks[128],
+    input int unsigned jet_seed_pt,
+    output int unsigned displaced[16]
+  );
+
   localparam int unsigned Ranks = 2 * FRAME_WORDS;
   localparam int unsigned JetWidth = $clog2(MAX_JETS + 1);
   localparam int unsigned ConeDr2 = 8403;
@@ -44,6 +50,7 @@ module tb_bpf_jet_finder;
     SCENE_THRESHOLD,
     SCENE_REPEAT,
     SCENE_TAU,
+    SCENE_DISPLACED,
     SCENE_COUNT
   } scene_e;
 
@@ -113,6 +120,7 @@ module tb_bpf_jet_finder;
   int unsigned     lost_events;
   int unsigned     scene_seen      [SCENE_COUNT];
   int unsigned     sums_seen       [          8];
+  int unsigned     displaced_seen  [          2];
   longint unsigned cycle;
 
   expected_t       expected_q      [          $];
@@ -188,10 +196,12 @@ module tb_bpf_jet_finder;
 
   function automatic void make_event(input scene_e scene, output bpf_cand_t ranks[Ranks],
                                      output int unsigned threshold, inout int unsigned cone_dr2);
-    point_t points       [$];
+    point_t points            [$];
     int     null_percent;
     int     count;
+    int     displaced_percent;
     null_percent = pick('{0, 0, 5, 20, 60});
+    displaced_percent = pick('{0, 5, 30, 100});
     threshold = pick('{8, 8, 40, 200, 1000, $urandom_range(2000)});
     if ($urandom_range(30) == 0) threshold = 0;
     if ($urandom_range(30) == 0) threshold = 65535;
@@ -253,6 +263,38 @@ module tb_bpf_jet_finder;
           end
         end
         null_percent = pick('{0, 0, 5});
+      end
+
+      // Seeds far apart, each with 16 to 40 constituents close by, so that the displaced count
+      // of a jet saturates
+      SCENE_DISPLACED: begin
+        int seeds = $urandom_range(3, 1);
+        if (threshold > 60000) threshold = 8;
+        for (int s = 0; s < seeds; s++) begin
+          int eta = -600 + 400 * s;
+          int phi = $urandom_range(1439) - 720;
+          int pt = threshold + 3000 - s;
+          int members = $urandom_range(40, 16);
+          points.push_back(point(pt, eta, phi, 1));
+          for (int i = 0; i < members; i++) begin
+            int pid = pick('{1, 1, 1, 1, 1, 2, 3, 4, 5});
+            if (i < 16) pid = 1;
+            points.push_back(point(
+                             $urandom_range(
+                                 pt - 1
+                             ),
+                             eta + $urandom_range(
+                                 80
+                             ) - 40,
+                             phi + $urandom_range(
+                                 80
+                             ) - 40,
+                             pid
+                             ));
+          end
+        end
+        null_percent = 0;
+        displaced_percent = 100;
       end
 
       SCENE_RANDOM: begin
@@ -429,7 +471,7 @@ module tb_bpf_jet_finder;
     endcase
 
     previous_points = points;
-    place_spread(points, null_percent, HadronWeight, ranks);
+    place_spread(points, null_percent, HadronWeight, ranks, displaced_percent);
   endfunction
 
   // Signal cone of an event, often on or next to the distance of a constituent to its seed
@@ -481,6 +523,8 @@ module tb_bpf_jet_finder;
     int              member         [128];
     int              created;
     int              summed;
+    int unsigned     displaced      [ 16];
+    int              counted;
     int unsigned     prongs         [ 16];
     int              charge         [ 16];
     int unsigned     charged_pt     [ 16];
@@ -494,8 +538,14 @@ module tb_bpf_jet_finder;
                                         model_overflow, member);
     summed = bpf_model_tau_sums_from_ranks(words, threshold, cone_dr2, prongs, charge, charged_pt,
                                            photon_pt, lepton);
-    check(summed == created, $sformatf(
-          "event %0d: model sums %0d jets and finds %0d", number, summed, created));
+    counted = bpf_model_jet_displaced_from_ranks(words, threshold, displaced);
+    check(summed == created && counted == created, $sformatf(
+          "event %0d: model sums %0d jets, counts displaced constituents of %0d and finds %0d",
+          number,
+          summed,
+          counted,
+          created
+          ));
     result.number = number;
     result.scene = scene;
     result.signal_dr2 = cone_dr2;
@@ -524,6 +574,9 @@ module tb_bpf_jet_finder;
         result.jets[j].eta = bpf_eta_t'(jet_eta[j]);
         result.jets[j].phi = bpf_phi_t'(jet_phi[j]);
         result.jets[j].count = JET_COUNT_W'(jet_count[j]);
+        result.jets[j].displaced = JET_DISP_W'(displaced[j]);
+        if (displaced[j] != 0 && displaced[j] < 15) displaced_seen[0]++;
+        if (displaced[j] == 15) displaced_seen[1]++;
       end
     end
     expected_q.push_back(result);
@@ -676,7 +729,7 @@ module tb_bpf_jet_finder;
                   want.sums[j].lepton
                   ));
             check(jets[j] == want.jets[j], $sformatf(
-                  "event %0d (%s) jet %0d: valid %0d pt %0d eta %0d phi %0d count %0d, expected valid %0d pt %0d eta %0d phi %0d count %0d",
+                  "event %0d (%s) jet %0d: valid %0d pt %0d eta %0d phi %0d count %0d displaced %0d, expected valid %0d pt %0d eta %0d phi %0d count %0d displaced %0d",
                   want.number,
                   want.scene.name(),
                   j,
@@ -689,6 +742,7 @@ module tb_bpf_jet_finder;
                       jets[j].phi
                   ),
                   jets[j].count,
+                  jets[j].displaced,
                   want.jets[j].valid,
                   want.jets[j].pt,
                   $signed(
@@ -697,7 +751,8 @@ module tb_bpf_jet_finder;
                   $signed(
                       want.jets[j].phi
                   ),
-                  want.jets[j].count
+                  want.jets[j].count,
+                  want.jets[j].displaced
                   ));
           end
           check(decision_q[parity].size() == 0 || decision_q[parity][0].number != want.number,
@@ -779,9 +834,17 @@ module tb_bpf_jet_finder;
           "%0d decisions missing", decision_q[0].size() + decision_q[1].size()));
     check(events_done + lost_events == events, $sformatf(
           "%0d of %0d events out, %0d lost to resets", events_done, events, lost_events));
+    if (scene_seen[SCENE_DISPLACED] != 0) begin
+      check(displaced_seen[1] != 0, "no jet with its displaced count saturated at 15");
+    end
+    if (events_done >= 100) begin
+      check(displaced_seen[0] != 0, "no jet with a displaced count from 1 to 14");
+    end
     if (scene_seen[SCENE_TAU] >= 20) begin
       foreach (sums_seen[i]) check(sums_seen[i] != 0, $sformatf("no jet with sums case %0d", i));
     end
+    $display("jet_finder: %0d jets with a displaced count from 1 to 14, %0d saturated at 15",
+             displaced_seen[0], displaced_seen[1]);
     $display(
         "jet_finder: %0d events, %0d lost to resets, %0d with overflow, latency %0d, jets with 4 prongs %0d, charge past 3 bits %0d, one or three prongs of charge 1 %0d, lepton %0d, saturated pT %0d, photons %0d, on the signal cone's edge %0d and outside %0d",
         events_done, lost_events, overflow_events, latency, sums_seen[0], sums_seen[1],
