@@ -310,7 +310,7 @@ tau decision           starts 14 clocks after the finder, one group   start ``W 
                        of four jets per clock, each group leaves 2    leave ``W + 383`` to
                        clocks after it is read                        ``W + 386``
 tau sorter             1 clock after the last group                   ``W + 387``
-jet sorter             starts 19 clocks after the finder, 1 clock     ``W + 387``
+jet sorter             starts 17 clocks after the finder, 3 clocks    ``W + 387``
 bank write             sums 1 clock after they arrive, jets and taus  ``W + 387``
                        as they arrive
 ====================== ============================================== =========================
@@ -469,14 +469,17 @@ two jets get the same rank, so output slot ``r`` takes the one jet of rank ``r``
 AND-OR select. For example, jets 0, 1 and 2 of pT 40, 75 and 40 are beaten by 1, 0 and 2 jets and
 leave in the order 1, 0, 2.
 
-``HT`` and the jet count are formed from the entry register on the same clock. Synthesis builds
-the sum of the 16 pT values as a carry-save tree with one carry-propagate adder. ``HT`` needs no
-saturation, because 20 bits hold 16 jets of 65535.
+The ranked jets go into a register on that clock, with the jet count and four partial ``HT``
+sums of four jets each. On the third clock the outputs are registered, with ``HT`` as the total of
+the four partial sums. Each four-operand sum is two carry-save rows and one carry-propagate add,
+so no clock holds more than one wide add. ``HT`` needs no saturation, because 20 bits hold 16 jets
+of 65535. Each jet carries its displaced count from the finder to jet word bits 16:13.
 
-The outputs come straight from this logic and hold until the next event enters, and the stage
-registers them in its bank. The sorter's latency is therefore 1 clock, and a new event can enter
-on any clock. Timed alone, with 30 % of the period left outside its outputs, the sorter has 208 ps
-of setup slack at the slow corner on this path.
+The outputs hold until the next event enters, because the two registers in front of them follow
+the entry register. The sorter's latency is therefore 3 clocks, and a new event can enter on any
+clock. We registered the outputs because the unit cut out alone, with 30 % of the period left
+outside its ports, missed setup at the slow corner on the path from the entry register through the
+rank select to the ports.
 
 We replaced Batcher's odd-even merge sort with the rank count. Both were synthesized alone for 16
 jets:
