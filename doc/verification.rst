@@ -1476,6 +1476,144 @@ and the other tau tests took 3 to 11 s. ``tb_register_map``, ``tb_unused_bits``,
 ``tb_cover_apb``, ``tb_core_reset_state``, ``tb_core_read_at_reset`` and ``tb_large_apb_reset``
 passed with the tau registers in the testbench's register map.
 
+Displaced tracks at the top level
+=================================
+
+The displaced-track tests build their scenes from tracks of chosen d0, one scene per event from
+slot 8 on, with empty events between and after the scenes. Every word of the three links is
+compared with the model as in every other test. The testbench also checks each event against our
+own reading of the Displaced tracks and Pile-up weighting sections of the interface
+specification, using the settings of the bank of the event's epoch:
+
+* Every charged candidate is traced back to its track by pT, eta, phi, z0 and charge, and its
+  bit 1 must equal ``m > DISP_D0`` for the magnitude ``m`` of the track's d0 (-1024 counts as
+  1023). A candidate that a displaced and a prompt track could both have made is skipped. Neutral
+  candidates must have bit 1 clear, and every candidate bit 0.
+* In a directed event every track must give exactly one charged candidate when the keep rule
+  keeps it and none otherwise, with ``DISP_ZCUT`` for a displaced track and ``PU_ZCUT`` for a
+  prompt one around the vertex of the event's vertex word.
+* The displaced count of every jet word sent on link 2 must equal the number of displaced
+  constituents of our own jets of the event's ranks, saturated at 15. Our jets also count them in
+  the check of the model's objects words (Objects link at the top level).
+* The overflow bits of every directed event must follow the region store rules.
+
+The first two checks also run on the model's words of links 0 and 1, so the model is held to our
+reading of the rules as well.
+
+A scene that is built for a property fails its test when the property does not show, even when
+the design and the model agree. The neutral scenes come in three events: with a displaced track
+of pT 200 within dR 0.4 of the neutral but outside the link limit, without it, and with the same
+track prompt. The neutral's candidate word must be the same in the first two events and differ in
+the third. The linking scenes run with every ``PU_MEDIAN`` at 0xF00000 and every ``PU_INVRMS`` at
+0xFFFF, so a neutral with a prompt neighbour gets the weight 256. The neutral's pT plus the pT of
+the displaced hadron linked to its cluster must then equal the cluster's ET at the ports.
+
+========================== ===========================================================================
+test                       scenes and checks
+========================== ===========================================================================
+tb_disp_d0_edges           ``DISP_D0`` 10. Three events, in phi sectors 0, 1 and 2 and in eta rows
+                           0, 1 and 2 of the large build, each with tracks of d0 -1024, -1023,
+                           -1022, -11, -10, -9, 0, 9, 10, 11, 1022 and 1023 at the vertex.
+tb_disp_release            Reset values. The same three scenes at ``DISP_D0`` 1023, then six
+                           generated events at 6 pile-up vertices whose tracks carry random bits
+                           10:0, each followed by its twin with those bits cleared. Each twin must
+                           give the same words as its event on all three links (trailers aside),
+                           and no candidate may carry bit 1.
+tb_disp_pileup             ``DISP_D0`` 50 and ``DISP_ZCUT`` 60. Eight displaced tracks of pT 80 at
+                           z0 120 and a pile-up vertex of five tracks of pT 8 at z0 -100: the vertex
+                           word must give z 120 with the fraction flag clear, the eight tracks must
+                           come out flagged and the pile-up tracks removed. Displaced and prompt
+                           tracks of quality 0 on both edges of both windows, and 5 units outside
+                           the prompt window, at vertex z 0 with the fraction flag clear and set
+                           and at z -37 with it set. An event with only tracks of quality 0, so
+                           no vertex. Neutral scenes in one region (neutral at phi 0), with the
+                           displaced track's halo copy in the neutral's region (neutral at phi
+                           280, track at phi 235) and across the phi seam (neutral at -700, track
+                           at 705).
+tb_disp_linking            ``DISP_D0`` 50, weights forced to 256. A displaced track of pT 120 linked
+                           to a cluster of ET 300. A displaced muon and a displaced electron. A
+                           displaced track in sector 1 (phi 235) linked through its halo copy to a
+                           cluster at phi 250, and one at phi 715 linked across the seam to a
+                           cluster at -710.
+tb_disp_jets               ``DISP_D0`` 50. Jets of 18 and 16 displaced constituents (displaced count
+                           15), of 15 displaced and 3 prompt (15) and of 5 displaced and 4 prompt
+                           (5). Then 40 displaced tracks in the core of one region in two
+                           consecutive events, and the same tracks prompt in the next: the
+                           region's overflow bit must be set in all three, with 32, 32 and 0
+                           flagged candidates.
+tb_disp_swap               ``DISP_D0`` 40 and ``DISP_ZCUT`` 150, then 150 and 40 committed 1,500
+                           clocks after the first bc0 while slots 20 to 39 hold a scene of five
+                           tracks whose keep and flag outcomes differ between the two banks. The
+                           commit must complete before slot 39 starts. Slots 588 to 599 hold the
+                           same scene, and the last event of orbit 0 and the first of orbit 1 must
+                           both match, with different epochs.
+tb_disp_random             40 generated events with a mean of two long-lived decays each
+                           (``displaced_x10`` 20), 0 to 15 pile-up vertices, and ``DISP_D0`` from 5
+                           to 200 and ``DISP_ZCUT`` from 20 to 400 drawn from the seed.
+========================== ===========================================================================
+
+Every test above also runs on the large build under the same name with ``_large`` appended.
+
+Each case below counts for an event only when all words of its three links matched the model, and
+each test fails when one of its cases is not reached. Each case is also a test plan cover point
+named after it (``DC_HARD_SCATTER`` gives ``cp_disp_hard_scatter``), hit at the end of a test that
+counted the case. In the window cases ``z`` and ``f`` come from the vertex word, and ``D`` is
+``DISP_ZCUT``.
+
+========================== ============================================================= =====================
+case                       reached when                                                  test
+========================== ============================================================= =====================
+DC_D0_M1024                a track of d0 -1024 flagged, ``DISP_D0`` below 1023           tb_disp_d0_edges
+DC_D0_M1023                the same for d0 -1023                                         tb_disp_d0_edges
+DC_D0_P1023                the same for d0 1023                                          tb_disp_d0_edges
+DC_D0_M1024_RESET          a track of d0 -1024 not flagged at ``DISP_D0`` 1023           tb_disp_release
+DC_D0_BELOW_POS, _NEG      ``|d0| = DISP_D0 - 1``, positive and negative d0              tb_disp_d0_edges,
+                                                                                         tb_disp_release
+DC_D0_EQUAL_POS, _NEG      ``|d0| = DISP_D0``                                            tb_disp_d0_edges,
+                                                                                         tb_disp_release
+DC_D0_ABOVE_POS, _NEG      ``|d0| = DISP_D0 + 1``                                        tb_disp_d0_edges
+DC_RELEASE_TWIN            an event with random bits 10:0 equal to its cleared twin      tb_disp_release
+DC_HARD_SCATTER            the vertex at the displaced hard scatter, its tracks kept     tb_disp_pileup
+DC_WIDE_KEPT               a displaced track kept outside the prompt window              tb_disp_pileup,
+                                                                                         tb_disp_swap
+DC_LOW_IN_F0, _F1          a displaced track at ``z0 = z + f - D`` kept, for ``f`` 0, 1  tb_disp_pileup
+DC_LOW_OUT_F0, _F1         a displaced track at ``z0 = z + f - D - 1`` removed           tb_disp_pileup
+DC_HIGH_IN_F0, _F1         a displaced track at ``z0 = z + D`` kept                      tb_disp_pileup
+DC_HIGH_OUT_F0, _F1        a displaced track at ``z0 = z + D + 1`` removed               tb_disp_pileup
+DC_INVALID_VERTEX          a displaced track removed because the vertex is invalid       tb_disp_pileup
+DC_NOT_NEIGHBOUR           a neutral scene in one region                                 tb_disp_pileup
+DC_HALO_NOT_NEIGHBOUR      a neutral scene with the track's halo copy                    tb_disp_pileup
+DC_SEAM_NOT_NEIGHBOUR      a neutral scene across the phi seam                           tb_disp_pileup
+DC_LINKED                  the energy sum of a cluster linked to a displaced track       tb_disp_linking
+DC_HALO_LINKED             the same through the track's halo copy                        tb_disp_linking
+DC_SEAM_LINKED             the same across the phi seam                                  tb_disp_linking
+DC_MUON                    a flagged muon                                                tb_disp_linking
+DC_ELECTRON                a flagged electron                                            tb_disp_linking
+DC_JET_COUNT               a jet of 1 to 14 displaced constituents                       tb_disp_jets
+DC_JET_FIFTEEN             a jet of exactly 15 displaced constituents                    tb_disp_jets
+DC_JET_SATURATED           a jet of 16 or more displaced constituents, count 15          tb_disp_jets
+DC_FULL_REGION             the three full-region events                                  tb_disp_jets
+DC_BANK_MATTERS            the other bank would keep or flag other tracks of the scene   tb_disp_swap
+DC_EPOCH_FLIP              the scene in the last event of orbit 0 and the first of       tb_disp_swap
+                           orbit 1, with different epochs
+DC_GENERATED               a flagged candidate in a generated event                      tb_disp_random
+DC_GENERATED_JET           a jet with displaced constituents in a generated event        tb_disp_random
+========================== ============================================================= =====================
+
+``DISP_D0`` and ``DISP_ZCUT`` are in the testbench's register map, so ``tb_register_map``,
+``tb_unused_bits``, ``tb_cover_apb`` and the reset reads of the other register tests cover them.
+``tb_register_map`` programs them to 700 and 150 and ``tb_unused_bits`` to 300 and 90, and
+``tb_cover_apb`` reads 0x038 as its unmapped address.
+
+``make test TEST_FILTER='tb_disp_*'`` passed all 14 tests with no difference on any link, every
+required case reached and no difference between the model and our reading of the rules. The
+random tests drew ``DISP_D0`` 28 and ``DISP_ZCUT`` 164 (small) and 99 and 390 (large) and flagged
+261 and 209 candidates. The runs took 2 to 3 s on the small build and 5 to 6 s on the large one,
+except ``tb_disp_swap``, which crosses an orbit start and took 19 s (small) and 32 s (large).
+``tb_register_map``, ``tb_unused_bits``, ``tb_cover_apb``, ``tb_core_reset_state``,
+``tb_core_read_at_reset``, ``tb_large_reset_reads`` and ``tb_large_apb_reset`` passed with the
+two registers in the testbench's register map.
+
 Formal proofs
 =============
 
@@ -2139,6 +2277,10 @@ cp_link_<kind>_<state>      ``LINK_STATE`` shows a link of that kind (track, had
                             em, muon) in that state (down, hunting, qualifying, active),
                             16 points
 =========================== ============================================================ ============
+
+The 38 points ``cp_disp_*`` of the displaced-track cases are listed with the tests that hit them
+in Displaced tracks at the top level. Like the points of the objects link, each is hit at the end
+of a test that counted its case.
 
 The small-build tests reach every point but ``cp_output_full``, which needs the 128 output ranks
 of the large build and is reached by ``tb_large_output_full`` (Full output events). The other

@@ -588,6 +588,7 @@ module bpf_tb;
       end
       side_checks(e);
       objects_popped(e);
+      disp_popped(e);
       cover_model_event(e);
       sb.add(e);
     end
@@ -1135,6 +1136,7 @@ module bpf_tb;
   `include "bpf_tb_spec_ports.svh"
   `include "bpf_tb_readings.svh"
   `include "bpf_tb_objects.svh"
+  `include "bpf_tb_displaced.svh"
 
   always @(posedge pclk) cover_apb_step();
 

@@ -51,6 +51,49 @@ typedef enum int {
   APB_POINTS
 } apb_point_e;
 
+// Displaced-track cases, each counted by a test once its event matched the model
+typedef enum int {
+  DC_D0_M1024,
+  DC_D0_M1023,
+  DC_D0_P1023,
+  DC_D0_M1024_RESET,
+  DC_D0_BELOW_POS,
+  DC_D0_BELOW_NEG,
+  DC_D0_EQUAL_POS,
+  DC_D0_EQUAL_NEG,
+  DC_D0_ABOVE_POS,
+  DC_D0_ABOVE_NEG,
+  DC_RELEASE_TWIN,
+  DC_HARD_SCATTER,
+  DC_WIDE_KEPT,
+  DC_LOW_IN_F0,
+  DC_LOW_IN_F1,
+  DC_LOW_OUT_F0,
+  DC_LOW_OUT_F1,
+  DC_HIGH_IN_F0,
+  DC_HIGH_IN_F1,
+  DC_HIGH_OUT_F0,
+  DC_HIGH_OUT_F1,
+  DC_INVALID_VERTEX,
+  DC_NOT_NEIGHBOUR,
+  DC_HALO_NOT_NEIGHBOUR,
+  DC_SEAM_NOT_NEIGHBOUR,
+  DC_LINKED,
+  DC_HALO_LINKED,
+  DC_SEAM_LINKED,
+  DC_MUON,
+  DC_ELECTRON,
+  DC_JET_COUNT,
+  DC_JET_FIFTEEN,
+  DC_JET_SATURATED,
+  DC_FULL_REGION,
+  DC_BANK_MATTERS,
+  DC_EPOCH_FLIP,
+  DC_GENERATED,
+  DC_GENERATED_JET,
+  DC_CASES
+} disp_case_e;
+
 // Resynchronization causes, in the order of the cause masks
 typedef enum int {
   CAUSE_FIRST,
@@ -120,6 +163,47 @@ function automatic void cover_apb_points(bit [APB_POINTS-1:0] hits, bit [3:0][3:
   cp_link_muon_hunting : cover (states[3][1]);
   cp_link_muon_qualifying : cover (states[3][2]);
   cp_link_muon_active : cover (states[3][3]);
+endfunction
+
+function automatic void cover_disp_points(bit [DC_CASES-1:0] hits);
+  cp_disp_d0_m1024 : cover (hits[DC_D0_M1024]);
+  cp_disp_d0_m1023 : cover (hits[DC_D0_M1023]);
+  cp_disp_d0_p1023 : cover (hits[DC_D0_P1023]);
+  cp_disp_d0_m1024_reset : cover (hits[DC_D0_M1024_RESET]);
+  cp_disp_d0_below_pos : cover (hits[DC_D0_BELOW_POS]);
+  cp_disp_d0_below_neg : cover (hits[DC_D0_BELOW_NEG]);
+  cp_disp_d0_equal_pos : cover (hits[DC_D0_EQUAL_POS]);
+  cp_disp_d0_equal_neg : cover (hits[DC_D0_EQUAL_NEG]);
+  cp_disp_d0_above_pos : cover (hits[DC_D0_ABOVE_POS]);
+  cp_disp_d0_above_neg : cover (hits[DC_D0_ABOVE_NEG]);
+  cp_disp_release_twin : cover (hits[DC_RELEASE_TWIN]);
+  cp_disp_hard_scatter : cover (hits[DC_HARD_SCATTER]);
+  cp_disp_wide_kept : cover (hits[DC_WIDE_KEPT]);
+  cp_disp_low_in_f0 : cover (hits[DC_LOW_IN_F0]);
+  cp_disp_low_in_f1 : cover (hits[DC_LOW_IN_F1]);
+  cp_disp_low_out_f0 : cover (hits[DC_LOW_OUT_F0]);
+  cp_disp_low_out_f1 : cover (hits[DC_LOW_OUT_F1]);
+  cp_disp_high_in_f0 : cover (hits[DC_HIGH_IN_F0]);
+  cp_disp_high_in_f1 : cover (hits[DC_HIGH_IN_F1]);
+  cp_disp_high_out_f0 : cover (hits[DC_HIGH_OUT_F0]);
+  cp_disp_high_out_f1 : cover (hits[DC_HIGH_OUT_F1]);
+  cp_disp_invalid_vertex : cover (hits[DC_INVALID_VERTEX]);
+  cp_disp_not_neighbour : cover (hits[DC_NOT_NEIGHBOUR]);
+  cp_disp_halo_not_neighbour : cover (hits[DC_HALO_NOT_NEIGHBOUR]);
+  cp_disp_seam_not_neighbour : cover (hits[DC_SEAM_NOT_NEIGHBOUR]);
+  cp_disp_linked : cover (hits[DC_LINKED]);
+  cp_disp_halo_linked : cover (hits[DC_HALO_LINKED]);
+  cp_disp_seam_linked : cover (hits[DC_SEAM_LINKED]);
+  cp_disp_muon : cover (hits[DC_MUON]);
+  cp_disp_electron : cover (hits[DC_ELECTRON]);
+  cp_disp_jet_count : cover (hits[DC_JET_COUNT]);
+  cp_disp_jet_fifteen : cover (hits[DC_JET_FIFTEEN]);
+  cp_disp_jet_saturated : cover (hits[DC_JET_SATURATED]);
+  cp_disp_full_region : cover (hits[DC_FULL_REGION]);
+  cp_disp_bank_matters : cover (hits[DC_BANK_MATTERS]);
+  cp_disp_epoch_flip : cover (hits[DC_EPOCH_FLIP]);
+  cp_disp_generated : cover (hits[DC_GENERATED]);
+  cp_disp_generated_jet : cover (hits[DC_GENERATED_JET]);
 endfunction
 
 // Model facts of each event, kept until the event leaves the block
@@ -371,7 +455,7 @@ bit apb_core_reset_seen;
 bit apb_pending_at_start;
 
 function automatic bit apb_mapped(int unsigned addr);
-  if (addr <= REG_NEUTRAL_PT_MIN) return 1;
+  if (addr <= REG_DISP_ZCUT) return 1;
   if (addr >= REG_PU_MEDIAN && addr < REG_PU_INVRMS + 32) return 1;
   if (addr >= REG_RES_THR && addr < REG_RES_THR + 256) return 1;
   if (addr == REG_CORE_STATUS || addr == REG_LINK_STATE) return 1;
@@ -381,7 +465,7 @@ function automatic bit apb_mapped(int unsigned addr);
 endfunction
 
 function automatic bit apb_shadow(int unsigned addr);
-  return (addr >= REG_LINK_MASK && addr <= REG_NEUTRAL_PT_MIN) ||
+  return (addr >= REG_LINK_MASK && addr <= REG_DISP_ZCUT) ||
       (addr >= REG_PU_MEDIAN && addr < REG_PU_INVRMS + 32) ||
       (addr >= REG_RES_THR && addr < REG_RES_THR + 256) ||
       (addr >= REG_JET_SEED_PT && addr <= REG_TAU_ISO);
@@ -582,7 +666,7 @@ task automatic test_cover_apb();
 
   // Unmapped addresses and read-only registers refuse writes during traffic
   wait_clock(restart + 10 * SLOT_CLOCKS);
-  apb_read('h030, data, error);
+  apb_read('h038, data, error);
   if (!error || data != 0) fail($sformatf("unmapped read: PSLVERR %0d data %08h", error, data));
   foreach (refused[i]) begin
     apb_do(APB_WRITE, refused[i], 1, data, error, waits);

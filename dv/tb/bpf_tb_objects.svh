@@ -199,6 +199,7 @@ class obj_jets;
   int eta[16];
   int phi[16];
   int count[16];
+  int displaced[16];
   int seed_rank[16];
   int member[128];
   int sent;
@@ -347,6 +348,7 @@ function automatic obj_jets obj_find_jets(const ref word_t ranks[128], input int
       jets.phi[joined] = phi;
       jets.raw_pt[joined] = 0;
       jets.count[joined] = 0;
+      jets.displaced[joined] = 0;
       jets.seed_rank[joined] = r;
       jets.hadrons[joined] = 0;
       jets.charge[joined] = 0;
@@ -364,6 +366,7 @@ function automatic obj_jets obj_find_jets(const ref word_t ranks[128], input int
     end
     jets.raw_pt[joined] += longint'(pt);
     jets.count[joined]++;
+    jets.displaced[joined] += int'(ranks[r][1]);
 
     // Signal cone
     jets.dr2[r] = obj_dr2(eta, phi, jets.eta[joined], jets.phi[joined]);
@@ -475,6 +478,7 @@ function automatic word_t obj_jet_word(obj_jets jets, int position);
   word[46:36] = 11'(jets.eta[j]);
   word[35:25] = 11'(jets.phi[j]);
   word[24:17] = 8'(jets.count[j]);
+  word[16:13] = 4'(jets.displaced[j] > 15 ? 15 : jets.displaced[j]);
   return word;
 endfunction
 

@@ -91,6 +91,8 @@ package bpf_tb_pkg;
   localparam int unsigned REG_LINK_LIMIT = 'h024;
   localparam int unsigned REG_PU_ZCUT = 'h028;
   localparam int unsigned REG_NEUTRAL_PT_MIN = 'h02C;
+  localparam int unsigned REG_DISP_D0 = 'h030;
+  localparam int unsigned REG_DISP_ZCUT = 'h034;
   localparam int unsigned REG_PU_MEDIAN = 'h040;
   localparam int unsigned REG_PU_INVRMS = 'h060;
   localparam int unsigned REG_RES_THR = 'h100;
@@ -143,6 +145,8 @@ package bpf_tb_pkg;
     int unsigned limit_mu = 'h14;
     int unsigned zcut = 20;
     int unsigned neutral_pt_min = 4;
+    int unsigned disp_d0 = 1023;
+    int unsigned disp_zcut = 200;
     int unsigned jet_seed_pt = 8;
     int unsigned jet_pt_min = 60;
     int unsigned tau_signal_dr2 = 525;
@@ -175,6 +179,8 @@ package bpf_tb_pkg;
       copy.limit_mu = limit_mu;
       copy.zcut = zcut;
       copy.neutral_pt_min = neutral_pt_min;
+      copy.disp_d0 = disp_d0;
+      copy.disp_zcut = disp_zcut;
       copy.jet_seed_pt = jet_seed_pt;
       copy.jet_pt_min = jet_pt_min;
       copy.tau_signal_dr2 = tau_signal_dr2;
@@ -197,6 +203,8 @@ package bpf_tb_pkg;
           REG_LINK_LIMIT,
           REG_PU_ZCUT,
           REG_NEUTRAL_PT_MIN,
+          REG_DISP_D0,
+          REG_DISP_ZCUT,
           REG_LINK_MASK
       };
       values = '{
@@ -207,6 +215,8 @@ package bpf_tb_pkg;
           limit_had | limit_em << 8 | limit_mu << 16,
           zcut,
           neutral_pt_min,
+          disp_d0,
+          disp_zcut,
           link_mask
       };
       for (int i = 0; i < 8; i++) begin
@@ -271,14 +281,15 @@ package bpf_tb_pkg;
     phi = word[35:25];
     z0  = word[21:12];
     return $sformatf(
-        "pt %0d eta %0d phi %0d id %0d z0 %0d w %0d q %0d",
+        "pt %0d eta %0d phi %0d id %0d z0 %0d w %0d q %0d d %0d",
         word[62:47],
         eta,
         phi,
         word[24:22],
         z0,
         word[11:3],
-        word[2]
+        word[2],
+        word[1]
     );
   endfunction
 

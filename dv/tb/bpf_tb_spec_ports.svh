@@ -3,7 +3,7 @@
 // Register map
 
 function automatic bit ports_apb_register(int unsigned addr);
-  return addr <= REG_NEUTRAL_PT_MIN || (addr >= REG_PU_MEDIAN && addr < REG_PU_INVRMS + 32) ||
+  return addr <= REG_DISP_ZCUT || (addr >= REG_PU_MEDIAN && addr < REG_PU_INVRMS + 32) ||
       (addr >= REG_RES_THR && addr < REG_RES_THR + 256) ||
       (addr >= REG_JET_SEED_PT && addr <= REG_TAU_ISO);
 endfunction
@@ -92,6 +92,8 @@ task automatic test_register_map();
   cfg.neutral_pt_min = 7;
   cfg.frame_offset = 12;
   cfg.limit_em = 9;
+  cfg.disp_d0 = 700;
+  cfg.disp_zcut = 150;
   foreach (cfg.res_thr[i]) cfg.res_thr[i] = 20 + i;
   cfg.jet_seed_pt = 10;
   cfg.jet_pt_min = 64;

@@ -33,6 +33,7 @@ function automatic void event_generated(source_slot s);
   target_link[s.index] = bpf_gen_info("target_link");
   alpha_hits += bpf_gen_info("alpha_hits");
   directed_payload(s);
+  disp_payload(s);
 endfunction
 
 // The object placed last on purpose must sit in the last slot of its kind in its region
@@ -90,6 +91,7 @@ task automatic standard_start(input tb_config cfg, input int orbits);
   obj_follow_shadow(cfg);
   commit_config();
   obj_follow_commit();
+  disp_follow_commit();
   src_frame_offset = effective_offset(cfg.frame_offset);
   src_bx_offset = effective_bx(cfg.bx_offset);
   first_bc0 = cycle + bc0_lead;
@@ -917,6 +919,7 @@ task automatic run_test();
         if (!found) rules_run_test(test_name, found);
         if (!found) large_error_run_test(test_name, found);
         if (!found) objects_run_test(test_name, found);
+        if (!found) disp_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end
