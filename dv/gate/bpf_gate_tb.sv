@@ -5,6 +5,8 @@
 module bpf_gate_tb;
 
   parameter integer LINKS = 6;
+  localparam integer OUT_LINKS = 3;
+  localparam integer OBJECTS_LINK = 2;
 
   // Same clock phases as the top-level testbench, so that the replay sees the same crossings
   localparam integer CLK_HALF = 1134;
@@ -20,27 +22,27 @@ module bpf_gate_tb;
   localparam integer LINE_CHARS = 1024;
 
   // Ports
-  reg                 clk = 1'b0;
-  reg                 rst_ni;
-  reg  [LINKS*64-1:0] link_data;
-  reg  [   LINKS-1:0] link_valid;
-  reg  [   LINKS-1:0] link_ctrl;
-  reg  [   LINKS-1:0] link_up;
-  reg                 bc0;
-  reg                 ocr;
-  wire [       127:0] out_data;
-  wire [         1:0] out_valid;
-  wire [         1:0] out_ctrl;
-  reg                 pclk = 1'b0;
-  reg                 presetn;
-  reg                 psel;
-  reg                 penable;
-  reg                 pwrite;
-  reg  [        11:0] paddr;
-  reg  [        31:0] pwdata;
-  wire [        31:0] prdata;
-  wire                pready;
-  wire                pslverr;
+  reg                     clk = 1'b0;
+  reg                     rst_ni;
+  reg  [    LINKS*64-1:0] link_data;
+  reg  [       LINKS-1:0] link_valid;
+  reg  [       LINKS-1:0] link_ctrl;
+  reg  [       LINKS-1:0] link_up;
+  reg                     bc0;
+  reg                     ocr;
+  wire [OUT_LINKS*64-1:0] out_data;
+  wire [   OUT_LINKS-1:0] out_valid;
+  wire [   OUT_LINKS-1:0] out_ctrl;
+  reg                     pclk = 1'b0;
+  reg                     presetn;
+  reg                     psel;
+  reg                     penable;
+  reg                     pwrite;
+  reg  [            11:0] paddr;
+  reg  [            31:0] pwdata;
+  wire [            31:0] prdata;
+  wire                    pready;
+  wire                    pslverr;
 
   bpf_top u_dut (
       .clk_i       (clk),
@@ -81,6 +83,7 @@ module bpf_gate_tb;
   integer             core_edges = 0;
   integer             apb_edges = 0;
   integer             words_checked = 0;
+  integer             object_words_checked = 0;
   integer             reads_checked = 0;
   integer             writes_checked = 0;
   integer             limit = -1;
@@ -102,7 +105,7 @@ module bpf_gate_tb;
       if (^{out_valid, out_ctrl} === 1'bx) begin
         fail($sformatf("clock %0d: out_valid_o %b out_ctrl_o %b", core_edges, out_valid, out_ctrl));
       end
-      if (out_valid === 2'b11) valid_clocks = valid_clocks + 1;
+      if (out_valid === {OUT_LINKS{1'b1}}) valid_clocks = valid_clocks + 1;
     end
   end
 
@@ -195,10 +198,10 @@ module bpf_gate_tb;
   reg     [       LINKS-1:0] next_valid;
   reg     [       LINKS-1:0] next_ctrl;
   reg     [    LINKS*64-1:0] next_data;
-  reg     [             7:0] checks;
-  reg     [             1:0] want_valid;
-  reg     [             1:0] want_ctrl;
-  reg     [           127:0] want_data;
+  reg     [ 3*OUT_LINKS-1:0] checks;
+  reg     [   OUT_LINKS-1:0] want_valid;
+  reg     [   OUT_LINKS-1:0] want_ctrl;
+  reg     [OUT_LINKS*64-1:0] want_data;
 
   // APB line fields
   integer                    apb_edge;
@@ -323,7 +326,7 @@ module bpf_gate_tb;
       if (core_clock != core_edges) begin
         fail($sformatf("core.txt: line for clock %0d at clock %0d", core_clock, core_edges));
       end
-      for (l = 0; l < 2; l = l + 1) begin
+      for (l = 0; l < OUT_LINKS; l = l + 1) begin
         link_checks = checks >> (3 * l);
         seen = out_data[64*l+:64];
         want = want_data[64*l+:64];
@@ -349,7 +352,10 @@ module bpf_gate_tb;
           fail($sformatf("clock %0d link %0d: out_data_o %h, expected %h", core_edges, l, seen, want
                ));
         end
-        if (link_checks[2] && want_valid[l]) words_checked = words_checked + 1;
+        if (link_checks[2] && want_valid[l]) begin
+          words_checked = words_checked + 1;
+          if (l == OBJECTS_LINK) object_words_checked = object_words_checked + 1;
+        end
       end
     end
   endtask
@@ -416,6 +422,7 @@ module bpf_gate_tb;
   task automatic replay_check;
     integer status;
     integer apb_status;
+    string  summary;
     begin
       core_file = $fopen({folder, "/core.txt"}, "r");
       apb_file  = $fopen({folder, "/apb.txt"}, "r");
@@ -468,9 +475,17 @@ module bpf_gate_tb;
         fail($sformatf("replay stopped at clock %0d before the end of core.txt", core_edges));
       end else if (words_checked == 0) begin
         fail("replay compared no output word");
+      end else if (object_words_checked == 0) begin
+        fail("replay compared no word of the objects link");
       end
-      $display("replay: %0d clocks, %0d APB edges, %0d output words, %0d reads and %0d writes",
-               core_edges, apb_edges, words_checked, reads_checked, writes_checked);
+      summary = $sformatf(
+          "replay: %0d clocks, %0d APB edges, %0d output words",
+          core_edges,
+          apb_edges,
+          words_checked
+      );
+      $display("%0s (%0d on the objects link), %0d reads and %0d writes", summary,
+               object_words_checked, reads_checked, writes_checked);
     end
   endtask
 

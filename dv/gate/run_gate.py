@@ -27,6 +27,9 @@ REGFILE_DIR = ROOT / "dv/unit/common/regfile"
 REGFILE_MODELS = ["bpf_regfile_model_pkg.sv", "bpf_regfile_model.sv", "fakeregfile_32x46.sv",
                   "fakeregfile_64x64.sv", "fakeregfile_128x64.sv"]
 SIMULATORS = ("icarus", "verilator")
+OUT_LINKS = 3
+OBJECTS_LINK = 2
+CORE_FIELDS = 12
 
 # Verilator ignores the specify blocks of the cell models, and the lint and style warnings are
 # about the netlist's coding. Every other warning stops the build, among them a module defined
@@ -132,6 +135,40 @@ def result_of(log_path, check):
     passed = re.search(rf"^\[[ \d.]+\] PASS {check}$", text, re.MULTILINE)
     summary = re.findall(r"^\[[ \d.]+\] ((?:reset check|replay): .*)$", text, re.MULTILINE)
     return passed is not None and not failures, failures, summary
+
+
+def expected_words(core):
+    """Clocks of core.txt and the valid words it expects on each output link, counted as the bench
+    counts its compared words (data checked and the model's valid high). The output fields hold
+    the highest link first. A line without every output link stops the run, so that a dump of an
+    older format is not replayed with a link left out."""
+    clocks = 0
+    words = [0] * OUT_LINKS
+    for number, line in enumerate(core.read_text(errors="replace").splitlines(), 1):
+        if line.startswith("#"):
+            continue
+        fields = line.split()
+        shape = (len(fields) == CORE_FIELDS and len(fields[8]) == (3 * OUT_LINKS + 3) // 4
+                 and len(fields[9]) == OUT_LINKS and len(fields[10]) == OUT_LINKS
+                 and len(fields[11]) == 16 * OUT_LINKS)
+        if not shape:
+            raise GateError(f"{core} line {number} does not hold {OUT_LINKS} output links")
+        checks = int(fields[8], 16)
+        clocks += 1
+        for link in range(OUT_LINKS):
+            if fields[9][OUT_LINKS - 1 - link] == "1" and checks >> (3 * link + 2) & 1:
+                words[link] += 1
+    return clocks, words
+
+
+def compared_words(summary):
+    """Output words and objects link words from the bench's replay line, None without one."""
+    for line in summary:
+        found = re.match(r"replay: \d+ clocks, \d+ APB edges, (\d+) output words "
+                         r"\((\d+) on the objects link\)", line)
+        if found:
+            return int(found.group(1)), int(found.group(2))
+    return None
 
 
 def result_of_verilator(log_path, test):
@@ -497,6 +534,9 @@ def main():
                         help="start of the flops in the Icarus replay")
     parser.add_argument("--test", default="tb_ties")
     parser.add_argument("--sim", type=Path, help="Verilator binary of the small top-level build")
+    parser.add_argument("--dump-from", type=Path,
+                        help="replay the core.txt and apb.txt of this folder instead of dumping "
+                        "them from the test")
     parser.add_argument("--horizon", type=int, default=1024)
     parser.add_argument("--clocks", type=int, default=-1)
     parser.add_argument("--timeout", type=int, default=2700)
@@ -566,7 +606,11 @@ def main():
 
     # Replay files from the Verilator run of the test, expected values from the model
     dump = out / "dump"
-    if "replay" in checks:
+    expected = None
+    if "replay" in checks and options.dump_from:
+        dump = options.dump_from.resolve()
+        report.append(f"dump: replaying {dump}")
+    elif "replay" in checks:
         if options.sim is None or not options.sim.is_file():
             raise GateError(f"no Verilator binary at {options.sim}")
         dump.mkdir(exist_ok=True)
@@ -582,9 +626,15 @@ def main():
                       f"{'PASS' if passed else 'FAIL'}")
         if code != 0 or not passed:
             raise GateError(f"Verilator run of {options.test} failed, see {out / 'dump.log'}")
+    if "replay" in checks:
         for name in ("core.txt", "apb.txt"):
             if not (dump / name).is_file() or (dump / name).stat().st_size == 0:
-                raise GateError(f"the Verilator run wrote no {name}")
+                raise GateError(f"no {name} in {dump}")
+        clocks, words = expected_words(dump / "core.txt")
+        expected = (sum(words), words[OBJECTS_LINK])
+        report.append(f"core.txt: {clocks} clocks, valid words expected on links 0 to "
+                      f"{OUT_LINKS - 1}: {', '.join(map(str, words))}, link {OBJECTS_LINK} "
+                      "being the objects link")
 
     # Netlist copies, written again when the netlist changes. Icarus can take the cells as their
     # gates, and Verilator takes the wide port connections over many lines. Verilator keeps the
@@ -648,6 +698,14 @@ def main():
         code, wall, memory = run(command, log, options.timeout, options.memory_gb,
                                  address_limit=bench != "verilator")
         passed, failures, summary = result_of(log, check)
+
+        # A whole replay must have compared every valid word of core.txt
+        if check == "replay" and options.clocks < 0:
+            compared = compared_words(summary)
+            if compared != expected:
+                failures.append(f"FAIL replay compared {compared} output and objects link words, "
+                                f"core.txt expects {expected}")
+                passed = False
         passed = passed and code == 0
         ok = ok and passed
         report.append(f"{check} ({bench}): {'PASS' if passed else 'FAIL'}, exit {code}, "

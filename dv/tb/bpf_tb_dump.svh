@@ -22,6 +22,8 @@ initial begin
     if (dump_core == 0 || dump_apb == 0) $fatal(1, "cannot write the replay files in %s", folder);
     $fdisplay(dump_core,
               "# clock rst_n bc0 ocr up valid ctrl data check out_valid out_ctrl out_data");
+    $fdisplay(dump_core,
+              "# check, out_valid, out_ctrl and out_data hold links 2 (objects), 1 and 0 in turn");
     $fdisplay(
         dump_apb,
         "# edge core_clock presetn psel penable pwrite addr wdata read first last mask errors");
@@ -30,6 +32,8 @@ end
 
 // Per output link, bit 0 checks valid, bit 1 ctrl and bit 2 data, with the rules of the idle and
 // timing check above. The model output is stale during a core reset, where valid is expected low.
+localparam int DUMP_LINKS = $bits(out_valid);
+
 function automatic int dump_checks(longint now, int valid);
   if (model_base < 0) return now > 0 ? 1 : 0;
   if (valid != 0) return 7;
@@ -41,20 +45,30 @@ always @(posedge clk) begin
     #2ps;
     begin
       longint now;
-      int valid[2];
-      int ctrl[2];
-      longint unsigned data[2];
+      int valid;
+      int ctrl;
+      longint unsigned data;
       int checks;
+      string valid_bits;
+      string ctrl_bits;
+      string words;
       now = cycle - 1;
       checks = 0;
-      for (int l = 0; l < 2; l++) begin
-        bpf_model_output(l, valid[l], ctrl[l], data[l]);
-        if (model_base < 0) valid[l] = 0;
-        checks |= dump_checks(now, valid[l]) << (3 * l);
+      valid_bits = "";
+      ctrl_bits = "";
+      words = "";
+
+      // Highest link first, as in a packed vector
+      for (int l = DUMP_LINKS - 1; l >= 0; l--) begin
+        bpf_model_output(l, valid, ctrl, data);
+        if (model_base < 0) valid = 0;
+        checks |= dump_checks(now, valid) << (3 * l);
+        valid_bits = {valid_bits, valid != 0 ? "1" : "0"};
+        ctrl_bits = {ctrl_bits, ctrl != 0 ? "1" : "0"};
+        words = {words, $sformatf("%016h", data)};
       end
-      $fdisplay(dump_core, "%0d %b %b %b %h %h %h %h %02h %b%b %b%b %016h%016h", now, rst_ni, bc0,
-                ocr, link_up, link_valid, link_ctrl, link_data, checks, valid[1][0], valid[0][0],
-                ctrl[1][0], ctrl[0][0], data[1], data[0]);
+      $fdisplay(dump_core, "%0d %b %b %b %h %h %h %h %03h %s %s %s", now, rst_ni, bc0, ocr,
+                link_up, link_valid, link_ctrl, link_data, checks, valid_bits, ctrl_bits, words);
     end
   end
 end
