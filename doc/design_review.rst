@@ -207,3 +207,28 @@ S1  The stage came to 191,176 cells at 16 jets,  medium   The estimate is withdr
     clock and the frame was held twice.                   each result goes straight into its
                                                           own bank words.
 === ============================================ ======== ===================================== ================================================
+
+Displaced tracks
+================
+
+These cases were found when displaced-track handling was worked through the specification before
+it was built.
+
+=== ============================================ ======== ===================================== ================================================
+id  failing case                                 severity fix                                   covered by
+=== ============================================ ======== ===================================== ================================================
+R26 A reset ``DISP_D0`` of 10 would displace     medium   ``DISP_D0`` resets to 1023, which     tb_disp_release and its ``_large`` form
+    about 99 % of the tracks that earlier tests           makes no track displaced, and the     (random bits 10:0 at the reset value against
+    fill with random bits 10:0, so their                  generator draws d0 only under a       their cleared twins), every earlier test
+    expected outputs would change.                        setting of its own, off by default,   unchanged, ``make model-check`` (generated
+                                                          from its own random stream.           events unchanged with the setting off)
+R27 With displaced tracks out of the vertex      high     Displaced tracks stay in the          tb_disp_pileup and its ``_large`` form (8
+    histogram, 8 displaced signal tracks of 80            histogram, the vertex rule is         displaced tracks of 80 at z0 +120 against a
+    at z0 +120 lose the vertex to a pile-up               unchanged, and a displaced track is   pile-up vertex of 40 at -100, the vertex at
+    vertex of 40 at -100, and ``DISP_ZCUT``               kept only with a valid vertex.        +120 and the tracks kept)
+    then removes every signal track.
+R28 At ``DISP_D0`` 1023, d0 = -1024 would be     low      The magnitude saturates at 1023, so   tb_disp_d0_edges, tb_disp_release and their
+    displaced and d0 = +1023 prompt, though               the two ends are alike and 1023       ``_large`` forms, regionizer_small_disp_edges,
+    both are the field's saturated ends.                  turns the feature off.                regionizer_large_disp_edges, the regionizer's
+                                                                                                assertion ``NoFlagAtMaxThreshold``
+=== ============================================ ======== ===================================== ================================================

@@ -30,15 +30,24 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
-* The whole small top was not synthesized with the objects stage. The run (``make synth
-  SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``) takes about 2 h 40 min alone on the machine, which it
-  did not have while the objects units were laid out, so it was not started. The README's figure
-  of the small top predates the stage, and ``make gate`` was not run again on a netlist with the
-  stage. The large top was synthesized in parts with the stage as one of them (README).
-* The layout of the jet sorter cut out alone fails setup at WC by 20.0 ps on the port path from
-  its entry register to its unregistered outputs, with 30 % of the period given to the port, after
-  one attempt. The layouts of the jet finder and the redesigned objects stage at a reduced size
-  did not finish (Units not laid out). The tau decision, the tau sorter and the energy sums pass.
+* The gate-level check has not run on a cell netlist with the objects stage. The small top was
+  synthesized hierarchically with the stage (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``,
+  1,700,645 cells, +472.2 ps at WC, 67 min at 6.2 GB) on the tree before displaced-track handling
+  and the jet sorter's registered outputs. ``make gate`` now compares all three output links, and
+  on the word-level netlist of ``make gate-word-netlist`` the reset check from X passes, but the
+  replay of ``tb_gate_smoke`` fails on 8 of its 1,010 objects-link words. These are word 0 and the
+  trailer of four objects frames, in which the missing transverse energy is about 100 counts above
+  the model (``0x0150`` against ``0x00eb`` at clock 727) with the same direction, and the trailer
+  differs by its CRC. The same 8 failures appear with the word netlist in Verilator from random
+  start values, so X is not the cause. Yosys with read_slang therefore reads part of the energy
+  sums or the CORDIC (``bpf_object_met``, ``bpf_object_cordic``) differently from Verilator, and a
+  synthesized netlist may well compute the same wrong magnitude. The cause has not been found, and
+  the replay was not run on the cell netlist. Links 0 and 1 match on every word.
+* The objects stage at a reduced size was not laid out. It has 31,544 cells at 4 jets and 27,245
+  at 2 (``make synth SYNTH_TOP=bpf_object_stage SYNTH_PARAMS="JETS 4"``), and its ports (5,667 at
+  4 jets) need ``PNR_PINS=dense``, because pin placement at 40 % failed with 4,172 positions. A
+  first run at 4 jets stopped there, and a second was stopped in synthesis when its machine time
+  ran out. Every sub-unit passes its own layout (README).
 * The two-core run of ``.ci/run`` (``taskset -c 0,1``) took 75 min 31 s, within the aim of 100
   minutes, but it failed. The jet finder proof did not finish in its wall-clock limit of 400 s,
   because on two cores it shared them with the tests and the mutants. The limits of proofs, test
@@ -52,15 +61,14 @@ Missed targets
 Features and sign-off steps not built yet
 =========================================
 
-Displaced-track handling and the forward-region build without tracks are not built yet. The event
-objects (missing transverse energy, jets and hadronic taus) are complete.
+The forward-region build without tracks is not built yet. The event objects and displaced-track
+handling are complete.
 
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
-large top was synthesized in parts rather than in one run (both under Known weaknesses). The
-large top has been synthesized with the event objects stage and the small top has not (Missed
-targets), and the gate-level reset check and the replays of ``tb_gate_smoke`` ran on the small
-top before the stage. The gate-level replay of ``tb_ties`` is still of
+large top was synthesized in parts rather than in one run (both under Known weaknesses). Both tops
+have been synthesized with the event objects stage, but the gate-level reset check and the replays
+of ``tb_gate_smoke`` on a cell netlist ran on the small top before the stage (Missed targets). The gate-level replay of ``tb_ties`` is still of
 the tree before the region slots stopped clearing their bodies, a change that removes logic only.
 
 Known weaknesses
@@ -103,15 +111,26 @@ Known weaknesses
   or ``TausNotWhileRead`` fires and the bank would have to be doubled. The stage starts the jet
   sorter and the tau decision late to keep this margin, and the delays assume the units' current
   latencies, which ``TausNotBeforeJets`` and ``BankAtOut`` check.
-* The jet sorter (21,444 cells) and the tau decision (9,392) are above the shares that the plan's
-  count gave them (10,000 and 6,000), while the stage as a whole (102,293) is within its budget.
+* The jet sorter (24,482 cells with its registered outputs) and the tau decision (9,392) are above
+  the shares that the plan's count gave them (10,000 and 6,000), while the stage as a whole
+  (104,548) is within its budget.
   The jet sorter takes a new event on every clock, which its unit tests use, and a sorter that
   takes two jets a clock was smaller in a trial synthesis (8,705 cells) but needs events at least
   8 clocks apart. The four 16 by 16 isolation products take about 4,600 cells of the decision.
-* The jet sorter forms ``HT`` over its 16 entries in one clock and leaves its outputs unregistered
-  for the stage's bank (+208.6 ps of setup slack alone, with 30 % of the period outside its
-  ports). Synthesis builds the sum as a carry-save tree with one carry-propagate adder, like a
-  16 by 16 product.
+* The jet sorter sums ``HT`` in two clocks, each a four-operand sum of two carry-save rows and one
+  carry-propagate add. We count that as one wide add per clock. A strict reading of two operands
+  per clock would need a four-level adder tree with about 1,600 more flops.
+* The mutant draws for displaced-track handling placed rows on the pile-up window select and the
+  neighbour mask (M98, M99) but not on the regionizer's displaced compare, the jets' displaced
+  count or the sorter's ``HT`` steps, and the candidate bit, the link stage's copy of the flag and
+  the two register arms hold no operator of the script's list. Those lines are covered by tests
+  and assertions, not by a row.
+* The regionizer's unit test holds the row tag constant within an event, so it would not tell a
+  displaced flag taken from the epoch one stage early from the right one. The top-level test
+  ``tb_disp_swap`` flips the epoch between two consecutive events with different banks.
+* The top-level displaced tests skip the flag check of a candidate that a displaced and a prompt
+  track could both have made, which happens only in generated events. Every word is still compared
+  with the model.
 * Three mutant rows (M87, M94, M95) change logic that only assertions read, and the assertions
   kill them.
 
@@ -457,8 +476,8 @@ Units not laid out
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
 section of the microarchitecture). The pile-up weighting has no passing layout cut out alone, though it
-passes inside the reduced region engine, and the objects stage and the jet finder have no
-finished layout yet. Every unit that is too
+passes inside the reduced region engine, and the objects stage has no layout at a reduced size
+(Missed targets). Every unit that is too
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
@@ -483,17 +502,6 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    at detailed routing, it stopped in pin access
                                                                                    without a result. This was the stage before the
                                                                                    taus and before its redesign.
-``bpf_jet_sorter``     either whole, at 40 %                               21,444  Routed with no DRC violation (22,184 cells, 8.8 GB
-                                                                                   in detailed routing), hold met at both corners
-                                                                                   (+50.1 and +39.0 ps), but 20.0 ps short of setup
-                                                                                   at WC on the port path from ``entry_q`` to
-                                                                                   ``jets_o``, which leaves the unit unregistered.
-                                                                                   In the stage this path ends at the bank's flops.
-``bpf_jet_finder``     either ``JETS 8`` at 40 %                           45,156  Started after the jet sorter and still running
-                                                                                   when these figures were written. 45,156 cells is
-                                                                                   its product size.
-``bpf_object_stage``   either ``JETS 4`` at 40 %, redesigned stage         102,293 Not started, for the same reason. 102,293 cells
-                                                                                   is its product size.
 ====================== ====== ============================================ ======= ==================================================
 
 The link stage and the pile-up weighting cut out alone have over 11,000 ports each, so with the

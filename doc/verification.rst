@@ -1820,8 +1820,8 @@ Not proved
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 71 deliberate test bugs, drawn with ``shuf`` by
-``scripts/mutants.py draw`` over the RTL of the units, 30 of them on lines that the script classes
+``dv/mutants/mutants.tsv`` holds 81 deliberate test bugs, drawn with ``shuf`` by
+``scripts/mutants.py draw`` over the RTL of the units, 36 of them on lines that the script classes
 as control logic, each with a fault from a fixed list of operators. Each row gives the file, the
 line, the old and the new text and the test that catches it. ``make mutants`` runs every named
 test on the tree as it is before any of its rows, because a test that already fails would kill
@@ -1848,7 +1848,7 @@ A build error or a wall-clock time-out is never a kill. A row that does not buil
 is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
 which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
 the table holds 52. Each class takes what it lacks of 26 rows, control rows first, up to the 52
-in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 72 rows run in
+in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 81 rows run in
 CI.
 
 Five rows of the table name a test other than the unit test they were drawn with. M19 only
@@ -2195,6 +2195,46 @@ left the table for ``dv/mutants/retired.tsv``.
 A run of the 21 objects rows alone (``scripts/mutants.py run`` with ``objects``), before M92
 left, killed 20 and waived M92, in 143 s with 371 s of CPU on the shared machine. The met unit
 tests, the stage tests and the small and large ``tb_obj_directed`` pass with the wrap removed.
+
+Rows of the displaced tracks
+----------------------------
+
+M20 and M83 left the table because their lines are gone. The pile-up window now has a prompt and a
+displaced pair of limits, and the jet sorter sums ``HT`` in four quarters and a second add. The
+other rows of the changed modules kept their text and moved, so the table gives their new lines,
+and every one was killed again. We drew two rows each for the regionizer, the pile-up weighting,
+the pair lane, the jet finder, the jet sorter and the objects stage, one module at a time with
+``scripts/mutants.py draw --rows 2 <module>`` and the default seed. The link stage and the register
+block gained only lines without an operator of the fixed list, so they got no rows. M98 and M99
+fall on the displaced window select and the neighbour mask.
+
+===== ================= ====================================================================== ==========
+row   module            fault                                                                  outcome
+===== ================= ====================================================================== ==========
+M96   regionizer        the store sequence starts on every valid row and on idle clocks with   killed
+                        the last index
+M97   regionizer        the muon link index is taken as ``MuonFirst - lane``                   equivalent
+M98   pile-up weighting with a valid vertex every slot is kept, whatever its z0 and valid bit  killed
+M99   pile-up weighting every prompt track is a neighbour, kept or not                         killed
+M100  pair lane         a pair is in the window when either its eta or its phi difference is   killed
+M101  pair lane         the fraction is cast at 15 bits instead of 13                          equivalent
+M102  jet finder        the signal cone tests only candidates without a jet                    killed
+M103  jet finder        every candidate but a charged hadron counts as a hadron                killed
+M104  jet sorter        an earlier jet wins only on a greater key, so equal jets share a rank  killed
+M105  jet sorter        the index of a rank's jet is ANDed instead of ORed                     killed
+M106  objects stage     the strobe flag clears on every pair and on idle clocks with index 0   killed
+M107  objects stage     the expected next stream index is one below the last                   killed
+===== ================= ====================================================================== ==========
+
+M97 and M101 survive their tests and are proved equal by eqy. Both builds have one muon link, so
+``lane`` is always 0 and the link index is the same constant. The proofs in
+``dv/mutants/proofs/M97`` read the membership and slot units as black boxes and merge the
+registers, entries and ports into a few partitions, because the default of one partition per bit
+gives 13,063 in the small build. Run against a real change of the index (``MuonFirst + 1``) the
+proof fails. In M101 the cast only sets the width of the shift, and ``fraction`` keeps the low 13
+bits, which a left shift gives the same at either width. Three runs of ``scripts/mutants.py run``
+with three jobs covered every row of the table: 77 killed, 3 equivalent (M31, M97, M101) and 1
+waived (M28).
 
 Cover points
 ============
@@ -2824,6 +2864,11 @@ sees X. ``make gate`` runs the test through ``make test`` first, then runs its V
 again with ``+gate_dump=<folder>``, which must pass as well. The hook in
 ``dv/tb/bpf_tb_dump.svh`` then writes two files, 2 ps after every rising edge. ``core.txt`` has one
 line per core clock with the inputs driven after that edge and the model's output for that edge.
+Its output fields hold the check bits, valid and ctrl bits and data words of all three output
+links, link 2 (the objects link) first. Link 2 is compared word by word with the same rules as
+links 0 and 1. The replay fails when it compared no word of the objects link, and ``run_gate.py``
+counts the valid words of every link in ``core.txt`` and fails a whole replay whose counts differ.
+``run_gate.py --dump-from <folder>`` replays the files of an earlier run.
 ``apb.txt`` has one line per APB edge with the APB inputs, the number of core edges so far and,
 where a transfer completed, the model's value at its setup and completion edges. The gate-level
 testbench drives the same inputs on the same edges and compares the outputs with the same rules
@@ -2887,6 +2932,16 @@ on its own output and is listed as such, which is correct. For example:
 
 Gate-level results
 ------------------
+
+With all three links compared, ``make gate`` was run on the word-level netlist of
+``make gate-word-netlist`` (``GATE_START=x``). Check 1 passed in 57 s with ``out_valid_o`` high on
+453 clocks. The replay of ``tb_gate_smoke`` compared 3,030 output words (1,010 on the objects link)
+and failed on 8 of them, word 0 and the trailer of four objects frames, where the missing
+transverse energy was about 100 counts above the model with the same direction. The same failures
+appear in Verilator from random start values, so X is not their cause (known issues, Missed
+targets). With one expected word of link 2 changed in a copy of the dump, the replay also failed at
+that clock. The rows below predate the objects link and compare links 0 and 1 only. The netlist
+of the small top with the objects stage was not replayed.
 
 The synthesized small-build top of the current tree (``make synth SYNTH_TOP=bpf_top
 SYNTH_HIERARCHICAL=1``, ``1_2_yosys.v``, 311 modules and 1,567,780 cells and macros) compiles in

@@ -6,7 +6,9 @@ particle-flow candidates in parallel region engines, finds the primary vertex, w
 candidates against pile-up and sends the top 128 candidates out on two links at a fixed latency,
 with every input error flagged. A third link carries the event objects computed from those
 candidates: missing transverse energy, the scalar pT sum, up to 16 seeded-cone jets with HT, and
-up to 8 hadronic taus with their decay mode, charge and isolation. It is written in SystemVerilog
+up to 8 hadronic taus with their decay mode, charge and isolation. Tracks whose impact parameter
+passes a programmable threshold are flagged as displaced, kept with a z window of their own, left out
+of the pile-up neighbours, marked in the candidate word and counted in each jet. It is written in SystemVerilog
 for the ASAP7 flow at 440.88 MHz.
 
 ```
@@ -100,14 +102,17 @@ no test of that build is aimed at the feature.
 | output framer and output buffers | `tb_offsets`, `tb_mem_single`, `tb_mem_double` | `tb_large_output_full`, `tb_large_mem_single`, `tb_large_mem_double` |
 | error controller | `tb_crc_error`, `tb_frame_errors`, `tb_full_region`, `tb_bc0_early`, `tb_mem_double`, `tb_cover_link_states`, `tb_counter_clear`, `tb_mem_counter_clear` | `tb_large_link_faults`, `tb_large_full_halo`, `tb_large_mem_unplaced`, `tb_large_bc0_early`, `tb_large_mem_double` |
 | event objects and the objects link | `tb_obj_directed`, `tb_obj_random`, `tb_obj_overflow_counter`, `tb_obj_cand_null`, `tb_obj_outbuf_flip`, `tb_obj_threshold_swap`, `tb_obj_core_reset`, `tb_obj_skipped_slot` | `tb_obj_directed_large`, `tb_obj_random_large`, `tb_obj_outbuf_flip_large` |
+| displaced tracks (d0, `DISP_D0`, `DISP_ZCUT`, candidate bit 1, the jets' displaced count) | `tb_disp_d0_edges`, `tb_disp_release`, `tb_disp_pileup`, `tb_disp_linking`, `tb_disp_jets`, `tb_disp_swap`, `tb_disp_random` | the same seven with `_large` |
 | hadronic taus | `tb_obj_tau_prongs`, `tb_obj_tau_thresholds`, `tb_obj_tau_cone_edge`, `tb_obj_tau_overflow`, `tb_obj_tau_order`, `tb_obj_tau_seam`, `tb_obj_tau_swap` | the same seven with `_large` |
 | register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses`, `tb_register_map`, `tb_core_reset_state`, `tb_core_read_at_reset`, `tb_abort_apb_no_flip` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads` |
 
 The targets are those of the requirements. The synthesis, gate-level and layout figures were
 measured before the link lane stopped giving up a delivered buffer half on a header that arrives
 while the link is down. That change adds one input to the clear of the half in `bpf_link_lane`,
-and those figures were not measured again. The small top's synthesis and the gate-level figures
-also predate the event objects stage, and the large top's synthesis includes it. The test,
+and those figures were not measured again. The small top's synthesis with the event objects stage
+is of the tree before displaced-track handling and before the jet sorter registered its outputs,
+and the gate-level figures of a cell netlist predate the stage. The unit syntheses of the changed
+units and the jet sorter's layout are of this tree. The test,
 coverage, mutant, testbench build and CI time figures are of the CI run of `.ci/run` on this tree
 before its last commits, which changed documents only.
 
@@ -118,12 +123,12 @@ before its last commits, which changed documents only.
 | pile-up weight, model | within 1/256 (0.0039) of double precision | worst 0.00241 | `make weights` |
 | pile-up term, model | within 3 x 10^-4 of P2 / d | worst 2.74 x 10^-4 | `make weights` |
 | pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00227 | `make test TEST_FILTER='pu_*'` |
-| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +404.9 ps, before the objects stage | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
+| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +472.2 ps, 1,700,645 cells with the objects stage, before displaced tracks | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
 | core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, 4,651,429 cells with the objects stage | `make synth-parts` with the large-build list and parameters and the stage as a part |
-| objects stage size | 120,000 cells at 16 jets | 102,293 cells | `make synth SYNTH_TOP=bpf_object_stage` |
-| core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +597.7 ps | `make synth SYNTH_TOP=bpf_object_stage` |
-| core clock, objects units alone | 440.88 MHz (2.268 ns), setup met at WC | from +208.6 ps (jet sorter) to +823.9 ps (jet finder), unit table below | `make synth SYNTH_TOP=<module>` |
-| layout of the objects units | routed, DRC clean, setup and hold met at both corners | pass for the tau decision, the tau sorter and the energy sums; the jet sorter routed and DRC clean but 20.0 ps short of setup at WC on its unregistered output ports, missed; the jet finder and the reduced stage not finished (known issues) | `make pnr PNR_TOP=<module> JOBS=3` |
+| objects stage size | 120,000 cells at 16 jets | 104,548 cells | `make synth SYNTH_TOP=bpf_object_stage` |
+| core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +607.8 ps | `make synth SYNTH_TOP=bpf_object_stage` |
+| core clock, objects units alone | 440.88 MHz (2.268 ns), setup met at WC | from +482.3 ps (tau decision) to +833.1 ps (jet finder), unit table below | `make synth SYNTH_TOP=<module>` |
+| layout of the objects units | routed, DRC clean, setup and hold met at both corners | pass for the tau decision, the tau sorter, the energy sums, the jet sorter and the jet finder at 8 of 16 jets; the stage at a reduced size not run (known issues) | `make pnr PNR_TOP=<module> JOBS=3` |
 | missing transverse energy, model | within 2 units plus SS / 65536, direction within 1 unit where bounded | worst 0.347 of the magnitude bound, 0.506 units of direction | `make weights` |
 | missing transverse energy, RTL | equal to the model | equal on every event of the `met_*` tests | `make test TEST_FILTER='met_*'` |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
@@ -131,38 +136,37 @@ before its last commits, which changed documents only.
 | line and branch coverage | 90 % each, every test plan cover point hit | 99.5 % of 3,355 lines, 99.6 % of 1,026 branches, 138 of 138 points | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 69 killed, 1 proved equal, 1 waived | `make mutants` |
-| gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
+| gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top before the objects stage, the replay from a random start. Not run on the netlist with the stage. On the word-level netlist with all three links compared the reset check passes and the replay fails on 8 objects-link words, missed (known issues) | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | build of the large testbench | 15 minutes | 632 s, with the mutants and a layout beside it | `.ci/run` |
 | CI time, 8 cores | half an hour | 22 min 12 s, with a layout on three threads beside it | `.ci/run` on a clean clone with an empty HOME |
 | CI time, 2 cores | 100 minutes | 75 min 31 s on the tree before the last 13 mutant rows, a run that failed a proof on its old 400 s limit, since raised, and was not repeated (known issues) | `taskset -c 0,1 .ci/run` on a clean clone with an empty HOME |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
 meet setup. The small build was synthesized hierarchically and timed flat (`make synth
-SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, 1,567,780 cells). The large build was
+SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, 1,700,645 cells with the objects stage, +472.2 ps, in
+67 min at a peak of 6.2 GB). The large build was
 synthesized in four parts, the region engine, the regionizer, the vertex finder and the top around
 them, and the joined netlist was timed flat in OpenSTA (`make synth-parts`, 4,525,505 cells). The
 block was laid out unit by unit (`make pnr PNR_TOP=<module>`). A unit above about 50,000 cells was
 laid out through its children and a reduced-size run of its own, such as the ingress with 2 of 16
 links, the regionizer with 1 of 9 regions and the vertex finder with 8 of 128 bins. The error
 controller and the register block of the large build were laid out whole. Every layout that
-finished passes routing, DRC, and setup and hold at both corners, apart from the jet sorter cut
-out alone, which misses setup at WC by 20.0 ps on its unregistered output ports. On the synthesized
-small-build top the reset check from X passes, and so do the replays of `tb_gate_smoke` (seeds 1
-and 2) with flops and macro words started at random values (`make gate`). The replay of `tb_ties`
+finished passes routing, DRC, and setup and hold at both corners. On the synthesized small-build
+top of the tree before the objects stage the reset check from X passes, and so do the replays of
+`tb_gate_smoke` (seeds 1 and 2) with flops and macro words started at random values (`make gate`). The replay of `tb_ties`
 passed on the netlist of the tree before the region slots stopped clearing their bodies and was
 not repeated on this one.
 
 The following is not done in this release:
 
-- layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine), of
-  the jet sorter (setup missed on its output ports), the jet finder and the event objects stage
-  at its reduced size (not finished),
-  and of the block as a whole (known issues, sections Missed targets and Units not laid out),
-- a synthesis of the whole small top with the event objects stage, and a gate-level check of such
-  a netlist (known issues, section Missed targets),
+- layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine) and
+  of the event objects stage at its reduced size, and of the block as a whole (known issues,
+  sections Missed targets and Units not laid out),
+- a gate-level check of a cell netlist with the event objects stage, and a passing replay with the
+  objects link compared (known issues, section Missed targets),
 - a two-core run of `.ci/run` on the final tree (known issues, section Missed targets),
-- displaced-track handling and the forward-region build without tracks (known issues, section
-  Features and sign-off steps not built yet),
+- the forward-region build without tracks (known issues, section Features and sign-off steps not
+  built yet),
 - the area of the pile-up pair lane (known issues, section Missed targets),
 - the merge node proof with queues of 4, the waived mutant M28, the gate-level replay from X, a
   gate-level run of the large build and a single hierarchical synthesis of the large top (known
@@ -258,14 +262,15 @@ region engine) on the shared machine, at a peak of at most 2.1 GB, and the regio
 
 | module | build | cells | worst setup slack at WC |
 |---|---|---|---|
-| bpf_regionizer | large | 500,872 | +1,088 ps, from `store_tag_o` to `store_o` |
-| bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 351,193 | +354 ps, the ten worst paths inside pile-up lanes, distance to inverse |
+| bpf_regionizer | large | 506,543 | +892 ps, from `cfg_i` (the displacement threshold) into a track entry |
+| bpf_region_engine (one region: linkers, 32 pile-up lanes, region sort, candidate buffer) | either | 352,248 | +387 ps, inside a pile-up lane, distance to inverse |
+| bpf_link_stage | either | 126,980 | +760 ps, from `store_i` to the residual |
 | bpf_vertex_finder | large | 209,004 | +352 ps, from the window scan's step into a window sum |
 | bpf_vertex_finder | small | 148,918 | +579 ps |
 | bpf_global_sorter | large | 174,198 | +692 ps |
-| bpf_object_stage (energy sums, CORDIC, jet finder with tau sums, jet sorter, tau decision, tau sorter, frame bank) | either | 102,293 (12,925.4 um2), within its budget of 120,000 | +598 ps, from `cfg_i` (the jet threshold) into the jet sorter's entry. Before the stage was brought within its budget it had 191,176 cells (29,692.4 um2) |
-| bpf_jet_finder (16 jets, 37 cone testers, signal-cone sums) | either | 45,156 (5,686.7 um2) | +824 ps, from the entry parity into a cone tester's hit |
-| bpf_jet_sorter (rank count of 16 jets) | either | 21,444 (2,602.1 um2) | +209 ps, from the entry register through the rank select to `jets_o`, which the stage registers |
+| bpf_object_stage (energy sums, CORDIC, jet finder with tau sums, jet sorter, tau decision, tau sorter, frame bank) | either | 104,548, within its budget of 120,000, and 31,544 at 4 jets and 27,245 at 2 | +608 ps, from the finder's entry parity into a cone tester's hit. Before the stage was brought within its budget it had 191,176 cells (29,692.4 um2) |
+| bpf_jet_finder (16 jets, 37 cone testers, signal-cone sums, displaced counts) | either | 44,387 | +833 ps |
+| bpf_jet_sorter (rank count of 16 jets, registered outputs) | either | 24,482 | +647 ps, from `pt_min_i` into the entry |
 | bpf_object_met (energy sums with the CORDIC) | either | 18,279 (2,235.2 um2) | +671 ps, from `pair_i` into the quadrant step |
 | bpf_tau_decide (4 jets a clock, 4 isolation products) | either | 9,392 (1,130.6 um2) | +482 ps, from `sums_i` into the first stage |
 | bpf_tau_sorter (merge of 4 taus a clock into a list of 8) | either | 7,787 (998.2 um2) | +609 ps, from `taus_i` into the list |
@@ -273,7 +278,7 @@ region engine) on the shared machine, at a peak of at most 2.1 GB, and the regio
 | bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
 | bpf_region_sorter | small | 50,185 | +907 ps |
 | bpf_error_ctrl | large | 38,104 | +821 ps |
-| bpf_register_block | small | 26,098 | +749 ps, clock crossings bounded and met |
+| bpf_register_block | small | 28,254 (28,021 before `DISP_D0` and `DISP_ZCUT`) | +727 ps, clock crossings bounded and met |
 | bpf_tkcalo_linker | either | 14,330 | +947 ps |
 | bpf_timebase | small | 10,280 | +311 ps, from `bc0_i` to `sched_o` |
 | bpf_pu_alpha | either | 9,639 | +763 ps |
@@ -338,7 +343,8 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_tau_decide` | none | whole | 10,506 | +339.3 ps | +69.1 ps / +28.9 ps | 0 | 0 | pass, detailed routing 17 min at 7.7 GB |
 | `bpf_tau_sorter` | none | whole | 7,836 | +164.1 ps | +51.7 ps / +40.7 ps | 0 | 0 | pass, detailed routing 27 min at 6.9 GB |
 | `bpf_object_met` | none | whole | 17,546 | +328.1 ps | +37.8 ps / +24.4 ps | 0 | 0 | pass, detailed routing 30 min at 6.1 GB |
-| `bpf_jet_sorter` | none | whole | 22,184 | -20.0 ps, port path from `entry_q` to `jets_o` | +50.1 ps / +39.0 ps | 0 | 0 | fail on setup at WC, detailed routing 81 min at 8.8 GB |
+| `bpf_jet_sorter` | none | whole | 24,945 | +312.7 ps | +39.0 ps / +28.4 ps | 0 | 0 | pass with registered outputs, flow 69 min beside the small top's synthesis |
+| `bpf_jet_finder` | JETS 8 | 8 of 16 jets | 25,635 | +500.3 ps | +30.5 ps / +29.2 ps | 0 | 0 | pass, flow 42 min, before the displaced count |
 | `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
@@ -348,7 +354,8 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_pu_weight` | LANES 2, with CORE_UTILIZATION 6 | 2 of 32 lanes | 38,739 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time after clock tree synthesis |
 | `bpf_pu_weight` | LANES 2, with PNR_PINS=dense and CORE_UTILIZATION 35 | 2 of 32 lanes | 38,739 after synthesis | -58.0 ps after global routing, port path into `scaled_pt_q` | not reached | not reached | not reached | not finished, stopped at 20 % of the first detailed routing pass at 10.0 GB |
 
-Every run that finished passes, apart from the jet sorter's. The rows of the link lane and of the reduced ingress predate the
+Every run that finished passes. An earlier layout of the jet sorter, before its outputs were
+registered, missed setup at WC by 20.0 ps on the port path from its entry register. The rows of the link lane and of the reduced ingress predate the
 change that keeps a delivered buffer half over a header that arrives while the link is down, which
 adds one input to the clear of the half. The reduced region engine passes with its link stage, pile-up
 weighting, region sorter and candidate buffer inside it. Its detailed routing took 1 h 2 min on 3
