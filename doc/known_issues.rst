@@ -53,6 +53,14 @@ Missed targets
   because on two cores it shared them with the tests and the mutants. The limits of proofs, test
   runs and builds were then raised (Makefile header), and the two-core run was not repeated on the
   final tree, which also adds 13 mutant rows and one unit test to that run.
+* The last run of ``.ci/run`` on a clean clone (23 min 54 s, 432 of 432 tests, lines 99.5 % and
+  branches 99.6 %, 176 of 176 cover points, formal, lint, elaboration, weights and model check
+  passing) failed on one mutant row. The build of ``framer_faults`` for the mutants' baseline
+  stopped because GCC rejected the shared precompiled header as invalid and then found no text for
+  the name given to ``-include``, so M46 ended in error and the other 80 rows passed. We could not
+  reproduce the rejection. ``scripts/objcache.py`` now compiles such an object once more from the
+  plain header that Verilator writes, which passed on a copy of that build with a corrupted header
+  and on M46 alone (``make mutants MUTANTS=M46``, killed). ``.ci/run`` was not repeated with it.
 * ``make formal`` misses its target that every proof passes, for the long proof
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal

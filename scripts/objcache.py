@@ -67,6 +67,9 @@ def compile_cached(store, command, pch=False, lock=False, outside_only=False, by
             preprocessed.returncode = 1
     if preprocessed.returncode != 0:
         scratch.unlink(missing_ok=True)
+        if pch:
+            return plain_header_compile(command, subprocess.run(command, check=False).returncode,
+                                        "compiled")[0]
         os.execvp(command[0], command)
     entry = store / key.hexdigest()
 
@@ -77,6 +80,8 @@ def compile_cached(store, command, pch=False, lock=False, outside_only=False, by
             outcome, code = copy_or_compile(entry, command, output)
     else:
         outcome, code = copy_or_compile(entry, command, output)
+    if code != 0 and pch:
+        code, outcome = plain_header_compile(command, code, outcome)
     if depend and outcome == "copied":
         os.replace(scratch, depend)
     else:
@@ -84,6 +89,20 @@ def compile_cached(store, command, pch=False, lock=False, outside_only=False, by
     with open(store / "log", "a") as log:
         log.write(f"{outcome} {Path.cwd() / output}\n")
     return code
+
+
+def plain_header_compile(command, code, outcome):
+    """GCC rejected a shared precompiled header as invalid in one CI run and then stopped on the
+    missing text of the name given to -include. A failed compile is then run once more from the
+    plain header that Verilator wrote (__pch.h without .fast or .slow), which only costs time."""
+    if code == 0 or "-include" not in command:
+        return code, outcome
+    place = command.index("-include") + 1
+    header = re.sub(r"\.(fast|slow)$", "", command[place])
+    if header == command[place] or not Path(header).exists():
+        return code, outcome
+    return subprocess.run(command[:place] + [header] + command[place + 1:],
+                          check=False).returncode, "recompiled"
 
 
 def copy_or_compile(entry, command, output):

@@ -132,13 +132,13 @@ before its last commits, which changed documents only.
 | missing transverse energy, model | within 2 units plus SS / 65536, direction within 1 unit where bounded | worst 0.347 of the magnitude bound, 0.506 units of direction | `make weights` |
 | missing transverse energy, RTL | equal to the model | equal on every event of the `met_*` tests | `make test TEST_FILTER='met_*'` |
 | pile-up pair lane | 1,500 cells | 3,198 cells, missed | `make synth SYNTH_TOP=bpf_pu_lane` |
-| tests | all pass | 415 of 415 pass | `make coverage` |
-| line and branch coverage | 90 % each, every test plan cover point hit | 99.5 % of 3,355 lines, 99.6 % of 1,026 branches, 138 of 138 points | `make coverage` |
+| tests | all pass | 432 of 432 pass | `make coverage` |
+| line and branch coverage | 90 % each, every test plan cover point hit | 99.5 % of 3,438 lines, 99.6 % of 1,040 branches, 176 of 176 points | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 69 killed, 1 proved equal, 1 waived | `make mutants` |
+| mutants | killed, proved equal, or at most two waived | 77 killed, 3 proved equal, 1 waived (81 rows, in three runs after the CI run below, which lost one row to a compiler fault) | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top before the objects stage, the replay from a random start. Not run on the netlist with the stage. On the word-level netlist with all three links compared the reset check passes and the replay fails on 8 objects-link words, missed (known issues) | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | build of the large testbench | 15 minutes | 632 s, with the mutants and a layout beside it | `.ci/run` |
-| CI time, 8 cores | half an hour | 22 min 12 s, with a layout on three threads beside it | `.ci/run` on a clean clone with an empty HOME |
+| CI time, 8 cores | half an hour | 23 min 54 s on the tree before its last documents and the compile fallback, a run that failed on one mutant row's build (known issues) | `.ci/run` on a clean clone with an empty HOME |
 | CI time, 2 cores | 100 minutes | 75 min 31 s on the tree before the last 13 mutant rows, a run that failed a proof on its old 400 s limit, since raised, and was not repeated (known issues) | `taskset -c 0,1 .ci/run` on a clean clone with an empty HOME |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
@@ -181,8 +181,8 @@ Every figure below names the target that measured it.
 | pile-up weight against double precision, model | within 1/256 (0.0039) | worst 0.00241 over 144,000 neutrals | `make weights` |
 | pile-up term against P2 / d, model | within 3 x 10^-4 (specification) | worst 2.74 x 10^-4 over every p and d (34 million terms) | `make weights` |
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00227 (seed 1) and 0.00216 (seed 7), over 83,376 and 85,904 weights, in the CI run on this tree | `make test TEST_FILTER='pu_*'` |
-| tests | all pass | 415 of 415 pass: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). No test is listed as a known failure | `make coverage` (runs every test of `make test`) |
-| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.5 % (3,339 of 3,355), branches 99.6 % (1,022 of 1,026), after the exclusions in `dv/coverage/`, and 138 of 138 cover points hit | `make coverage` |
+| tests | all pass | 432 of 432 pass in the last CI run: unit tests of every unit (the region engine also at the reduced size of its layout, and the link stage at twice the slots of its layout), formal-harness runs, the small and large top-level builds (every large-build test at three seeds at least, apart from `tb_large_bc0_late_ocr` at one). No test is listed as a known failure | `make coverage` (runs every test of `make test`) |
+| line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.5 % (3,422 of 3,438), branches 99.6 % (1,036 of 1,040), after the exclusions in `dv/coverage/`, and 176 of 176 cover points hit | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run pass, among them the jet finder against the iterative algorithm with its tau sums (bmc, depth 20), in 323 s for the whole run in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 69 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived, in 434 s for 71 rows beside the tests | `make mutants` |
 | gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
