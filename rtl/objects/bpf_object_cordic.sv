@@ -136,13 +136,21 @@ module bpf_object_cordic
   logic       [HighProductW-1:0] product_high_q;
   direction_t                    rounded_q;
 
+  logic       [        LowW-1:0] x_low;
+  logic       [       HighW-1:0] x_high;
+
   assign x_final = x_q;
   assign z_final = z_q;
 
+  // The slices go through plain vectors because Yosys-slang types a select of a signed typedef
+  // as signed and would sign-extend it into the products.
+  assign x_low   = x_final[LowW-1:0];
+  assign x_high  = x_final[MET_SAT_BIT-1:LowW];
+
   always_ff @(posedge clk_i) begin
     saturate_q <= x_final[XW-1:MET_SAT_BIT] != '0;
-    product_low_q <= LowProductW'(x_final[LowW-1:0]) * LowProductW'(CORDIC_GAIN);
-    product_high_q <= HighProductW'(x_final[MET_SAT_BIT-1:LowW]) * HighProductW'(CORDIC_GAIN);
+    product_low_q <= LowProductW'(x_low) * LowProductW'(CORDIC_GAIN);
+    product_high_q <= HighProductW'(x_high) * HighProductW'(CORDIC_GAIN);
     rounded_q <= direction_t'((z_final + DirectionRound) >>> 16);
   end
 
