@@ -366,7 +366,8 @@ def run_one(row, work, timeout, objects):
 
 def baseline(test, work, timeout, objects):
     """The row's test must pass on the tree as it is, or no outcome of its rows means anything."""
-    verdict, out = make_test(ROOT, test, work / "baseline", timeout, objects)
+    # Baselines run side by side, and two tests can share one build, so each has its own folder
+    verdict, out = make_test(ROOT, test, work / "baseline" / test, timeout, objects)
     (work / f"baseline-{test}.log").write_text(out)
     if verdict is None or verdict[0] != "PASS":
         return f"test {test} does not pass without a fault (see baseline-{test}.log)"
