@@ -48,12 +48,12 @@ SV_FILES = $(shell find rtl dv -name '*.sv' -o -name '*.svh' | sort)
 
 # Both builds use bpf_top once their file list has it, before that every top-level module
 CONFIGS := small large
-LARGE_small := 0
-LARGE_large := 1
+BUILD_small := 0
+BUILD_large := 1
 filelist = rtl/bpf_$(1).f
 has_top = $(shell grep -qx 'rtl/bpf_top.sv' $(call filelist,$(1)) && echo yes)
-verilator_top = $(if $(call has_top,$(1)),--top-module bpf_top -GLARGE=$(LARGE_$(1)),-Wno-MULTITOP)
-slang_top = $(if $(call has_top,$(1)),--top bpf_top -G LARGE=$(LARGE_$(1)))
+verilator_top = $(if $(call has_top,$(1)),--top-module bpf_top -GBUILD=$(BUILD_$(1)),-Wno-MULTITOP)
+slang_top = $(if $(call has_top,$(1)),--top bpf_top -G BUILD=$(BUILD_$(1)))
 # Elaboration takes the register-file macros as black boxes
 yosys_read = read_verilog -lib syn/regfile_macros.v; read_slang -D SYNTHESIS $(addprefix -I ,$(INCDIRS)) $(call slang_top,$(1)) \
   -f $(call filelist,$(1))
@@ -132,7 +132,7 @@ mutants:
 
 # Synthesis of one top with the OpenROAD flow scripts (ASAP7) and setup timing at the slow corner.
 # Single units: make synth SYNTH_TOP=bpf_merge_node. Large build: SYNTH_LIST=rtl/bpf_large.f
-# SYNTH_PARAMS="LARGE 1". Files outside the list go in SYNTH_EXTRA. SYNTH_HIERARCHICAL=1 keeps
+# SYNTH_PARAMS="BUILD 1". Files outside the list go in SYNTH_EXTRA. SYNTH_HIERARCHICAL=1 keeps
 # every module above about 1000 NAND2 equivalents as a netlist of its own and maps them one ABC
 # run each. The slang front end gives every instance a module of its own, so every copy of a
 # module is mapped again. Timing is flat in both cases.
@@ -171,7 +171,7 @@ synth-sta:
 # netlists and OpenSTA times them with the report of make synth (SYNTH_PARTS_STA=openroad uses
 # the flow's own timing, at more memory). A part in SYNTH_PARTS_MODELS is timed alone and joins
 # as a liberty model of its ports. Large build: make synth-parts SYNTH_LIST=rtl/bpf_large.f
-# SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder" takes
+# SYNTH_PARAMS="BUILD 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer bpf_vertex_finder" takes
 # 16.6 GB in the timing, and 4.7 GB with SYNTH_PARTS_MODELS=bpf_region_engine, which gave the
 # same report.
 SYNTH_PARTS ?=

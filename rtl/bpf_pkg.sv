@@ -14,26 +14,46 @@ package bpf_pkg;
     KIND_MUON  = 2'd3
   } bpf_kind_e;
 
-  function automatic int unsigned num_links(bit is_large);
-    return is_large ? 16 : 6;
+  // The build parameter is an int unsigned holding one of these, because an enum parameter
+  // cannot be overridden from every tool's command line.
+  typedef enum int unsigned {
+    BUILD_SMALL   = 0,
+    BUILD_LARGE   = 1,
+    BUILD_FORWARD = 2
+  } bpf_build_e;
+
+  function automatic int unsigned num_links(int unsigned build);
+    return build == BUILD_LARGE ? 16 : 6;
   endfunction
 
-  function automatic int unsigned num_eta_rows(bit is_large);
-    return is_large ? 3 : 1;
+  function automatic int unsigned num_eta_rows(int unsigned build);
+    return build == BUILD_SMALL ? 1 : 3;
   endfunction
 
-  function automatic int unsigned num_regions(bit is_large);
-    return num_eta_rows(is_large) * NUM_PHI_SECTORS;
+  function automatic int unsigned num_regions(int unsigned build);
+    return num_eta_rows(build) * NUM_PHI_SECTORS;
   endfunction
 
-  // Link map: tracks, hadronic, EM and muon links in ascending link order
-  function automatic int unsigned first_link(bit is_large, bpf_kind_e kind);
-    if (is_large) begin
+  function automatic bit has_tracks(int unsigned build);
+    return build != BUILD_FORWARD;
+  endfunction
+
+  // Link map: tracks, hadronic, EM and muon links in ascending link order. The forward build has
+  // no track or muon links, and their first link is where they would start.
+  function automatic int unsigned first_link(int unsigned build, bpf_kind_e kind);
+    if (build == BUILD_LARGE) begin
       case (kind)
         KIND_TRACK: return 0;
         KIND_HAD: return 9;
         KIND_EM: return 13;
         default: return 15;
+      endcase
+    end else if (build == BUILD_FORWARD) begin
+      case (kind)
+        KIND_TRACK: return 0;
+        KIND_HAD: return 0;
+        KIND_EM: return 4;
+        default: return 6;
       endcase
     end else begin
       case (kind)
@@ -45,13 +65,20 @@ package bpf_pkg;
     end
   endfunction
 
-  function automatic int unsigned num_kind_links(bit is_large, bpf_kind_e kind);
-    if (is_large) begin
+  function automatic int unsigned num_kind_links(int unsigned build, bpf_kind_e kind);
+    if (build == BUILD_LARGE) begin
       case (kind)
         KIND_TRACK: return 9;
         KIND_HAD: return 4;
         KIND_EM: return 2;
         default: return 1;
+      endcase
+    end else if (build == BUILD_FORWARD) begin
+      case (kind)
+        KIND_TRACK: return 0;
+        KIND_HAD: return 4;
+        KIND_EM: return 2;
+        default: return 0;
       endcase
     end else begin
       case (kind)
@@ -63,10 +90,10 @@ package bpf_pkg;
     end
   endfunction
 
-  function automatic bpf_kind_e link_kind(bit is_large, int unsigned link);
-    if (link >= first_link(is_large, KIND_MUON)) return KIND_MUON;
-    if (link >= first_link(is_large, KIND_EM)) return KIND_EM;
-    if (link >= first_link(is_large, KIND_HAD)) return KIND_HAD;
+  function automatic bpf_kind_e link_kind(int unsigned build, int unsigned link);
+    if (link >= first_link(build, KIND_MUON)) return KIND_MUON;
+    if (link >= first_link(build, KIND_EM)) return KIND_EM;
+    if (link >= first_link(build, KIND_HAD)) return KIND_HAD;
     return KIND_TRACK;
   endfunction
 

@@ -6,14 +6,14 @@ module bpf_top
   import bpf_pkg::*;
   import bpf_reg_pkg::*;
 #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = BUILD_SMALL
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  bpf_word_t [num_links(LARGE)-1:0] link_data_i,
-    input  logic      [num_links(LARGE)-1:0] link_valid_i,
-    input  logic      [num_links(LARGE)-1:0] link_ctrl_i,
-    input  logic      [num_links(LARGE)-1:0] link_up_i,
+    input  bpf_word_t [num_links(BUILD)-1:0] link_data_i,
+    input  logic      [num_links(BUILD)-1:0] link_valid_i,
+    input  logic      [num_links(BUILD)-1:0] link_ctrl_i,
+    input  logic      [num_links(BUILD)-1:0] link_up_i,
     input  logic                             bc0_i,
     input  logic                             ocr_i,
     output bpf_word_t [       OUT_LINKS-1:0] out_data_o,
@@ -31,8 +31,8 @@ module bpf_top
     output logic                             pslverr_o
 );
 
-  localparam int unsigned NumLinks = num_links(LARGE);
-  localparam int unsigned NumRegions = num_regions(LARGE);
+  localparam int unsigned NumLinks = num_links(BUILD);
+  localparam int unsigned NumRegions = num_regions(BUILD);
 
   // Resets
   logic rst_n;
@@ -63,7 +63,7 @@ module bpf_top
   logic orbit_start;
 
   bpf_register_block #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_register_block (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -102,7 +102,7 @@ module bpf_top
   bpf_link_state_e [NumLinks-1:0] link_state_now;
 
   bpf_timebase #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_timebase (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -135,7 +135,7 @@ module bpf_top
   logic [NumLinks-1:0] eb_scrub_corrected;
 
   bpf_ingress #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_ingress (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
@@ -165,7 +165,7 @@ module bpf_top
   bpf_region_report_t [NumRegions-1:0] region_report;
 
   bpf_regionizer #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_regionizer (
       .clk_i        (clk_i),
       .rst_ni       (rst_n),
@@ -187,7 +187,7 @@ module bpf_top
   bpf_tag_t vertex_tag;
 
   bpf_vertex_finder #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_vertex_finder (
       .clk_i         (clk_i),
       .rst_ni        (rst_n),
@@ -244,7 +244,7 @@ module bpf_top
   logic [CB_CORRECTED_W-1:0] sorter_corrected;
 
   bpf_global_sorter #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_global_sorter (
       .clk_i                  (clk_i),
       .rst_ni                 (rst_n),
@@ -323,7 +323,7 @@ module bpf_top
 
   // Error and recovery controller
   bpf_error_ctrl #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_error_ctrl (
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),

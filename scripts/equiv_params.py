@@ -26,7 +26,8 @@ FF_TYPES = {
 }
 REGISTER_SELECTION = " ".join(f"t:{kind}" for kind in sorted(FF_TYPES))
 MODULE_RE = re.compile(r"^(\s*)module\s+(\w+)", re.M)
-LARGE_RE = re.compile(r"\bparameter\s+(?:bit|logic|int(?:\s+unsigned)?)?\s*LARGE\b")
+# The build parameter, BUILD, was once a flag LARGE with the same values for the two builds
+BUILD_RE = re.compile(r"\bparameter\s+(?:bit|logic|int(?:\s+unsigned)?)?\s*(BUILD|LARGE)\b")
 
 # Each side is read with every module but the one under test as a black box, then every
 # black-box instance is turned into ports of the top. An instance's outputs become inputs
@@ -185,13 +186,15 @@ def run_limited(command, cwd, log, memory_gb, deadline):
     return code, time.monotonic() - start, usage.ru_maxrss / 1024
 
 
-def declares_large(tree, module):
+def build_parameter(tree, module):
+    """Name of the module's build parameter, or an empty string."""
     path = tree.modules().get(module)
     if path is None:
-        return False
+        return ""
     text = path.read_text()
     header = text[text.find(f"module {module}"):]
-    return bool(LARGE_RE.search(header[:header.find(");")]))
+    found = BUILD_RE.search(header[:header.find(");")])
+    return found.group(1) if found else ""
 
 
 def parameter_value(value):
@@ -218,7 +221,8 @@ def read_side(side_json, module):
     for cell_name, cell in top["cells"].items():
         if not cell["type"].startswith("$"):
             widths = {port: len(bits) for port, bits in cell["connections"].items()}
-            parameters = {key: str(value) for key, value in cell.get("parameters", {}).items()}
+            parameters = {("BUILD" if key == "LARGE" else key): str(value)
+                          for key, value in cell.get("parameters", {}).items()}
             boxes[cell_name] = (cell["type"], parameters, widths)
         elif cell["type"] in FF_TYPES:
             for bit in cell["connections"]["Q"]:
@@ -291,7 +295,7 @@ def compare_interfaces(gold, gate, defaults):
         for key in sorted(set(old[1]) | set(new[1])):
             if key not in old[1] and new[1][key] == defaults.get(name, {}).get(key):
                 continue
-            if old[1].get(key) != new[1].get(key):
+            if parameter_value(old[1].get(key)) != parameter_value(new[1].get(key)):
                 problems.append(f"instance {name}: parameter {key} gold "
                                 f"{parameter_value(old[1].get(key))}, gate "
                                 f"{parameter_value(new[1].get(key))}" + (
@@ -362,7 +366,8 @@ def prove(gold, gate, module, build, out, memory_gb, timeout):
             return result
         place = out / f"{side}_tree"
         boxed_copy(tree, module, place)
-        overrides[side] = f"-G LARGE={large}" if declares_large(tree, module) else ""
+        name = build_parameter(tree, module)
+        overrides[side] = f"-G {name}={large}" if name else ""
         script = SIDE_SCRIPT.format(
             macros=f"read_verilog -lib {MACROS}" if (place / MACROS).exists() else "",
             incdirs=" ".join(f"-I {folder}" for folder in INCDIRS), module=module,
@@ -372,8 +377,8 @@ def prove(gold, gate, module, build, out, memory_gb, timeout):
         if failed:
             result.update(verdict="error", detail=failed)
             return result
-    if overrides["gold"] != overrides["gate"]:
-        result.update(verdict="different", detail="LARGE is a parameter on one side only")
+    if bool(overrides["gold"]) != bool(overrides["gate"]):
+        result.update(verdict="different", detail="the build is a parameter on one side only")
         return result
     result["large_parameter"] = bool(overrides["gold"])
 

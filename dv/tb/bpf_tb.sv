@@ -5,7 +5,8 @@ module bpf_tb;
   import bpf_model_dpi_pkg::*;
   import bpf_tb_pkg::*;
 
-  parameter bit LARGE = 1'b0;
+  parameter int unsigned BUILD = bpf_pkg::BUILD_SMALL;
+  localparam bit LARGE = BUILD == bpf_pkg::BUILD_LARGE;
   localparam int NL = LARGE ? 16 : 6;
   localparam int NR = LARGE ? 9 : 3;
   localparam int NEVER = 0;
@@ -48,7 +49,7 @@ module bpf_tb;
   logic                pslverr;
 
   bpf_top #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_ni),

@@ -8,10 +8,10 @@
 `include "bpf_assert.svh"
 
 module bpf_global_sorter #(
-    parameter bit LARGE = 1'b0,
+    parameter int unsigned BUILD   = bpf_pkg::BUILD_SMALL,
     // Regions merged and pairs read per region. Fewer is only for a reduced-size layout.
-    parameter int unsigned REGIONS = bpf_pkg::num_regions(LARGE),
-    parameter int unsigned PAIRS = bpf_pkg::REGION_TOP / 2
+    parameter int unsigned REGIONS = bpf_pkg::num_regions(BUILD),
+    parameter int unsigned PAIRS   = bpf_pkg::REGION_TOP / 2
 ) (
     input  logic                                                   clk_i,
     input  logic                                                   rst_ni,
@@ -49,7 +49,7 @@ module bpf_global_sorter #(
   localparam int unsigned KeyWidth = 2 + PT_W + RegionWidth + RankWidth;
   localparam int unsigned ElementWidth = KeyWidth + WORD_W;
 
-  if (REGIONS < 2 || REGIONS > num_regions(LARGE)) begin : g_regions_check
+  if (REGIONS < 2 || REGIONS > num_regions(BUILD)) begin : g_regions_check
     $error("bpf_global_sorter: REGIONS must be from 2 to the build's region count");
   end
 

@@ -11,7 +11,7 @@ module bpf_apb_regs
   import bpf_pkg::*;
   import bpf_reg_pkg::*;
 #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = BUILD_SMALL
 ) (
     input  logic      pclk_i,
     input  logic      presetn_i,
@@ -39,8 +39,8 @@ module bpf_apb_regs
     output logic      clear_pulse_o
 );
 
-  localparam int unsigned NumLinks = num_links(LARGE);
-  localparam int unsigned NumRegions = num_regions(LARGE);
+  localparam int unsigned NumLinks = num_links(BUILD);
+  localparam int unsigned NumRegions = num_regions(BUILD);
   localparam bpf_data_t BuildValue = {16'd0, 8'(NumRegions), 8'(NumLinks)};
 
   typedef enum logic [1:0] {

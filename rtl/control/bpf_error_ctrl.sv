@@ -14,7 +14,7 @@ module bpf_error_ctrl
   import bpf_pkg::*;
   import bpf_reg_pkg::*;
 #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = BUILD_SMALL
 ) (
     input  logic                                              clk_i,
     input  logic                                              rst_ni,
@@ -31,12 +31,12 @@ module bpf_error_ctrl
     input  logic                                              ingress_valid_i,
     input  bpf_ingress_report_t                               ingress_report_i,
     input  bpf_tag_t                                          ingress_tag_i,
-    input  logic                [  num_links(LARGE)-1:0]      eb_scrub_corrected_i,
-    input  bpf_link_state_e     [  num_links(LARGE)-1:0]      link_state_i,
+    input  logic                [  num_links(BUILD)-1:0]      eb_scrub_corrected_i,
+    input  bpf_link_state_e     [  num_links(BUILD)-1:0]      link_state_i,
     input  logic                                              region_valid_i,
     input  bpf_tag_t                                          region_tag_i,
-    input  bpf_region_report_t  [num_regions(LARGE)-1:0]      region_report_i,
-    input  logic                [num_regions(LARGE)-1:0][1:0] cb_scrub_corrected_i,
+    input  bpf_region_report_t  [num_regions(BUILD)-1:0]      region_report_i,
+    input  logic                [num_regions(BUILD)-1:0][1:0] cb_scrub_corrected_i,
     input  logic                                              sorter_valid_i,
     input  bpf_tag_t                                          sorter_tag_i,
     input  logic                                              sorter_uncorrectable_i,
@@ -61,8 +61,8 @@ module bpf_error_ctrl
     output bpf_tag_t                                          err_word_tag_o
 );
 
-  localparam int unsigned NumLinks = num_links(LARGE);
-  localparam int unsigned NumRegions = num_regions(LARGE);
+  localparam int unsigned NumLinks = num_links(BUILD);
+  localparam int unsigned NumRegions = num_regions(BUILD);
   localparam int unsigned RingSize = 8;
   localparam int unsigned CountW = 32;
   localparam int unsigned IncW = 12;

@@ -8,7 +8,7 @@ module bpf_register_block
   import bpf_pkg::*;
   import bpf_reg_pkg::*;
 #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = BUILD_SMALL
 ) (
     input  logic            clk_i,
     input  logic            rst_ni,
@@ -49,7 +49,7 @@ module bpf_register_block
   logic clear_pulse_apb;
 
   bpf_apb_regs #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_apb_regs (
       .pclk_i   (pclk_i),
       .presetn_i(presetn_i),

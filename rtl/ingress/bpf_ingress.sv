@@ -9,9 +9,9 @@
 module bpf_ingress
   import bpf_pkg::*;
 #(
-    parameter bit LARGE = 1'b0,
-    // Links built. Fewer than num_links(LARGE) is only for a reduced-size layout.
-    parameter int unsigned LINKS = num_links(LARGE)
+    parameter int unsigned BUILD = BUILD_SMALL,
+    // Links built. Fewer than num_links(BUILD) is only for a reduced-size layout.
+    parameter int unsigned LINKS = num_links(BUILD)
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,

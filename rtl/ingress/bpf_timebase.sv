@@ -10,7 +10,7 @@
 module bpf_timebase
   import bpf_pkg::*;
 #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = BUILD_SMALL
 ) (
     input  logic                                   clk_i,
     input  logic                                   rst_ni,
@@ -19,8 +19,8 @@ module bpf_timebase
     input  logic                                   resync_req_i,
     input  bpf_cfg_t        [                 1:0] cfg_i,
     input  logic                                   epoch_i,
-    input  bpf_link_state_e [num_links(LARGE)-1:0] link_state_i,
-    input  logic            [num_links(LARGE)-1:0] link_up_i,
+    input  bpf_link_state_e [num_links(BUILD)-1:0] link_state_i,
+    input  logic            [num_links(BUILD)-1:0] link_up_i,
     output bpf_sched_t                             sched_o,
     output bpf_tb_flags_t                          flags_o,
     output logic                                   running_o,
@@ -32,7 +32,7 @@ module bpf_timebase
     output logic                                   bc0_error_pulse_o
 );
 
-  localparam int unsigned NumLinks = num_links(LARGE);
+  localparam int unsigned NumLinks = num_links(BUILD);
   localparam int unsigned RingSize = 8;
   localparam int unsigned TimeWidth = 10;
   localparam int unsigned NumStrobes = 10;

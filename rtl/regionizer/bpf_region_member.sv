@@ -8,7 +8,7 @@
 module bpf_region_member
   import bpf_pkg::*;
 #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = BUILD_SMALL
 ) (
     input  logic                              clk_i,
     input  logic                              rst_ni,
@@ -16,12 +16,12 @@ module bpf_region_member
     input  bpf_eta_t                          eta_i,
     input  bpf_phi_t                          phi_i,
     output bpf_phi_t                          phi_o,
-    output logic     [num_regions(LARGE)-1:0] core_o,
-    output logic     [num_regions(LARGE)-1:0] halo_o
+    output logic     [num_regions(BUILD)-1:0] core_o,
+    output logic     [num_regions(BUILD)-1:0] halo_o
 );
 
-  localparam int unsigned NumRegions = num_regions(LARGE);
-  localparam int unsigned NumRows = num_eta_rows(LARGE);
+  localparam int unsigned NumRegions = num_regions(BUILD);
+  localparam int unsigned NumRows = num_eta_rows(BUILD);
   localparam int signed SectorWidth = 2 * PHI_SECTOR_HALF;
 
   // Wrap once by a full turn

@@ -11,9 +11,9 @@
 module bpf_regionizer
   import bpf_pkg::*;
 #(
-    parameter bit LARGE = 1'b0,
+    parameter int unsigned BUILD = BUILD_SMALL,
     // Regions and slots built. Fewer than the product's is only for a reduced-size layout.
-    parameter int unsigned REGIONS = num_regions(LARGE),
+    parameter int unsigned REGIONS = num_regions(BUILD),
     parameter int unsigned TRACK_CAP = CAP_TRACK,
     parameter int unsigned HAD_CAP = CAP_HAD,
     parameter int unsigned EM_CAP = CAP_EM,
@@ -29,7 +29,7 @@ module bpf_regionizer
     input  logic                                                  rst_ni,
     input  logic                                                  row_valid_i,
     input  logic               [                 5:0]             row_index_i,
-    input  bpf_word_t          [num_links(LARGE)-1:0]             row_data_i,
+    input  bpf_word_t          [num_links(BUILD)-1:0]             row_data_i,
     input  bpf_tag_t                                              row_tag_i,
     // Only the displacement threshold is used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -45,8 +45,8 @@ module bpf_regionizer
     output bpf_region_report_t [         REGIONS-1:0]             report_o
 );
 
-  localparam int unsigned NumLinks = num_links(LARGE);
-  localparam int unsigned GridRegions = num_regions(LARGE);
+  localparam int unsigned NumLinks = num_links(BUILD);
+  localparam int unsigned GridRegions = num_regions(BUILD);
   localparam int unsigned NumRegions = REGIONS;
   localparam int unsigned LastRow = PAYLOAD_WORDS - 1;
   // Clocks from the last row at the input to the store strobe
@@ -54,21 +54,21 @@ module bpf_regionizer
   // Input register, membership, ranks, slots, bank write
   localparam int unsigned PipeDepth = 5;
 
-  localparam int unsigned TrackFirst = first_link(LARGE, KIND_TRACK);
-  localparam int unsigned HadFirst = first_link(LARGE, KIND_HAD);
-  localparam int unsigned EmFirst = first_link(LARGE, KIND_EM);
-  localparam int unsigned MuonFirst = first_link(LARGE, KIND_MUON);
-  localparam int unsigned TrackLanes = num_kind_links(LARGE, KIND_TRACK);
-  localparam int unsigned HadLanes = num_kind_links(LARGE, KIND_HAD);
-  localparam int unsigned EmLanes = num_kind_links(LARGE, KIND_EM);
-  localparam int unsigned MuonLanes = num_kind_links(LARGE, KIND_MUON);
+  localparam int unsigned TrackFirst = first_link(BUILD, KIND_TRACK);
+  localparam int unsigned HadFirst = first_link(BUILD, KIND_HAD);
+  localparam int unsigned EmFirst = first_link(BUILD, KIND_EM);
+  localparam int unsigned MuonFirst = first_link(BUILD, KIND_MUON);
+  localparam int unsigned TrackLanes = num_kind_links(BUILD, KIND_TRACK);
+  localparam int unsigned HadLanes = num_kind_links(BUILD, KIND_HAD);
+  localparam int unsigned EmLanes = num_kind_links(BUILD, KIND_EM);
+  localparam int unsigned MuonLanes = num_kind_links(BUILD, KIND_MUON);
 
   if (StoreDelay < PipeDepth) begin : g_schedule_check
     $error("bpf_regionizer: the store strobe comes before the last row is written");
   end
 
   if (REGIONS < 1 || REGIONS > GridRegions) begin : g_regions_check
-    $error("bpf_regionizer: REGIONS must be from 1 to num_regions(LARGE)");
+    $error("bpf_regionizer: REGIONS must be from 1 to num_regions(BUILD)");
   end
 
   // A slot index needs at least one bit
@@ -126,7 +126,7 @@ module bpf_regionizer
 
   for (genvar link = 0; link < NumLinks; link++) begin : g_member
     bpf_region_member #(
-        .LARGE(LARGE)
+        .BUILD(BUILD)
     ) u_member (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),

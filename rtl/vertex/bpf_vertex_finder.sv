@@ -9,11 +9,11 @@
 module bpf_vertex_finder
   import bpf_pkg::*;
 #(
-    parameter bit LARGE = 1'b0,
+    parameter int unsigned BUILD = BUILD_SMALL,
     // Track lanes and histogram bins built. Fewer is only for a reduced-size layout, where the
     // tracks of the lanes and bins above are not counted.
-    parameter int unsigned LANES = num_kind_links(LARGE, KIND_TRACK),
-    parameter int unsigned BINS = VTX_BINS
+    parameter int unsigned LANES = num_kind_links(BUILD, KIND_TRACK),
+    parameter int unsigned BINS  = VTX_BINS
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -21,7 +21,7 @@ module bpf_vertex_finder
     input  logic        [                 5:0] row_index_i,
     // Only the track lanes, the vertex cuts and the vertex strobe are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpf_word_t   [num_links(LARGE)-1:0] row_data_i,
+    input  bpf_word_t   [num_links(BUILD)-1:0] row_data_i,
     input  bpf_tag_t                           row_tag_i,
     input  bpf_cfg_t    [                 1:0] cfg_i,
     input  bpf_sched_t                         sched_i,
@@ -31,13 +31,13 @@ module bpf_vertex_finder
     output bpf_tag_t                           vertex_tag_o
 );
 
-  localparam int unsigned TrackFirst = first_link(LARGE, KIND_TRACK);
+  localparam int unsigned TrackFirst = first_link(BUILD, KIND_TRACK);
   localparam int unsigned TrackLanes = LANES;
   localparam int unsigned LastRow = PAYLOAD_WORDS - 1;
   localparam int unsigned CentreW = $clog2(BINS);
   // Sums and the numerator keep the product's widths at a reduced size, so the adders and the
   // divider do too
-  localparam int unsigned MaxTracks = PAYLOAD_WORDS * num_kind_links(LARGE, KIND_TRACK);
+  localparam int unsigned MaxTracks = PAYLOAD_WORDS * num_kind_links(BUILD, KIND_TRACK);
   localparam int unsigned HistW = $clog2(MaxTracks * 65535 + 1);
   localparam int unsigned FineW = $clog2(MaxTracks * 65535 * 7 + 1);
   localparam int unsigned SumW = HistW + 2;
@@ -69,7 +69,7 @@ module bpf_vertex_finder
     $error("bpf_vertex_finder: BINS must be a power of two from 8 to VTX_BINS");
   end
 
-  if (LANES < 1 || LANES > num_kind_links(LARGE, KIND_TRACK)) begin : g_lanes_check
+  if (LANES < 1 || LANES > num_kind_links(BUILD, KIND_TRACK)) begin : g_lanes_check
     $error("bpf_vertex_finder: LANES must be from 1 to the build's track links");
   end
 

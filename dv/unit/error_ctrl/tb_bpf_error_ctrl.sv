@@ -6,7 +6,8 @@ module tb_bpf_error_ctrl;
   import bpf_pkg::*;
   import bpf_reg_pkg::*;
 
-  parameter bit LARGE = 1'b0;
+  parameter int unsigned BUILD = BUILD_SMALL;
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int NumLinks = num_links(LARGE);
   localparam int NumRegions = num_regions(LARGE);
@@ -59,7 +60,7 @@ module tb_bpf_error_ctrl;
   bpf_tag_t err_word_tag;
 
   bpf_error_ctrl #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) dut (
       .clk_i                 (clk),
       .rst_ni                (rst_n),

@@ -1,10 +1,12 @@
 // Global sorter against a plain sort of every region list
 
 module tb_bpf_global_sorter #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = bpf_pkg::BUILD_SMALL
 );
 
   import bpf_pkg::*;
+
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int unsigned NumRegions = num_regions(LARGE);
   localparam int unsigned Ranks = REGION_TOP;
@@ -71,7 +73,7 @@ module tb_bpf_global_sorter #(
   always @(posedge clk) cycle <= cycle + 1;
 
   bpf_global_sorter #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_dut (
       .clk_i                  (clk),
       .rst_ni                 (rst_n),

@@ -2,9 +2,10 @@
 // delivery, ECC and release built from the interface rules
 
 module tb_bpf_ingress #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = bpf_pkg::BUILD_SMALL
 );
   import bpf_pkg::*;
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int NumLinks = num_links(LARGE);
   localparam int History = 512;
@@ -71,7 +72,7 @@ module tb_bpf_ingress #(
   always #1 clk = ~clk;
 
   bpf_timebase #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_timebase (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -94,7 +95,7 @@ module tb_bpf_ingress #(
   );
 
   bpf_ingress #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),

@@ -3,7 +3,8 @@
 module tb_bpf_region_member;
   import bpf_pkg::*;
 
-  parameter bit LARGE = 1'b0;
+  parameter int unsigned BUILD = BUILD_SMALL;
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int NumRegions = num_regions(LARGE);
   localparam int NumRows = num_eta_rows(LARGE);
@@ -43,7 +44,7 @@ module tb_bpf_region_member;
   always #1 clk = ~clk;
 
   bpf_region_member #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_dut (
       .clk_i  (clk),
       .rst_ni (rst_n),

@@ -4,7 +4,8 @@ module tb_bpf_regionizer;
 
   import bpf_pkg::*;
 
-  parameter bit LARGE = 1'b0;
+  parameter int unsigned BUILD = BUILD_SMALL;
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int NumLinks = num_links(LARGE);
   localparam int NumRegions = num_regions(LARGE);
@@ -65,7 +66,7 @@ module tb_bpf_regionizer;
   always #1 clk = ~clk;
 
   bpf_regionizer #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),

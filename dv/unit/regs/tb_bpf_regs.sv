@@ -4,7 +4,8 @@ module tb_bpf_regs;
   import bpf_pkg::*;
   import bpf_reg_pkg::*;
 
-  parameter bit LARGE = 1'b0;
+  parameter int unsigned BUILD = BUILD_SMALL;
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int NumLinks = num_links(LARGE);
   localparam int NumRegions = num_regions(LARGE);
@@ -69,7 +70,7 @@ module tb_bpf_regs;
   bpf_link_state_e [NumLinks-1:0] link_state = '0;
 
   bpf_register_block #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -96,7 +97,7 @@ module tb_bpf_regs;
   );
 
   bpf_error_ctrl #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_error_ctrl (
       .clk_i                 (clk),
       .rst_ni                (rst_n),

@@ -1,9 +1,10 @@
 // Timebase against a clock-by-clock model of the orbit, slot and resynchronization rules
 
 module tb_bpf_timebase #(
-    parameter bit LARGE = 1'b0
+    parameter int unsigned BUILD = bpf_pkg::BUILD_SMALL
 );
   import bpf_pkg::*;
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int unsigned NumLinks = num_links(LARGE);
   localparam int unsigned NumStrobes = 11;
@@ -47,7 +48,7 @@ module tb_bpf_timebase #(
   always #1 clk = ~clk;
 
   bpf_timebase #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),

@@ -4,7 +4,8 @@ module tb_bpf_vertex_finder;
 
   import bpf_pkg::*;
 
-  parameter bit LARGE = 1'b0;
+  parameter int unsigned BUILD = BUILD_SMALL;
+  localparam bit LARGE = BUILD == BUILD_LARGE;
 
   localparam int NumLinks = num_links(LARGE);
   localparam int TrackFirst = first_link(LARGE, KIND_TRACK);
@@ -50,7 +51,7 @@ module tb_bpf_vertex_finder;
   always #1 clk = ~clk;
 
   bpf_vertex_finder #(
-      .LARGE(LARGE)
+      .BUILD(BUILD)
   ) u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),

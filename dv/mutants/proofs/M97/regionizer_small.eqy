@@ -1,13 +1,13 @@
 # Both builds have one muon link, so lane is always 0 and the link index is the same constant.
 # The membership and slot units are unchanged and read as black boxes.
 [gold]
-read_slang -D SYNTHESIS -I gold/common --top bpf_regionizer --blackboxed-module bpf_region_member --blackboxed-module bpf_region_slots -G LARGE=0 gold/bpf_pkg.sv gold/regionizer/bpf_region_member.sv gold/regionizer/bpf_region_slots.sv gold/regionizer/bpf_regionizer.sv
+read_slang -D SYNTHESIS -I gold/common --top bpf_regionizer --blackboxed-module bpf_region_member --blackboxed-module bpf_region_slots -G BUILD=0 gold/bpf_pkg.sv gold/regionizer/bpf_region_member.sv gold/regionizer/bpf_region_slots.sv gold/regionizer/bpf_regionizer.sv
 prep -top bpf_regionizer
 memory_map
 opt_clean
 
 [gate]
-read_slang -D SYNTHESIS -I gate/common --top bpf_regionizer --blackboxed-module bpf_region_member --blackboxed-module bpf_region_slots -G LARGE=0 gate/bpf_pkg.sv gate/regionizer/bpf_region_member.sv gate/regionizer/bpf_region_slots.sv gate/regionizer/bpf_regionizer.sv
+read_slang -D SYNTHESIS -I gate/common --top bpf_regionizer --blackboxed-module bpf_region_member --blackboxed-module bpf_region_slots -G BUILD=0 gate/bpf_pkg.sv gate/regionizer/bpf_region_member.sv gate/regionizer/bpf_region_slots.sv gate/regionizer/bpf_regionizer.sv
 prep -top bpf_regionizer
 memory_map
 opt_clean
