@@ -241,6 +241,9 @@ package bpf_pkg;
   localparam int signed PHI_MIN = -720;
   localparam int signed PHI_MAX = 719;
   localparam int signed HALO = 92;
+  // Forward build rows, on the offset eta |eta| - 688
+  localparam int signed FWD_ETA_EDGE_LOW = 168;
+  localparam int signed FWD_ETA_EDGE_HIGH = 336;
   localparam int unsigned CAP_TRACK = 32;
   localparam int unsigned CAP_HAD = 24;
   localparam int unsigned CAP_EM = 12;
@@ -566,6 +569,7 @@ package bpf_pkg;
     logic [Z0_W-1:0]                     pu_zcut;
     logic [D0_MAG_W-1:0]                 disp_d0;
     logic [Z0_W-1:0]                     disp_zcut;
+    logic [WEIGHT_W-1:0]                 pu_alone_weight;
     bpf_pt_t                             neutral_pt_min;
     bpf_pt_t                             jet_seed_pt;
     bpf_pt_t                             jet_pt_min;
@@ -594,6 +598,7 @@ package bpf_pkg;
       pu_zcut: 10'd20,
       disp_d0: 10'd1023,
       disp_zcut: 10'd200,
+      pu_alone_weight: 9'd256,
       neutral_pt_min: 16'd4,
       jet_seed_pt: 16'd8,
       jet_pt_min: 16'd60,
