@@ -1,7 +1,8 @@
 // Region membership of one lane.
 // The object's phi is wrapped once into -720 to 719, then compared against the constant core and
 // extended edges of every eta row and phi sector. The outputs are registered: the wrapped phi, the
-// one core region and the halo regions (extended but not core) of a valid object.
+// one core region and the halo regions (extended but not core) of a valid object. The forward
+// build has its row edges on the offset eta and otherwise works like the large build.
 
 `include "bpf_assert.svh"
 
@@ -23,6 +24,11 @@ module bpf_region_member
   localparam int unsigned NumRegions = num_regions(BUILD);
   localparam int unsigned NumRows = num_eta_rows(BUILD);
   localparam int signed SectorWidth = 2 * PHI_SECTOR_HALF;
+  localparam bit Forward = BUILD == BUILD_FORWARD;
+  localparam int signed RowEdgeLow = Forward ? FWD_ETA_EDGE_LOW : -ETA_EDGE;
+  localparam int signed RowEdgeHigh = Forward ? FWD_ETA_EDGE_HIGH : ETA_EDGE;
+  // A forward row is narrower than two halos, so its middle can reach all three rows
+  localparam int unsigned MaxCopies = Forward ? 6 : 4;
 
   // Wrap once by a full turn
   // The functions set a result rather than return early, because Verilator's coverage does not
@@ -46,9 +52,9 @@ module bpf_region_member
       in_band = 1'b1;
     end else begin
       case (row)
-        0: in_band = eta < -ETA_EDGE;
-        1: in_band = eta >= -ETA_EDGE && eta < ETA_EDGE;
-        default: in_band = eta >= ETA_EDGE;
+        0: in_band = eta < RowEdgeLow;
+        1: in_band = eta >= RowEdgeLow && eta < RowEdgeHigh;
+        default: in_band = eta >= RowEdgeHigh;
       endcase
     end
     return in_band;
@@ -60,9 +66,9 @@ module bpf_region_member
       in_band = 1'b1;
     end else begin
       case (row)
-        0: in_band = eta < -ETA_EDGE + HALO;
-        1: in_band = eta >= -ETA_EDGE - HALO && eta < ETA_EDGE + HALO;
-        default: in_band = eta >= ETA_EDGE - HALO;
+        0: in_band = eta < RowEdgeLow + HALO;
+        1: in_band = eta >= RowEdgeLow - HALO && eta < RowEdgeHigh + HALO;
+        default: in_band = eta >= RowEdgeHigh - HALO;
       endcase
     end
     return in_band;
@@ -116,7 +122,7 @@ module bpf_region_member
   `BPF_ASSERT(OneCoreRegion, valid_i |-> $onehot(core), clk_i, rst_ni)
   `BPF_ASSERT(NoCoreWhenNull, !valid_i |-> core == '0 && extended == '0, clk_i, rst_ni)
   `BPF_ASSERT(CoreInsideExtended, (core & ~extended) == '0, clk_i, rst_ni)
-  `BPF_ASSERT(AtMostFourCopies, $countones(extended) <= 4, clk_i, rst_ni)
+  `BPF_ASSERT(CopiesBounded, $countones(extended) <= MaxCopies, clk_i, rst_ni)
   `BPF_ASSERT(WrappedPhiInRange, phi_wrapped >= PHI_MIN && phi_wrapped <= PHI_MAX, clk_i, rst_ni)
 
 endmodule

@@ -4,7 +4,8 @@
 // the event's sequence parity. The bank, the event tag and the drop counts are shown from
 // W + T_STORE for one slot period, while the other bank takes the next event. Each track lane
 // compares its saturated |d0| with DISP_D0 of the row's epoch once, so the core copy and every halo
-// copy of a track carry the same displaced flag.
+// copy of a track carry the same displaced flag. The forward build has no track or muon links, and
+// we leave out their lanes and allocators and show their slots and counts as zero.
 
 `include "bpf_assert.svh"
 
@@ -114,7 +115,10 @@ module bpf_regionizer
   logic                                      member_valid_q;
   logic                                      member_first_q;
   logic                                      member_bank_q;
+  // Only the track lanes read the epoch
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                      member_epoch_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [         5:0]                  member_index_q;
   bpf_word_t [NumLinks-1:0]                  member_data_q;
   bpf_phi_t  [NumLinks-1:0]                  member_phi;
@@ -160,55 +164,194 @@ module bpf_regionizer
   end
 
   // Store entries without the valid and core bits, which the allocators add
-  localparam int unsigned TrackW = TrackSlotW - 2;
   localparam int unsigned CaloW = CaloSlotW - 2;
-  localparam int unsigned MuonW = MuonSlotW - 2;
 
-  logic [D0_MAG_W-1:0] disp_d0;
-  logic [TrackLanes-1:0] track_displaced;
+  logic [NumRegions-1:0][TRACK_CAP-1:0][TrackSlotW-1:0] track_slot;
+  logic [NumRegions-1:0][MUON_CAP-1:0][MuonSlotW-1:0] muon_slot;
+  logic show_q;
+  logic [NumRegions-1:0][NUM_KINDS-1:0][DROP_COUNT_W-1:0] trunc_count;
+  logic [NumRegions-1:0][NUM_KINDS-1:0][DROP_COUNT_W-1:0] drop_count;
 
-  logic [TrackLanes-1:0][TrackW-1:0] track_entry;
-  logic [  HadLanes-1:0][ CaloW-1:0] had_entry;
-  logic [   EmLanes-1:0][ CaloW-1:0] em_entry;
-  logic [ MuonLanes-1:0][ MuonW-1:0] muon_entry;
+  // Track lanes
+  if (TrackLanes > 0) begin : g_track
+    localparam int unsigned TrackW = TrackSlotW - 2;
 
-  // Read two clocks after the row, which is safe because a bank is never written while events of
-  // its epoch are in flight
-  assign disp_d0 = cfg_i[member_epoch_q].disp_d0;
+    logic [D0_MAG_W-1:0] disp_d0;
+    logic [TrackLanes-1:0] track_displaced;
+    logic [TrackLanes-1:0][TrackW-1:0] track_entry;
+    logic [1:0][TrackLanes-1:0][TrackW-1:0] track_entry_q;
 
-  // Valid, raw phi, d0 and reserved bits of the words are not copied
+    // Read two clocks after the row, which is safe because a bank is never written while events
+    // of its epoch are in flight
+    assign disp_d0 = cfg_i[member_epoch_q].disp_d0;
+
+    // Valid, raw phi, d0 and reserved bits of the words are not copied
+    /* verilator lint_off UNUSEDSIGNAL */
+    always_comb begin
+      bpf_track_word_t                track_word;
+      logic            [D0_MAG_W-1:0] d0_magnitude;
+
+      for (int lane = 0; lane < TrackLanes; lane++) begin
+        track_word = member_data_q[TrackFirst+lane];
+
+        // Saturated |d0|, where -1024 counts as 1023
+        if (!track_word.d0[D0_W-1]) begin
+          d0_magnitude = track_word.d0[D0_MAG_W-1:0];
+        end else if (track_word.d0[D0_MAG_W-1:0] == '0) begin
+          d0_magnitude = '1;
+        end else begin
+          d0_magnitude = D0_MAG_W'(-track_word.d0);
+        end
+        track_displaced[lane] = d0_magnitude > disp_d0;
+
+        track_entry[lane] = {
+          member_index_q,
+          4'(TrackFirst + lane),
+          track_word.pt,
+          track_word.eta,
+          member_phi[TrackFirst+lane],
+          track_word.z0,
+          track_word.charge,
+          track_word.quality,
+          track_displaced[lane]
+        };
+      end
+    end
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk_i) begin
+      track_entry_q <= {track_entry_q[0], track_entry};
+    end
+
+    for (genvar region = 0; region < NumRegions; region++) begin : g_slots
+      logic [TrackLanes-1:0] core;
+      logic [TrackLanes-1:0] halo;
+
+      for (genvar lane = 0; lane < TrackLanes; lane++) begin : g_lane
+        assign core[lane] = member_core[TrackFirst+lane][region];
+        assign halo[lane] = member_halo[TrackFirst+lane][region];
+      end
+
+      bpf_region_slots #(
+          .CAP  (TRACK_CAP),
+          .LANES(TrackLanes),
+          .WIDTH(TrackSlotW)
+      ) u_track (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .row_valid_i(member_valid_q),
+          .row_first_i(member_first_q),
+          .bank_i     (member_bank_q),
+          .core_i     (core),
+          .halo_i     (halo),
+          .entry_i    (track_entry_q[1]),
+          .show_i     (show_q),
+          .slot_o     (track_slot[region]),
+          .trunc_o    (trunc_count[region][KIND_TRACK]),
+          .drop_o     (drop_count[region][KIND_TRACK])
+      );
+    end
+
+    // Displaced flag against the signed form of the rule, d0 > DISP_D0 or d0 < -DISP_D0, which
+    // would flag d0 = -1024 at DISP_D0 = 1023 without the saturation
+    for (genvar lane = 0; lane < TrackLanes; lane++) begin : g_flag_check
+      bpf_d0_t d0;
+
+      assign d0 = member_data_q[TrackFirst+lane][D0_W-1:0];
+
+      `BPF_ASSERT(DisplacedFlagRule,
+                  member_valid_q |-> track_displaced[lane] == (disp_d0 != '1
+                  && (int'(d0) > int'(disp_d0) || int'(d0) < -int'(disp_d0))),
+                  clk_i, rst_ni)
+    end
+
+    `BPF_ASSERT(NoFlagAtMaxThreshold, member_valid_q && disp_d0 == '1 |-> track_displaced == '0,
+                clk_i, rst_ni)
+    `BPF_COVER(DisplacedTrackSeen, member_valid_q && track_displaced != '0, clk_i, rst_ni)
+  end else begin : g_no_track
+    for (genvar region = 0; region < NumRegions; region++) begin : g_slots
+      assign track_slot[region] = '0;
+      assign trunc_count[region][KIND_TRACK] = '0;
+      assign drop_count[region][KIND_TRACK] = '0;
+    end
+  end
+
+  // Muon lanes
+  if (MuonLanes > 0) begin : g_muon
+    localparam int unsigned MuonW = MuonSlotW - 2;
+
+    logic [MuonLanes-1:0][MuonW-1:0] muon_entry;
+    logic [1:0][MuonLanes-1:0][MuonW-1:0] muon_entry_q;
+
+    // Valid, raw phi and reserved bits of the words are not copied
+    /* verilator lint_off UNUSEDSIGNAL */
+    always_comb begin
+      bpf_muon_word_t muon_word;
+
+      for (int lane = 0; lane < MuonLanes; lane++) begin
+        muon_word = member_data_q[MuonFirst+lane];
+        muon_entry[lane] = {
+          member_index_q,
+          4'(MuonFirst + lane),
+          muon_word.pt,
+          muon_word.eta,
+          member_phi[MuonFirst+lane],
+          muon_word.charge,
+          muon_word.quality
+        };
+      end
+    end
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    always_ff @(posedge clk_i) begin
+      muon_entry_q <= {muon_entry_q[0], muon_entry};
+    end
+
+    for (genvar region = 0; region < NumRegions; region++) begin : g_slots
+      logic [MuonLanes-1:0] core;
+      logic [MuonLanes-1:0] halo;
+
+      for (genvar lane = 0; lane < MuonLanes; lane++) begin : g_lane
+        assign core[lane] = member_core[MuonFirst+lane][region];
+        assign halo[lane] = member_halo[MuonFirst+lane][region];
+      end
+
+      bpf_region_slots #(
+          .CAP  (MUON_CAP),
+          .LANES(MuonLanes),
+          .WIDTH(MuonSlotW)
+      ) u_muon (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .row_valid_i(member_valid_q),
+          .row_first_i(member_first_q),
+          .bank_i     (member_bank_q),
+          .core_i     (core),
+          .halo_i     (halo),
+          .entry_i    (muon_entry_q[1]),
+          .show_i     (show_q),
+          .slot_o     (muon_slot[region]),
+          .trunc_o    (trunc_count[region][KIND_MUON]),
+          .drop_o     (drop_count[region][KIND_MUON])
+      );
+    end
+  end else begin : g_no_muon
+    for (genvar region = 0; region < NumRegions; region++) begin : g_slots
+      assign muon_slot[region] = '0;
+      assign trunc_count[region][KIND_MUON] = '0;
+      assign drop_count[region][KIND_MUON] = '0;
+    end
+  end
+
+  // Hadronic and EM lanes
+  logic [HadLanes-1:0][CaloW-1:0] had_entry;
+  logic [ EmLanes-1:0][CaloW-1:0] em_entry;
+
+  // Valid, raw phi and reserved bits of the words are not copied
   /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    bpf_track_word_t                track_word;
-    bpf_calo_word_t                 calo_word;
-    bpf_muon_word_t                 muon_word;
-    logic            [D0_MAG_W-1:0] d0_magnitude;
+    bpf_calo_word_t calo_word;
 
-    for (int lane = 0; lane < TrackLanes; lane++) begin
-      track_word = member_data_q[TrackFirst+lane];
-
-      // Saturated |d0|, where -1024 counts as 1023
-      if (!track_word.d0[D0_W-1]) begin
-        d0_magnitude = track_word.d0[D0_MAG_W-1:0];
-      end else if (track_word.d0[D0_MAG_W-1:0] == '0) begin
-        d0_magnitude = '1;
-      end else begin
-        d0_magnitude = D0_MAG_W'(-track_word.d0);
-      end
-      track_displaced[lane] = d0_magnitude > disp_d0;
-
-      track_entry[lane] = {
-        member_index_q,
-        4'(TrackFirst + lane),
-        track_word.pt,
-        track_word.eta,
-        member_phi[TrackFirst+lane],
-        track_word.z0,
-        track_word.charge,
-        track_word.quality,
-        track_displaced[lane]
-      };
-    end
     for (int lane = 0; lane < HadLanes; lane++) begin
       calo_word = member_data_q[HadFirst+lane];
       had_entry[lane] = {
@@ -221,71 +364,37 @@ module bpf_regionizer
         member_index_q, 4'(EmFirst + lane), calo_word.et, calo_word.eta, member_phi[EmFirst+lane]
       };
     end
-    for (int lane = 0; lane < MuonLanes; lane++) begin
-      muon_word = member_data_q[MuonFirst+lane];
-      muon_entry[lane] = {
-        member_index_q,
-        4'(MuonFirst + lane),
-        muon_word.pt,
-        muon_word.eta,
-        member_phi[MuonFirst+lane],
-        muon_word.charge,
-        muon_word.quality
-      };
-    end
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Entries wait for the slot stage of the allocators
-  logic [1:0][TrackLanes-1:0][TrackW-1:0] track_entry_q;
-  logic [1:0][  HadLanes-1:0][ CaloW-1:0] had_entry_q;
-  logic [1:0][   EmLanes-1:0][ CaloW-1:0] em_entry_q;
-  logic [1:0][ MuonLanes-1:0][ MuonW-1:0] muon_entry_q;
+  logic [1:0][HadLanes-1:0][CaloW-1:0] had_entry_q;
+  logic [1:0][ EmLanes-1:0][CaloW-1:0] em_entry_q;
 
   always_ff @(posedge clk_i) begin
-    track_entry_q <= {track_entry_q[0], track_entry};
-    had_entry_q   <= {had_entry_q[0], had_entry};
-    em_entry_q    <= {em_entry_q[0], em_entry};
-    muon_entry_q  <= {muon_entry_q[0], muon_entry};
+    had_entry_q <= {had_entry_q[0], had_entry};
+    em_entry_q  <= {em_entry_q[0], em_entry};
   end
 
   // Allocators and banks
-  logic show_q;
-  logic [NumRegions-1:0][NUM_KINDS-1:0][DROP_COUNT_W-1:0] trunc_count;
-  logic [NumRegions-1:0][NUM_KINDS-1:0][DROP_COUNT_W-1:0] drop_count;
-
   for (genvar region = 0; region < NumRegions; region++) begin : g_region
-    logic [NumLinks-1:0] core;
-    logic [NumLinks-1:0] halo;
+    logic [HadLanes-1:0] had_core;
+    logic [HadLanes-1:0] had_halo;
+    logic [EmLanes-1:0] em_core;
+    logic [EmLanes-1:0] em_halo;
 
-    logic [TRACK_CAP-1:0][TrackSlotW-1:0] track_slot;
     logic [HAD_CAP-1:0][CaloSlotW-1:0] had_slot;
     logic [EM_CAP-1:0][CaloSlotW-1:0] em_slot;
-    logic [MUON_CAP-1:0][MuonSlotW-1:0] muon_slot;
 
-    for (genvar link = 0; link < NumLinks; link++) begin : g_link
-      assign core[link] = member_core[link][region];
-      assign halo[link] = member_halo[link][region];
+    for (genvar lane = 0; lane < HadLanes; lane++) begin : g_had_lane
+      assign had_core[lane] = member_core[HadFirst+lane][region];
+      assign had_halo[lane] = member_halo[HadFirst+lane][region];
     end
 
-    bpf_region_slots #(
-        .CAP  (TRACK_CAP),
-        .LANES(TrackLanes),
-        .WIDTH(TrackSlotW)
-    ) u_track (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .row_valid_i(member_valid_q),
-        .row_first_i(member_first_q),
-        .bank_i     (member_bank_q),
-        .core_i     (core[TrackFirst+:TrackLanes]),
-        .halo_i     (halo[TrackFirst+:TrackLanes]),
-        .entry_i    (track_entry_q[1]),
-        .show_i     (show_q),
-        .slot_o     (track_slot),
-        .trunc_o    (trunc_count[region][KIND_TRACK]),
-        .drop_o     (drop_count[region][KIND_TRACK])
-    );
+    for (genvar lane = 0; lane < EmLanes; lane++) begin : g_em_lane
+      assign em_core[lane] = member_core[EmFirst+lane][region];
+      assign em_halo[lane] = member_halo[EmFirst+lane][region];
+    end
 
     bpf_region_slots #(
         .CAP  (HAD_CAP),
@@ -297,8 +406,8 @@ module bpf_regionizer
         .row_valid_i(member_valid_q),
         .row_first_i(member_first_q),
         .bank_i     (member_bank_q),
-        .core_i     (core[HadFirst+:HadLanes]),
-        .halo_i     (halo[HadFirst+:HadLanes]),
+        .core_i     (had_core),
+        .halo_i     (had_halo),
         .entry_i    (had_entry_q[1]),
         .show_i     (show_q),
         .slot_o     (had_slot),
@@ -316,8 +425,8 @@ module bpf_regionizer
         .row_valid_i(member_valid_q),
         .row_first_i(member_first_q),
         .bank_i     (member_bank_q),
-        .core_i     (core[EmFirst+:EmLanes]),
-        .halo_i     (halo[EmFirst+:EmLanes]),
+        .core_i     (em_core),
+        .halo_i     (em_halo),
         .entry_i    (em_entry_q[1]),
         .show_i     (show_q),
         .slot_o     (em_slot),
@@ -325,26 +434,7 @@ module bpf_regionizer
         .drop_o     (drop_count[region][KIND_EM])
     );
 
-    bpf_region_slots #(
-        .CAP  (MUON_CAP),
-        .LANES(MuonLanes),
-        .WIDTH(MuonSlotW)
-    ) u_muon (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .row_valid_i(member_valid_q),
-        .row_first_i(member_first_q),
-        .bank_i     (member_bank_q),
-        .core_i     (core[MuonFirst+:MuonLanes]),
-        .halo_i     (halo[MuonFirst+:MuonLanes]),
-        .entry_i    (muon_entry_q[1]),
-        .show_i     (show_q),
-        .slot_o     (muon_slot),
-        .trunc_o    (trunc_count[region][KIND_MUON]),
-        .drop_o     (drop_count[region][KIND_MUON])
-    );
-
-    assign store_o[region] = {track_slot, had_slot, em_slot, muon_slot};
+    assign store_o[region] = {track_slot[region], had_slot, em_slot, muon_slot[region]};
   end
 
   // Store strobe, counted from the last row of the event
@@ -395,22 +485,5 @@ module bpf_regionizer
   `BPF_ASSERT(StrobeHasStore, sched_i.store.pulse |-> store_valid_o, clk_i, rst_ni)
   `BPF_ASSERT(StoreTagMatches, store_valid_o |-> store_tag_o == sched_i.store.tag, clk_i, rst_ni)
   `BPF_ASSERT(StoreValidSingle, store_valid_o |=> !store_valid_o, clk_i, rst_ni)
-
-  // Displaced flag against the signed form of the rule, d0 > DISP_D0 or d0 < -DISP_D0, which
-  // would flag d0 = -1024 at DISP_D0 = 1023 without the saturation
-  for (genvar lane = 0; lane < TrackLanes; lane++) begin : g_flag_check
-    bpf_d0_t d0;
-
-    assign d0 = member_data_q[TrackFirst+lane][D0_W-1:0];
-
-    `BPF_ASSERT(DisplacedFlagRule,
-                member_valid_q |-> track_displaced[lane] == (disp_d0 != '1
-                && (int'(d0) > int'(disp_d0) || int'(d0) < -int'(disp_d0))),
-                clk_i, rst_ni)
-  end
-
-  `BPF_ASSERT(NoFlagAtMaxThreshold, member_valid_q && disp_d0 == '1 |-> track_displaced == '0,
-              clk_i, rst_ni)
-  `BPF_COVER(DisplacedTrackSeen, member_valid_q && track_displaced != '0, clk_i, rst_ni)
 
 endmodule

@@ -5,9 +5,11 @@ module tb_bpf_region_member;
 
   parameter int unsigned BUILD = BUILD_SMALL;
   localparam bit LARGE = BUILD == BUILD_LARGE;
+  localparam bit FORWARD = BUILD == BUILD_FORWARD;
+  localparam string BuildName = FORWARD ? "forward" : LARGE ? "large" : "small";
 
-  localparam int NumRegions = num_regions(LARGE);
-  localparam int NumRows = num_eta_rows(LARGE);
+  localparam int NumRegions = num_regions(BUILD);
+  localparam int NumRows = num_eta_rows(BUILD);
   localparam int Latency = 1;
   localparam int EtaLow = -(1 << (ETA_W - 1));
   localparam int EtaHigh = (1 << (ETA_W - 1)) - 1;
@@ -26,6 +28,12 @@ module tb_bpf_region_member;
   localparam int CoreHigh[3] = '{-115, 115, EtaHigh + 1};
   localparam int ExtendedLow[3] = '{EtaLow, -207, 23};
   localparam int ExtendedHigh[3] = '{-23, 207, EtaHigh + 1};
+  localparam int ForwardCoreLow[3] = '{EtaLow, 168, 336};
+  localparam int ForwardCoreHigh[3] = '{168, 336, EtaHigh + 1};
+  localparam int ForwardExtendedLow[3] = '{EtaLow, 76, 244};
+  localparam int ForwardExtendedHigh[3] = '{260, 428, EtaHigh + 1};
+  // Offset eta range of the forward calorimeters
+  localparam int ForwardEtaLast = 503;
 
   typedef struct {
     int eta;
@@ -65,6 +73,8 @@ module tb_bpf_region_member;
   int unsigned core_seen        [NumRegions];
   int unsigned halo_seen        [NumRegions];
   int unsigned four_copies = 0;
+  int unsigned six_copies = 0;
+  int unsigned three_rows = 0;
   int unsigned wrapped_up = 0;
   int unsigned wrapped_down = 0;
 
@@ -90,7 +100,9 @@ module tb_bpf_region_member;
 
   // Eta bands [low, high) of the core and extended areas of a row
   function automatic int eta_band(bit extended, bit high_end, int row);
-    if (!LARGE) return high_end ? EtaHigh + 1 : EtaLow;
+    if (NumRows == 1) return high_end ? EtaHigh + 1 : EtaLow;
+    if (FORWARD && extended) return high_end ? ForwardExtendedHigh[row] : ForwardExtendedLow[row];
+    if (FORWARD) return high_end ? ForwardCoreHigh[row] : ForwardCoreLow[row];
     if (extended) return high_end ? ExtendedHigh[row] : ExtendedLow[row];
     return high_end ? CoreHigh[row] : CoreLow[row];
   endfunction
@@ -130,6 +142,10 @@ module tb_bpf_region_member;
     end
     copies = $countones(want_core) + $countones(want_halo);
     if (copies == 4) four_copies++;
+    if (copies == 6) six_copies++;
+    if (object.eta >= eta_band(1'b1, 1'b0, 2) && object.eta < eta_band(1'b1, 1'b1, 0)) begin
+      three_rows++;
+    end
     if (object.phi < PhiFirst) wrapped_up++;
     if (object.phi > PhiLast) wrapped_down++;
   endfunction
@@ -184,6 +200,11 @@ module tb_bpf_region_member;
     add_probe(eta_probes, 0, EtaLow, EtaHigh);
     add_probe(eta_probes, -600, EtaLow, EtaHigh);
     add_probe(eta_probes, 600, EtaLow, EtaHigh);
+    if (FORWARD) begin
+      add_probe(eta_probes, ForwardEtaLast, EtaLow, EtaHigh);
+      add_probe(eta_probes, ForwardEtaLast + 1, EtaLow, EtaHigh);
+      add_probe(eta_probes, 252, EtaLow, EtaHigh);
+    end
   endfunction
 
   // Both sides of every core and halo edge of every sector, at the edge itself and at its
@@ -237,6 +258,8 @@ module tb_bpf_region_member;
       if ($urandom_range(3) == 0) idle();
       eta_value = $urandom_range(1) == 1 ? eta_probes[$urandom_range(eta_probes.size()-1)] :
           $urandom_range(EtaHigh - EtaLow) + EtaLow;
+      // Most forward clusters lie in the calorimeters' range
+      if (FORWARD && $urandom_range(1) == 1) eta_value = $urandom_range(ForwardEtaLast);
       phi_value = $urandom_range(1) == 1 ? phi_probes[$urandom_range(phi_probes.size()-1)] :
           $urandom_range(PhiHigh - PhiLow) + PhiLow;
       send(eta_value, phi_value);
@@ -255,7 +278,7 @@ module tb_bpf_region_member;
                ));
       end
     end
-    if (wrapped_up == 0 || wrapped_down == 0 || (LARGE && four_copies == 0)) begin
+    if (wrapped_up == 0 || wrapped_down == 0 || (NumRows == 3 && four_copies == 0)) begin
       report($sformatf(
              "no coverage: %0d wrapped up, %0d wrapped down, %0d objects in four regions",
              wrapped_up,
@@ -263,15 +286,20 @@ module tb_bpf_region_member;
              four_copies
              ));
     end
+    if (FORWARD && (six_copies == 0 || three_rows == 0)) begin
+      report($sformatf(
+             "no coverage: %0d objects in six regions, %0d in three rows", six_copies, three_rows));
+    end
 
-    $display("%0d objects in four regions, %0d wrapped up, %0d wrapped down", four_copies,
-             wrapped_up, wrapped_down);
+    $display("%0d objects in four regions, %0d in six, %0d in three rows", four_copies, six_copies,
+             three_rows);
+    $display("%0d wrapped up, %0d wrapped down", wrapped_up, wrapped_down);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
-      $display("PASS region member %s", LARGE ? "large" : "small");
+      $display("PASS region member %s", BuildName);
       $finish;
     end else begin
-      $display("FAIL region member %s", LARGE ? "large" : "small");
+      $display("FAIL region member %s", BuildName);
       $fatal(1, "region member failed");
     end
   end

@@ -6,9 +6,13 @@ module tb_bpf_regionizer;
 
   parameter int unsigned BUILD = BUILD_SMALL;
   localparam bit LARGE = BUILD == BUILD_LARGE;
+  localparam bit FORWARD = BUILD == BUILD_FORWARD;
+  localparam string BuildName = FORWARD ? "forward" : LARGE ? "large" : "small";
 
-  localparam int NumLinks = num_links(LARGE);
-  localparam int NumRegions = num_regions(LARGE);
+  localparam int NumLinks = num_links(BUILD);
+  localparam int NumRegions = num_regions(BUILD);
+  // Forward link map: hadronic clusters on links 0 to 3, EM clusters on links 4 and 5
+  localparam int ForwardEmFirst = 4;
   localparam int Rows = PAYLOAD_WORDS;
   localparam int WatchdogCycles = 200000;
   // Percent of words that carry an object
@@ -95,7 +99,8 @@ module tb_bpf_regionizer;
   // Model: geometry from the region tables
 
   function automatic int kind_of(input int link);
-    return int'(link_kind(LARGE, link));
+    if (FORWARD) return link < ForwardEmFirst ? 1 : 2;
+    return int'(link_kind(BUILD, link));
   endfunction
 
   function automatic int capacity(input int kind);
@@ -119,7 +124,14 @@ module tb_bpf_regionizer;
   endfunction
 
   function automatic bit eta_is_core(input int row, input int eta);
-    if (!LARGE) return 1'b1;
+    if (!LARGE && !FORWARD) return 1'b1;
+    if (FORWARD) begin
+      case (row)
+        0: return in_band(eta, -100000, 168);
+        1: return in_band(eta, 168, 336);
+        default: return in_band(eta, 336, 100000);
+      endcase
+    end
     case (row)
       0: return in_band(eta, -100000, -115);
       1: return in_band(eta, -115, 115);
@@ -128,7 +140,14 @@ module tb_bpf_regionizer;
   endfunction
 
   function automatic bit eta_is_extended(input int row, input int eta);
-    if (!LARGE) return 1'b1;
+    if (!LARGE && !FORWARD) return 1'b1;
+    if (FORWARD) begin
+      case (row)
+        0: return in_band(eta, -100000, 260);
+        1: return in_band(eta, 76, 428);
+        default: return in_band(eta, 244, 100000);
+      endcase
+    end
     case (row)
       0: return in_band(eta, -100000, -23);
       1: return in_band(eta, -207, 207);
@@ -313,8 +332,39 @@ module tb_bpf_regionizer;
       480
   };
   int edge_eta[] = '{-115, -116, 115, 114, -207, -208, -23, -24, 23, 22, 207, 206, 0, -1024, 1023};
+  int forward_edge_eta[] = '{
+      0,
+      503,
+      167,
+      168,
+      335,
+      336,
+      259,
+      260,
+      75,
+      76,
+      427,
+      428,
+      243,
+      244,
+      -1,
+      -1024,
+      1023
+  };
+
+  // Offset eta of the forward build, mostly inside the calorimeters' range of 0 to 503
+  function automatic int forward_random_eta();
+    case ($urandom_range(
+        9
+    ))
+      0, 1: return forward_edge_eta[$urandom_range(forward_edge_eta.size()-1)];
+      2: return $urandom_range(2047) - 1024;
+      default: return $urandom_range(503);
+    endcase
+  endfunction
 
   function automatic int random_eta();
+    if (FORWARD) return forward_random_eta();
     case ($urandom_range(
         9
     ))
@@ -473,24 +523,40 @@ module tb_bpf_regionizer;
     rows = LARGE ? table_count[index] : 1;
   endfunction
 
+  // Eta points of the forward build, worked out from the row table: both sides of every core and
+  // extended edge, the ends of the range, and 259 and 244, which are in all three extended bands
+  function automatic void forward_eta_point(input int index, output int eta, output int row,
+                                            output int rows);
+    int table_row  [17] = '{0, 2, 0, 1, 1, 2, 1, 1, 0, 0, 2, 2, 1, 1, 0, 0, 2};
+    int table_count[17] = '{1, 1, 2, 2, 2, 2, 3, 2, 1, 2, 2, 1, 2, 3, 1, 1, 1};
+    eta  = forward_edge_eta[index];
+    row  = table_row[index];
+    rows = table_count[index];
+  endfunction
+
   // Every eta point with every phi point, 16 objects per event so that nothing overflows
   task automatic edge_events(ref event_c list[$]);
     event_c ev;
     int placed = 0;
-    int count = LARGE ? 15 : 3;
-    int track_lanes = num_kind_links(LARGE, KIND_TRACK);
+    int count = FORWARD ? 17 : LARGE ? 15 : 3;
+    // The track lanes, and every cluster lane of the forward build
+    int lanes = FORWARD ? NumLinks : num_kind_links(BUILD, KIND_TRACK);
 
     for (int e = 0; e < count; e++) begin
       for (int p = 0; p < 25; p++) begin
         int eta, row, rows, phi, sector, sectors, slot_row, lane;
-        eta_point(e, eta, row, rows);
+        if (FORWARD) begin
+          forward_eta_point(e, eta, row, rows);
+        end else begin
+          eta_point(e, eta, row, rows);
+        end
         phi_point(p, phi, sector, sectors);
         if (placed % 16 == 0) begin
           ev = new($sformatf("edges %0d", list.size()));
           list.push_back(ev);
         end
-        slot_row = (placed % 16) / track_lanes * 3 + 1;
-        lane = (placed % 16) % track_lanes;
+        slot_row = (placed % 16) / lanes * 3 + 1;
+        lane = (placed % 16) % lanes;
         ev.words[slot_row][lane] = make_word(0, 100 + placed, eta, phi);
         ev.want_region[slot_row][lane] = 3 * row + sector;
         ev.want_copies[slot_row][lane] = rows * sectors;
@@ -502,7 +568,13 @@ module tb_bpf_regionizer;
   // Point in the core of a region, away from every edge
   function automatic void region_centre(input int region, output int eta, output int phi);
     int row_eta[3] = '{-400, 0, 400};
-    eta = LARGE ? row_eta[region/3] + $urandom_range(40) - 20 : $urandom_range(2000) - 1000;
+    // Every forward eta in the core of row 1 is also in the halo of row 0 or row 2
+    int forward_row_eta[3] = '{40, 252, 470};
+    if (FORWARD) begin
+      eta = forward_row_eta[region/3] + $urandom_range(40) - 20;
+    end else begin
+      eta = LARGE ? row_eta[region/3] + $urandom_range(40) - 20 : $urandom_range(2000) - 1000;
+    end
     phi = -480 + 480 * (region % 3) + $urandom_range(100) - 50;
   endfunction
 
@@ -547,7 +619,7 @@ module tb_bpf_regionizer;
       input string name, input int epoch, input int bank_0, input int bank_1,
       input int d0_values[$], input int flags[$], input int halo_d0[2], input int halo_flags[2]);
     event_c ev = new(name);
-    int track_lanes = num_kind_links(LARGE, KIND_TRACK);
+    int track_lanes = num_kind_links(BUILD, KIND_TRACK);
     int grid_row = LARGE ? 1 : 0;
 
     ev.epoch = epoch;
@@ -802,15 +874,16 @@ module tb_bpf_regionizer;
           stored[0]++;
         end
       end
-      for (int slot = 0; slot < CAP_HAD; slot++) begin
-        if (store[region].had[slot].valid && store[region].had[slot].core) stored[1]++;
-        if (store[region].had[slot].valid && store[region].had[slot].core)
-          core_seen[store[region].had[slot].src.row][store[region].had[slot].src.link]++;
-      end
-      for (int slot = 0; slot < CAP_EM; slot++) begin
-        if (store[region].em[slot].valid && store[region].em[slot].core) stored[2]++;
-        if (store[region].em[slot].valid && store[region].em[slot].core)
-          core_seen[store[region].em[slot].src.row][store[region].em[slot].src.link]++;
+      for (int slot = 0; slot < CAP_HAD + CAP_EM; slot++) begin
+        bpf_calo_t entry = slot < CAP_HAD ? store[region].had[slot] :
+            store[region].em[slot-CAP_HAD];
+        if (!entry.valid) continue;
+        copies_seen[entry.src.row][entry.src.link]++;
+        if (entry.core) begin
+          core_seen[entry.src.row][entry.src.link]++;
+          region_seen[entry.src.row][entry.src.link] = region;
+          stored[slot<CAP_HAD?1 : 2]++;
+        end
       end
       for (int slot = 0; slot < CAP_MUON; slot++) begin
         if (store[region].mu[slot].valid && store[region].mu[slot].core) stored[3]++;
@@ -1030,8 +1103,13 @@ module tb_bpf_regionizer;
     first.push_back(full_event("full 1", 1));
     first.push_back(full_event("full 1 again", 1));
     first.push_back(full_event("full 0", 0));
+    // Halo copies of a full middle row reach both outer rows
+    if (FORWARD) begin
+      first.push_back(full_event("full 4", 4));
+      first.push_back(full_event("full 4 again", 4));
+    end
     first.push_back(random_event("after full", 20));
-    flag_events(first);
+    if (has_tracks(BUILD)) flag_events(first);
     for (int region = 0; region < NumRegions; region++) begin
       first.push_back(evict_event($sformatf("evict %0d", region), region));
     end
@@ -1117,7 +1195,7 @@ module tb_bpf_regionizer;
       fail($sformatf("%0d stores seen, %0d wanted", stores_seen, stores_wanted));
     end
     checks++;
-    if (displaced_halo_copies == 0 || directed_flags == 0) begin
+    if (has_tracks(BUILD) && (displaced_halo_copies == 0 || directed_flags == 0)) begin
       fail($sformatf(
            "no coverage: %0d displaced halo copies, %0d directed flags",
            displaced_halo_copies,
@@ -1139,10 +1217,10 @@ module tb_bpf_regionizer;
              displaced_copies, displaced_halo_copies, directed_flags);
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin
-      $display("PASS regionizer %s", LARGE ? "large" : "small");
+      $display("PASS regionizer %s", BuildName);
       $finish;
     end else begin
-      $display("FAIL regionizer %s", LARGE ? "large" : "small");
+      $display("FAIL regionizer %s", BuildName);
       $fatal(1, "regionizer failed");
     end
   end
