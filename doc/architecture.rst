@@ -877,7 +877,7 @@ Synthesis
 platform, then times the netlist at the slow corner (WC) before placement. Reset nets are not
 buffered at that point, so only data pins are timed, and reset recovery and removal wait for
 placement. A unit is synthesized alone with ``SYNTH_TOP``, and the large build with
-``SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``. The whole top is synthesized with
+``SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="BUILD 1"``. The whole top is synthesized with
 ``SYNTH_HIERARCHICAL=1``, which maps every module above about 1000 NAND2 equivalents as a netlist
 of its own, and is then timed flat like a unit. ``make synth-sta`` times an earlier netlist again
 after a change of the constraints.
@@ -938,8 +938,8 @@ exist for that purpose only, and their defaults give the product.
 ======================== ===================== ================================== ============
 unit                     parameter             product value                      layout value
 ======================== ===================== ================================== ============
-``bpf_ingress``          ``LINKS``             ``num_links(LARGE)``, 16           2
-``bpf_regionizer``       ``REGIONS``           ``num_regions(LARGE)``, 9          1
+``bpf_ingress``          ``LINKS``             ``num_links(BUILD)``, 16           2
+``bpf_regionizer``       ``REGIONS``           ``num_regions(BUILD)``, 9          1
 \                        ``TRACK_CAP``         ``CAP_TRACK``, 32                  17
 \                        ``HAD_CAP``           ``CAP_HAD``, 24                    9
 \                        ``EM_CAP``            ``CAP_EM``, 12                     2
@@ -961,7 +961,7 @@ unit                     parameter             product value                    
 ``bpf_region_sorter``    ``INPUTS``            all store slots, 68                32
 \                        ``RANKS``             ``REGION_TOP``, 32                 16
 ``bpf_cand_buffer``      ``RANKS``             ``REGION_TOP``, 32                 16
-``bpf_global_sorter``    ``REGIONS``           ``num_regions(LARGE)``, 9          3
+``bpf_global_sorter``    ``REGIONS``           ``num_regions(BUILD)``, 9          3
 \                        ``PAIRS``             ``REGION_TOP / 2``, 16             8
 ``bpf_object_stage``     ``JETS``              ``MAX_JETS``, 16                   4
 ======================== ===================== ================================== ============

@@ -13,10 +13,10 @@ model built from this text bit for bit.
 Builds
 ======
 
-One source gives two builds, selected by the top-level parameter ``LARGE``.
+One source gives two builds, selected by the top-level parameter ``BUILD``.
 
 ========= ======= ========= ========== ============ =========== ========== ===========
-build     LARGE   links     regions    eta rows     track links hadronic   EM, muon
+build     BUILD   links     regions    eta rows     track links hadronic   EM, muon
 ========= ======= ========= ========== ============ =========== ========== ===========
 small     0       6         3          1            0, 1        2, 3       4; 5
 large     1       16        9          3            0 to 8      9 to 12    13, 14; 15

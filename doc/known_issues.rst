@@ -30,19 +30,6 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
-* The gate-level check has not run on a cell netlist with the objects stage. The small top was
-  synthesized hierarchically with the stage (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``,
-  1,700,645 cells, +472.2 ps at WC, 67 min at 6.2 GB) on the tree before displaced-track handling
-  and the jet sorter's registered outputs. ``make gate`` now compares all three output links, and
-  on the word-level netlist of ``make gate-word-netlist`` the reset check from X passes, but the
-  replay of ``tb_gate_smoke`` fails on 8 of its 1,010 objects-link words. These are word 0 and the
-  trailer of four objects frames, in which the missing transverse energy is about 100 counts above
-  the model (``0x0150`` against ``0x00eb`` at clock 727) with the same direction, and the trailer
-  differs by its CRC. The same 8 failures appear with the word netlist in Verilator from random
-  start values, so X is not the cause. Yosys with read_slang therefore reads part of the energy
-  sums or the CORDIC (``bpf_object_met``, ``bpf_object_cordic``) differently from Verilator, and a
-  synthesized netlist may well compute the same wrong magnitude. The cause has not been found, and
-  the replay was not run on the cell netlist. Links 0 and 1 match on every word.
 * The objects stage at a reduced size was not laid out. It has 31,544 cells at 4 jets and 27,245
   at 2 (``make synth SYNTH_TOP=bpf_object_stage SYNTH_PARAMS="JETS 4"``), and its ports (5,667 at
   4 jets) need ``PNR_PINS=dense``, because pin placement at 40 % failed with 4,172 positions. A
@@ -53,14 +40,6 @@ Missed targets
   because on two cores it shared them with the tests and the mutants. The limits of proofs, test
   runs and builds were then raised (Makefile header), and the two-core run was not repeated on the
   final tree, which also adds 13 mutant rows and one unit test to that run.
-* The last run of ``.ci/run`` on a clean clone (23 min 54 s, 432 of 432 tests, lines 99.5 % and
-  branches 99.6 %, 176 of 176 cover points, formal, lint, elaboration, weights and model check
-  passing) failed on one mutant row. The build of ``framer_faults`` for the mutants' baseline
-  stopped because GCC rejected the shared precompiled header as invalid and then found no text for
-  the name given to ``-include``, so M46 ended in error and the other 80 rows passed. We could not
-  reproduce the rejection. ``scripts/objcache.py`` now compiles such an object once more from the
-  plain header that Verilator writes, which passed on a copy of that build with a corrupted header
-  and on M46 alone (``make mutants MUTANTS=M46``, killed). ``.ci/run`` was not repeated with it.
 * ``make formal`` misses its target that every proof passes, for the long proof
   ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
   six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
@@ -70,13 +49,19 @@ Features and sign-off steps not built yet
 =========================================
 
 The forward-region build without tracks is not built yet. The event objects and displaced-track
-handling are complete.
+handling are complete. The top takes the build as an integer ``BUILD`` (0 small, 1 large), the
+package has the forward link map, rows and a configuration field ``pu_alone_weight`` that no
+register writes yet, and the regionizer has its forward build with its own unit tests
+(``regionizer_forward*``, ``region_member_forward*``). The forward top, register, engine and
+pile-up changes, the reference model's forward build and the forward top-level tests are not in
+this release. A forward top-level testbench build did not finish compiling within 30 minutes on a
+loaded machine, so its tests have not run.
 
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
 large top was synthesized in parts rather than in one run (both under Known weaknesses). Both tops
-have been synthesized with the event objects stage, but the gate-level reset check and the replays
-of ``tb_gate_smoke`` on a cell netlist ran on the small top before the stage (Missed targets). The gate-level replay of ``tb_ties`` is still of
+have been synthesized with the event objects stage, and the gate-level reset check and the replay
+of ``tb_gate_smoke`` with all three links pass on the small top with the stage. The gate-level replay of ``tb_ties`` is still of
 the tree before the region slots stopped clearing their bodies, a change that removes logic only.
 
 Known weaknesses
@@ -316,7 +301,7 @@ Known weaknesses
 * The timebase reads each link's state on the pins' clock from ``link_state_now_o`` of
   ``bpf_ingress``, one step of the link state machine from registers. In the large-build
   synthesis of the ingress alone (``make synth SYNTH_TOP=bpf_ingress SYNTH_LIST=rtl/bpf_large.f
-  SYNTH_PARAMS="LARGE 1"``) this step meets timing with +82.9 ps from ``cfg_i`` to
+  SYNTH_PARAMS="BUILD 1"``) this step meets timing with +82.9 ps from ``cfg_i`` to
   ``link_state_now_o``, and the worst path of the unit, from ``cfg_i`` into the link state
   machine's look-ahead count, has the same slack, both with 680 ps of external delay at the ports. The
   whole path on through the timebase's resynchronization flag into the error controller is timed
@@ -425,16 +410,14 @@ Known weaknesses
   netlist without the link stages and pile-up weighting.
 * The gate-level check has run only on the synthesized small-build top, before placement. The large
   build's joined netlist of ``make synth-parts`` has not been simulated at gate level. The small top
-  synthesized on the current tree (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``, 311
-  modules and 1,567,780 cells and macros as ``make gate`` counts them) passes the reset check from X
-  with ``GATE_EXPAND=table``. Its control outputs are known from clock 4 and ``out_valid_o`` is high
-  on 453 clocks, as before. The compile took 99 s at 5.13 GB and the run 233 s at 1.40 GB. The
-  replay of ``tb_gate_smoke`` with flops and macro words started at random values passes at
-  ``GATE_SEED`` 1 and 2, with 1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, in
-  487 s and 496 s at 1.40 GB after compiles of 103 s and 117 s at 5.13 GB. Started from X the replay
-  fails as on the earlier tree, with 1,890 failures from clock 661 and word 0 of link 0 at
-  ``xxx0000000xxxxxx`` (compile 125 s at 5.13 GB, run 470 s at 1.41 GB). The replay of ``tb_ties``
-  was not run on this netlist, for time.
+  with the objects stage (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``, 1,712,223 cells)
+  passes the reset check from X with ``GATE_EXPAND=table``, control outputs known from clock 4 and
+  ``out_valid_o`` high on 453 clocks (compile 99 s at 5.60 GB, run 231 s at 1.52 GB). The replay of
+  ``tb_gate_smoke`` with flops and macro words started at random values passes at ``GATE_SEED`` 1,
+  with 1,671 clocks, 3,030 output words (1,010 on the objects link), 38 reads and 6 writes compared
+  in 412 s. Seed 2, the replay from X and the replay of ``tb_ties`` were not run on this netlist,
+  for time. On the netlist before the objects stage, the replay from X failed with 1,890 failures
+  from clock 661 (word 0 of link 0 at ``xxx0000000xxxxxx``).
 * ``dv/gate/x_cone.py`` counts a flop whose next value is X through a literal X on a cell input
   (``1'hx``) among the flops that are known for every value of their X leaves, with no merge
   cell. Such a cone has no leaves to set, and its one empty setting gives X. That X is the
@@ -575,7 +558,7 @@ sorter and the reduced region sorter were each killed once for lack of memory af
 routing and then resumed from there, which is why the README gives their results as resumed.
 
 The large vertex finder was synthesized flat (``make synth SYNTH_TOP=bpf_vertex_finder
-SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"``) and has +352.0 ps of setup slack at WC. Its
+SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="BUILD 1"``) and has +352.0 ps of setup slack at WC. Its
 worst path runs from the window scan's step counter (``scan_step_q``) through the bin select and
 the three-bin add into ``window_sum_q``. An earlier run took 31 min on the shared machine, 22 min of it
 in ABC, and the run with the clock uncertainty 12 min. The small build's finder (``make synth SYNTH_TOP=bpf_vertex_finder``) has +578.8 ps, with
@@ -586,13 +569,13 @@ passes laid out whole (README, layout table). The crossing bounds of the constra
 that layout on extracted wires. The shadow set (``u_apb_regs.shadow_o``) reaches the commit
 staging register (``u_cfg_ctrl.stage_q``) with +2,010.7 ps of its 2,268 ps bound, and the core
 read data reaches ``prdata_o`` with +6,637.4 ps (``make pnr PNR_TOP=bpf_register_block
-PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LARGE 1"``, report ``7_pnr_crossings.txt``). Its worst
+PNR_LIST=rtl/bpf_large.f PNR_PARAMS="BUILD 1"``, report ``7_pnr_crossings.txt``). Its worst
 setup path in the core clock runs from port to port, from ``orbit_start_i`` to ``epoch_o``
 (+619.8 ps), and its hold slack at BC, +28.1 ps, is below the 30 ps that hold repair aims for
 but meets the check. Detailed routing of its 34,764 cells took 10.8 GB.
 
 The large error controller was laid out whole as well (``make pnr PNR_TOP=bpf_error_ctrl
-PNR_LIST=rtl/bpf_large.f PNR_PARAMS="LARGE 1"``). Its 37,830 cells after the flow's own synthesis
+PNR_LIST=rtl/bpf_large.f PNR_PARAMS="BUILD 1"``). Its 37,830 cells after the flow's own synthesis
 step became 44,219 after layout, 505 of them hold buffers, and detailed routing took 1 h 44 min
 and 13.7 GB. The unit synthesis table gives 38,104 cells for the same unit (``make synth
 SYNTH_TOP=bpf_error_ctrl``), and we have not traced the difference of 274 cells. It

@@ -2381,7 +2381,7 @@ The runs of a user-only build count for the cover points alone. In the full run 
 came before the region membership had tests of its own, the only lines that no build with line
 coverage reached were the eta rows of ``bpf_region_member.sv``, which only the large build
 elaborates. They are now covered by ``region_member_large``, a unit test of that module with
-``LARGE=1`` (Measured figures).
+``BUILD=1`` (Measured figures).
 
 Two figures are checked, and each must reach 90 % after the exclusions:
 
@@ -2933,15 +2933,23 @@ on its own output and is listed as such, which is correct. For example:
 Gate-level results
 ------------------
 
-With all three links compared, ``make gate`` was run on the word-level netlist of
-``make gate-word-netlist`` (``GATE_START=x``). Check 1 passed in 57 s with ``out_valid_o`` high on
-453 clocks. The replay of ``tb_gate_smoke`` compared 3,030 output words (1,010 on the objects link)
-and failed on 8 of them, word 0 and the trailer of four objects frames, where the missing
-transverse energy was about 100 counts above the model with the same direction. The same failures
-appear in Verilator from random start values, so X is not their cause (known issues, Missed
-targets). With one expected word of link 2 changed in a copy of the dump, the replay also failed at
-that clock. The rows below predate the objects link and compare links 0 and 1 only. The netlist
-of the small top with the objects stage was not replayed.
+The synthesized small top with the objects stage (``make synth SYNTH_TOP=bpf_top
+SYNTH_HIERARCHICAL=1``, 1,712,223 cells, 73 min 48 s at 8.2 GB) passes both checks of ``make gate
+GATE_EXPAND=table GATE_START=random``. Check 1 passed from X in 231 s with ``out_valid_o`` high on
+453 clocks, and the replay of ``tb_gate_smoke`` compared 3,030 output words (1,010 on the objects
+link), 38 reads and 6 writes without a difference in 412 s. Each compile took about 100 s at
+5.60 GB.
+
+An earlier replay on the word-level netlist of ``make gate-word-netlist`` failed on 8 objects-link
+words, where the missing transverse energy came out about 100 counts high. The cause was in the
+CORDIC's gain products. slang types a part-select of a variable of a signed typedef as signed, so
+Yosys sign-extended the low and high slices of ``x`` into the products, while Verilator
+zero-extends them. The slices now go through plain unsigned vectors. The met unit tests pass on a
+word-level netlist of ``bpf_object_met`` with the fix and failed on 129 of 2,612 checks without
+it. We then listed, from slang's AST dump of the large build, every part- or bit-select that slang
+types as signed. The only ones widened by a cast or an assignment were those two slices, and the
+rest are sign tests, same-width compares and concatenations. That list was made once by hand and
+is not a CI check. The rows below predate the objects link and compare links 0 and 1 only.
 
 The synthesized small-build top of the current tree (``make synth SYNTH_TOP=bpf_top
 SYNTH_HIERARCHICAL=1``, ``1_2_yosys.v``, 311 modules and 1,567,780 cells and macros) compiles in

@@ -28,8 +28,8 @@ for the ASAP7 flow at 440.88 MHz.
 
 | build | parameter | input links | region engines | regions (eta x phi) |
 |---|---|---|---|---|
-| small | `LARGE=0` | 6 | 3 | 1 x 3 |
-| large | `LARGE=1` | 16 | 9 | 3 x 3 |
+| small | `BUILD=0` | 6 | 3 | 1 x 3 |
+| large | `BUILD=1` | 16 | 9 | 3 x 3 |
 
 Both builds come from one source, `rtl/bpf_top.sv`, with the file lists `rtl/bpf_small.f` and
 `rtl/bpf_large.f`.
@@ -109,9 +109,9 @@ no test of that build is aimed at the feature.
 The targets are those of the requirements. The synthesis, gate-level and layout figures were
 measured before the link lane stopped giving up a delivered buffer half on a header that arrives
 while the link is down. That change adds one input to the clear of the half in `bpf_link_lane`,
-and those figures were not measured again. The small top's synthesis with the event objects stage
-is of the tree before displaced-track handling and before the jet sorter registered its outputs,
-and the gate-level figures of a cell netlist predate the stage. The unit syntheses of the changed
+and those figures were not measured again. The small top's synthesis and its gate-level check are of
+the tree with displaced-track handling and the objects stage, before the build parameter and the
+forward regionizer were added. The unit syntheses of the changed
 units and the jet sorter's layout are of this tree. The test,
 coverage, mutant, testbench build and CI time figures are of the CI run of `.ci/run` on this tree
 before its last commits, which changed documents only.
@@ -123,7 +123,7 @@ before its last commits, which changed documents only.
 | pile-up weight, model | within 1/256 (0.0039) of double precision | worst 0.00241 | `make weights` |
 | pile-up term, model | within 3 x 10^-4 of P2 / d | worst 2.74 x 10^-4 | `make weights` |
 | pile-up weight, RTL | within 1/256 (0.0039) of double precision | worst 0.00227 | `make test TEST_FILTER='pu_*'` |
-| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +472.2 ps, 1,700,645 cells with the objects stage, before displaced tracks | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
+| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +407.1 ps, 1,712,223 cells with the objects stage and displaced tracks | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
 | core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, 4,651,429 cells with the objects stage | `make synth-parts` with the large-build list and parameters and the stage as a part |
 | objects stage size | 120,000 cells at 16 jets | 104,548 cells | `make synth SYNTH_TOP=bpf_object_stage` |
 | core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +607.8 ps | `make synth SYNTH_TOP=bpf_object_stage` |
@@ -136,15 +136,15 @@ before its last commits, which changed documents only.
 | line and branch coverage | 90 % each, every test plan cover point hit | 99.5 % of 3,438 lines, 99.6 % of 1,040 branches, 176 of 176 points | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 77 killed, 3 proved equal, 1 waived (81 rows, in three runs after the CI run below, which lost one row to a compiler fault) | `make mutants` |
-| gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top before the objects stage, the replay from a random start. Not run on the netlist with the stage. On the word-level netlist with all three links compared the reset check passes and the replay fails on 8 objects-link words, missed (known issues) | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
+| gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top with the objects stage, all three links compared, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | build of the large testbench | 15 minutes | 632 s, with the mutants and a layout beside it | `.ci/run` |
 | CI time, 8 cores | half an hour | 23 min 54 s on the tree before its last documents and the compile fallback, a run that failed on one mutant row's build (known issues) | `.ci/run` on a clean clone with an empty HOME |
 | CI time, 2 cores | 100 minutes | 75 min 31 s on the tree before the last 13 mutant rows, a run that failed a proof on its old 400 s limit, since raised, and was not repeated (known issues) | `taskset -c 0,1 .ci/run` on a clean clone with an empty HOME |
 
 Both whole tops were synthesized on ASAP7 and timed at the slow corner before placement, and both
 meet setup. The small build was synthesized hierarchically and timed flat (`make synth
-SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, 1,700,645 cells with the objects stage, +472.2 ps, in
-67 min at a peak of 6.2 GB). The large build was
+SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, 1,712,223 cells with the objects stage, +407.1 ps, in
+74 min at a peak of 8.2 GB). The large build was
 synthesized in four parts, the region engine, the regionizer, the vertex finder and the top around
 them, and the joined netlist was timed flat in OpenSTA (`make synth-parts`, 4,525,505 cells). The
 block was laid out unit by unit (`make pnr PNR_TOP=<module>`). A unit above about 50,000 cells was
@@ -162,8 +162,6 @@ The following is not done in this release:
 - layouts of the pile-up weighting cut out alone (it passes inside the reduced region engine) and
   of the event objects stage at its reduced size, and of the block as a whole (known issues,
   sections Missed targets and Units not laid out),
-- a gate-level check of a cell netlist with the event objects stage, and a passing replay with the
-  objects link compared (known issues, section Missed targets),
 - a two-core run of `.ci/run` on the final tree (known issues, section Missed targets),
 - the forward-region build without tracks (known issues, section Features and sign-off steps not
   built yet),
@@ -185,7 +183,7 @@ Every figure below names the target that measured it.
 | line and branch coverage of the RTL | 90 % each, test plan cover points all hit | lines 99.5 % (3,422 of 3,438), branches 99.6 % (1,036 of 1,040), after the exclusions in `dv/coverage/`, and 176 of 176 cover points hit | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run pass, among them the jet finder against the iterative algorithm with its tau sums (bmc, depth 20), in 323 s for the whole run in CI. Of the 2 long proofs left out of it, the cover at the real flip guard passes in 274 s, and the merge node with queues of 4 is undecided after 1,500 s. The target is missed for that proof, a known failure | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
 | mutants | killed, proved equal, or at most two waived | 69 killed, 1 proved equal with eqy (M31), 1 waived (M28), 0 survived, in 434 s for 71 rows beside the tests | `make mutants` |
-| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top of this tree (1,567,780 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.13 GB, run 233 s at 1.40 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 2,020 output words, 38 reads and 6 writes compared, 487 s and 496 s at 1.40 GB, seeds 1 and 2). On the netlist of the tree before the region slots stopped clearing their bodies `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
+| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small-build top with the objects stage (1,712,223 cells) in Icarus, with every combinational cell as a table primitive: the reset check from X passes, control outputs known from clock 4 (compile 99 s at 5.60 GB, run 231 s at 1.52 GB). The replay of `tb_gate_smoke` passes with flops and macro words started at random values (1,671 clocks, 3,030 output words of the three links, 38 reads and 6 writes compared, 412 s, seed 1). On the netlist of the tree before the objects stage `tb_ties` passed as well (5,776 clocks, 1,717 s), and it was not run on this one. Started from X the replay fails on the X pessimism of the cell models (1,890 failures from clock 661), a known issue | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`, then `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | CI time | aim of half an hour | 22 min 12 s on a clean clone with an empty HOME, 8,540 s of CPU, with a layout on three threads beside it. `make coverage` took 1,301 s, with lint, elaboration, `make weights`, `make model-check` and `make formal` beside it, and `make mutants` at a lower priority (434 s). The breakdown per build, test folder and mutant test is in the verification document (section CI time). On two cores the tree before the last 13 mutant rows took 75 min 31 s, in a run that failed a proof on its old 400 s limit (known issues) | `.ci/run`, and `taskset -c 0,1 .ci/run` |
 
 Both top-level testbenches are split into about 1 MB pieces of C++ that compile on four jobs, the
@@ -199,8 +197,10 @@ that every build shares once.
 
 Synthesis with the OpenROAD flow scripts on ASAP7, followed by setup timing at the slow corner
 (WC) against the 2.268 ns clock, before placement. The unit figures are flat syntheses of single
-units (`make synth SYNTH_TOP=<module>`, with `SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1"`
-for the large build). No placement-aware timing or hold analysis is in these figures.
+units (`make synth SYNTH_TOP=<module>`, with `SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="BUILD 1"`
+for the large build). No placement-aware timing or hold analysis is in these figures. The unit
+synthesis and layout runs were made while a flag `LARGE` selected the build. `BUILD 1` gives the
+same large-build design, which `make equiv` showed module by module, so the commands use it.
 
 The whole small-build top, synthesized hierarchically and timed flat (`make synth SYNTH_TOP=bpf_top
 SYNTH_HIERARCHICAL=1`, 2 h 37 min at a peak of 5.6 GB, beside layouts and tests on the machine),
@@ -226,7 +226,7 @@ slot start one clock later, which changes no error word and no schedule constant
 | clock crossings | +2,070.6 ps | APB read address into the core read bridge, bounded by the constraints |
 
 The whole large-build top was synthesized in parts and timed flat (`make synth-parts
-SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="LARGE 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer
+SYNTH_LIST=rtl/bpf_large.f SYNTH_PARAMS="BUILD 1" SYNTH_PARTS="bpf_region_engine bpf_regionizer
 bpf_vertex_finder bpf_object_stage" SYNTH_PARTS_MODELS=bpf_region_engine`). The region engine, the
 regionizer, the vertex finder and the objects stage were each synthesized alone, and the top around
 them with the four as black boxes, all five side by side. One region engine netlist serves all nine
@@ -309,9 +309,9 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_link_fsm` | none | whole | 551 | +226.0 ps | +75.1 ps / +55.0 ps | 0 | 0 | pass |
 | `bpf_link_lane` | LINK 0 | whole | 2,299 | +50.5 ps | +26.8 ps / +29.0 ps | 0 | 0 | pass |
 | `bpf_event_buffer` | none | whole | 3,525 | +698.6 ps | +38.0 ps / +27.0 ps | 0 | 0 | pass |
-| `bpf_ingress` | LARGE 1, LINKS 2, with CORE_UTILIZATION 30 | 2 of 16 links | 13,105 | +49.8 ps | +32.0 ps / +27.4 ps | 0 | 0 | pass |
-| `bpf_timebase` | LARGE 1, with CORE_UTILIZATION 18 | whole | 10,637 | +83.6 ps | +57.5 ps / +30.6 ps | 0 | 0 | pass |
-| `bpf_region_member` | LARGE 1 | whole | 330 | +961.8 ps | +37.3 ps / +39.7 ps | 0 | 0 | pass |
+| `bpf_ingress` | BUILD 1, LINKS 2, with CORE_UTILIZATION 30 | 2 of 16 links | 13,105 | +49.8 ps | +32.0 ps / +27.4 ps | 0 | 0 | pass |
+| `bpf_timebase` | BUILD 1, with CORE_UTILIZATION 18 | whole | 10,637 | +83.6 ps | +57.5 ps / +30.6 ps | 0 | 0 | pass |
+| `bpf_region_member` | BUILD 1 | whole | 330 | +961.8 ps | +37.3 ps / +39.7 ps | 0 | 0 | pass |
 | `bpf_region_slots` (muon) | CAP 4, LANES 1, WIDTH 55 | whole | 2,356 | +464.2 ps | +30.9 ps / +33.0 ps | 0 | 0 | pass |
 | `bpf_region_slots` (EM) | CAP 12, LANES 2, WIDTH 50 | whole | 6,619 | +306.3 ps | +37.5 ps / +28.7 ps | 0 | 0 | pass |
 | `bpf_vertex_window_max` | LEAVES 16, STEPS 8, SUM_W 28 | whole | 3,916 | +940.2 ps | +40.3 ps / +27.0 ps | 0 | 0 | pass |
@@ -327,14 +327,14 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_closest_match` | none | whole | 11,406 | +191.4 ps | +31.0 ps / +32.0 ps | 0 | 0 | pass |
 | `bpf_merge_node` | none | whole | 9,796 | +648.4 ps | +66.9 ps / +28.9 ps | 0 | 0 | pass |
 | `bpf_core_read_bridge` | none | whole | 293 | +1,243.3 ps | +58.5 ps / +32.7 ps | 0 | 0 | pass |
-| `bpf_vertex_finder` | LARGE 1, LANES 4, BINS 8, with CORE_UTILIZATION 24 | 4 of 9 track lanes, 8 of 128 bins | 24,288 | +576.0 ps | +33.3 ps / +26.3 ps | 0 | 0 | pass |
+| `bpf_vertex_finder` | BUILD 1, LANES 4, BINS 8, with CORE_UTILIZATION 24 | 4 of 9 track lanes, 8 of 128 bins | 24,288 | +576.0 ps | +33.3 ps / +26.3 ps | 0 | 0 | pass |
 | `bpf_cand_buffer` | RANKS 16 | 16 of 32 words a bank | 15,107 | +531.6 ps | +70.7 ps / +30.8 ps | 0 | 0 | pass |
 | `bpf_region_sorter` | INPUTS 32, RANKS 16 | 32 of 68 inputs, 16 of 32 ranks | 23,919 | +542.5 ps | +79.3 ps / +32.0 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
-| `bpf_global_sorter` | LARGE 1, REGIONS 3, PAIRS 8 | 3 of 9 regions, 2 of 8 merge nodes | 30,287 | +577.3 ps | +45.2 ps / +27.4 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
-| `bpf_regionizer` | LARGE 1, REGIONS 1, TRACK_CAP 17, HAD_CAP 9, EM_CAP 2, MUON_CAP 2 | 1 of 9 regions, 17 of 32 track, 9 of 24 hadronic, 2 of 12 EM and 2 of 4 muon slots | 34,672 | +694.4 ps | +29.6 ps / +16.7 ps | 0 | 0 | pass |
+| `bpf_global_sorter` | BUILD 1, REGIONS 3, PAIRS 8 | 3 of 9 regions, 2 of 8 merge nodes | 30,287 | +577.3 ps | +45.2 ps / +27.4 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
+| `bpf_regionizer` | BUILD 1, REGIONS 1, TRACK_CAP 17, HAD_CAP 9, EM_CAP 2, MUON_CAP 2 | 1 of 9 regions, 17 of 32 track, 9 of 24 hadronic, 2 of 12 EM and 2 of 4 muon slots | 34,672 | +694.4 ps | +29.6 ps / +16.7 ps | 0 | 0 | pass |
 | `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,723 | +561.8 ps | +30.0 ps / +27.3 ps | 0 | 0 | pass, resumed after global routing once its first run was killed for memory |
-| `bpf_register_block` | LARGE 1 | whole | 34,764 | +619.8 ps | +62.7 ps / +28.1 ps | 0 | 0 | pass |
-| `bpf_error_ctrl` | LARGE 1 | whole | 44,219 | +508.0 ps | +43.4 ps / +28.0 ps | 0 | 0 | pass |
+| `bpf_register_block` | BUILD 1 | whole | 34,764 | +619.8 ps | +62.7 ps / +28.1 ps | 0 | 0 | pass |
+| `bpf_error_ctrl` | BUILD 1 | whole | 44,219 | +508.0 ps | +43.4 ps / +28.0 ps | 0 | 0 | pass |
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50, with CORE_UTILIZATION 25 | whole | 14,286 | +238.5 ps | +52.5 ps / +28.6 ps | 0 | 0 | pass |
 | `bpf_pu_lane` | none, with PNR_PINS=dense | whole | 3,138 | +181.9 ps | +54.2 ps / +31.8 ps | 0 | 0 | pass, a trial of the dense pin placement |
 | `bpf_region_engine` | LINK_TRACKS 4, LINK_HAD_CLUSTERS 2, LINK_EM_CLUSTERS 2, LINK_MUONS 1, PU_LANES 2, RANKS 4, with CORE_UTILIZATION 17 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots in the linkers, 2 of 32 pile-up lanes, 4 of 32 ranks | 52,901 | +271.9 ps | +49.9 ps / +24.8 ps | 0 | 0 | pass, resumed at detailed routing after its second run had been stopped there, alone on the machine. The first run was killed for memory in detailed placement |
@@ -345,8 +345,8 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_object_met` | none | whole | 17,546 | +328.1 ps | +37.8 ps / +24.4 ps | 0 | 0 | pass, detailed routing 30 min at 6.1 GB |
 | `bpf_jet_sorter` | none | whole | 24,945 | +312.7 ps | +39.0 ps / +28.4 ps | 0 | 0 | pass with registered outputs, flow 69 min beside the small top's synthesis |
 | `bpf_jet_finder` | JETS 8 | 8 of 16 jets | 25,635 | +500.3 ps | +30.5 ps / +29.2 ps | 0 | 0 | pass, flow 42 min, before the displaced count |
-| `bpf_ingress` | LARGE 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
-| `bpf_timebase` | LARGE 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
+| `bpf_ingress` | BUILD 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
+| `bpf_timebase` | BUILD 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
 | `bpf_cand_buffer` | none | whole | 28,001 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped at 70 % of the first detailed routing pass with 2,245 violations open and 8.8 GB in use, to keep the machine's memory for other runs |
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50 | whole | 15,200 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped for time in the second pass of detailed routing with 9,310 violations left by the first, then resumed at detailed routing and stopped again for time in the third pass with 2,091 violations, converging slowly (7,940, 2,249, 2,091) |
 | `bpf_link_stage` | TRACKS 4, HAD_CLUSTERS 2, EM_CLUSTERS 2, MUONS 1, with CORE_UTILIZATION 2.8 | 4 of 32 tracks, 2 of 24 hadronic, 2 of 12 EM and 1 of 4 muon slots | 20,554 after synthesis | not reached | not reached | not reached | not reached | not finished, stopped early in the first detailed routing pass at 17 GB, die 304 µm a side |
