@@ -30,11 +30,6 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
-* The objects stage at a reduced size was not laid out. It has 31,544 cells at 4 jets and 27,245
-  at 2 (``make synth SYNTH_TOP=bpf_object_stage SYNTH_PARAMS="JETS 4"``), and its ports (5,667 at
-  4 jets) need ``PNR_PINS=dense``, because pin placement at 40 % failed with 4,172 positions. A
-  first run at 4 jets stopped there, and a second was stopped in synthesis when its machine time
-  ran out. Every sub-unit passes its own layout (README).
 * The two-core run of ``.ci/run`` (``taskset -c 0,1``) took 75 min 31 s, within the aim of 100
   minutes, but it failed. The jet finder proof did not finish in its wall-clock limit of 400 s,
   because on two cores it shared them with the tests and the mutants. The limits of proofs, test
@@ -492,7 +487,8 @@ unit                   build  run (``PNR_PARAMS`` and utilization)         cells
                                                                                    its second pass, 12,494 violations open. Resumed
                                                                                    at detailed routing, it stopped in pin access
                                                                                    without a result. This was the stage before the
-                                                                                   taus and before its redesign.
+                                                                                   taus and before its redesign. The redesigned
+                                                                                   stage at ``JETS 2`` passes (README).
 ====================== ====== ============================================ ======= ==================================================
 
 The link stage and the pile-up weighting cut out alone have over 11,000 ports each, so with the

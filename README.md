@@ -344,6 +344,7 @@ The cell counts include the hold buffers and the register-file macros.
 | `bpf_tau_sorter` | none | whole | 7,836 | +164.1 ps | +51.7 ps / +40.7 ps | 0 | 0 | pass, detailed routing 27 min at 6.9 GB |
 | `bpf_object_met` | none | whole | 17,546 | +328.1 ps | +37.8 ps / +24.4 ps | 0 | 0 | pass, detailed routing 30 min at 6.1 GB |
 | `bpf_jet_sorter` | none | whole | 24,945 | +312.7 ps | +39.0 ps / +28.4 ps | 0 | 0 | pass with registered outputs, flow 69 min beside the small top's synthesis |
+| `bpf_object_stage` | JETS 2, with `PNR_PINS=dense` and CORE_UTILIZATION 40 | 2 of 16 jets | 26,037 | +369.8 ps | +48.7 ps / +23.4 ps | 0 | 0 | pass, flow 46 min at 8.4 GB |
 | `bpf_jet_finder` | JETS 8 | 8 of 16 jets | 25,635 | +500.3 ps | +30.5 ps / +29.2 ps | 0 | 0 | pass, flow 42 min, before the displaced count |
 | `bpf_ingress` | BUILD 1, LINKS 2, at 40 % utilization | 2 of 16 links | 10,120 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,979 ports for a 346 µm perimeter |
 | `bpf_timebase` | BUILD 1, at 40 % utilization | whole | 10,194 after synthesis | not reached | not reached | not reached | not reached | stopped in pin placement, 3,585 ports for a 241 µm perimeter |
