@@ -45,8 +45,7 @@ Features and sign-off steps not built yet
 
 The forward-region build without tracks is not built yet. The event objects and displaced-track
 handling are complete. The top takes the build as an integer ``BUILD`` (0 small, 1 large), the
-package has the forward link map, rows and a configuration field ``pu_alone_weight`` that no
-register writes yet, and the regionizer has its forward build with its own unit tests
+package has the forward link map and rows, and the regionizer has its forward build with its own unit tests
 (``regionizer_forward*``, ``region_member_forward*``). The forward top, register, engine and
 pile-up changes, the reference model's forward build and the forward top-level tests are not in
 this release. A forward top-level testbench build did not finish compiling within 30 minutes on a

@@ -1848,7 +1848,7 @@ A build error or a wall-clock time-out is never a kill. A row that does not buil
 is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
 which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
 the table holds 52. Each class takes what it lacks of 26 rows, control rows first, up to the 52
-in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 81 rows run in
+in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 82 rows run in
 CI.
 
 Five rows of the table name a test other than the unit test they were drawn with. M19 only
@@ -2235,6 +2235,13 @@ proof fails. In M101 the cast only sets the width of the shift, and ``fraction``
 bits, which a left shift gives the same at either width. Three runs of ``scripts/mutants.py run``
 with three jobs covered every row of the table: 77 killed, 3 equivalent (M31, M97, M101) and 1
 waived (M28).
+
+The forward regionizer rewrote the row edges of ``bpf_region_member``, so the line of M45 is
+gone and the row moved to ``retired.tsv``. A draw of two rows on the regionizer added M108 and
+M109. M109 is killed by ``region_member_small``. M108 turns ``used_end < CAP`` into ``<=`` in the
+selection of ``used_next`` in ``bpf_region_slots``, and at ``used_end = CAP`` both sides select
+``CAP``, which the proof in ``dv/mutants/proofs/M108`` confirms. The table then has 82 rows: 77
+killed, 4 equivalent (M31, M97, M101, M108) and 1 waived (M28).
 
 Cover points
 ============

@@ -569,7 +569,6 @@ package bpf_pkg;
     logic [Z0_W-1:0]                     pu_zcut;
     logic [D0_MAG_W-1:0]                 disp_d0;
     logic [Z0_W-1:0]                     disp_zcut;
-    logic [WEIGHT_W-1:0]                 pu_alone_weight;
     bpf_pt_t                             neutral_pt_min;
     bpf_pt_t                             jet_seed_pt;
     bpf_pt_t                             jet_pt_min;
@@ -598,7 +597,6 @@ package bpf_pkg;
       pu_zcut: 10'd20,
       disp_d0: 10'd1023,
       disp_zcut: 10'd200,
-      pu_alone_weight: 9'd256,
       neutral_pt_min: 16'd4,
       jet_seed_pt: 16'd8,
       jet_pt_min: 16'd60,

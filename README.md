@@ -66,7 +66,7 @@ make coverage
 | `make weights` | the pile-up term, the ranges of its mantissas and the weights of the reference model against double precision with NumPy, and the model's missing transverse energy against its bounds |
 | `make model-check` | the event processing of the reference model (region stores, vertex, linking, pile-up weights, both sorts, output frames, event objects and the objects link, one-pass against iterative jets) against a second implementation of the specification in Python, on generated events of both builds |
 | `make formal` | SymbiYosys proofs of the merge queue and node, link state machine, synchronizers, slot allocator, core read bridge, commit copy and jet finder |
-| `make mutants` | the 71 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make mutants` | the 82 deliberate test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make synth` | synthesis and slow-corner timing of a chosen top with the OpenROAD flow (`make synth-sta` retimes a netlist) |
 | `make synth-parts` | synthesis of a large top in parts side by side (`SYNTH_PARTS`), the others as black boxes, then a port check of the boxes and flat slow-corner timing of the joined netlist in OpenSTA (outside CI) |
 | `make equiv` | Yosys equivalence of every module that differs between two trees (`EQUIV_GOLD`, `EQUIV_GATE`), at its default parameters in both builds, with children as black boxes. It shows that a parameter added for a reduced-size layout leaves the product unchanged (outside CI) |
@@ -135,7 +135,7 @@ before its last commits, which changed documents only.
 | tests | all pass | 432 of 432 pass | `make coverage` |
 | line and branch coverage | 90 % each, every test plan cover point hit | 99.5 % of 3,438 lines, 99.6 % of 1,040 branches, 176 of 176 points | `make coverage` |
 | formal proofs | all pass | 9 of 9 in the default run, `bpf_merge_node_queue4` undecided after 1,500 s, missed | `make formal`, long proofs with `FORMAL_FILTER=<name>` |
-| mutants | killed, proved equal, or at most two waived | 77 killed, 3 proved equal, 1 waived (81 rows, in three runs after the CI run below, which lost one row to a compiler fault) | `make mutants` |
+| mutants | killed, proved equal, or at most two waived | 77 killed, 4 proved equal, 1 waived (82 rows) | `make mutants` |
 | gate-level check | reset from X with control outputs known, one top-level test passes | both pass on the small-build top with the objects stage, all three links compared, the replay from a random start | `make gate NETLIST=<1_2_yosys.v> GATE_EXPAND=table GATE_START=random` |
 | build of the large testbench | 15 minutes | 632 s, with the mutants and a layout beside it | `.ci/run` |
 | CI time, 8 cores | half an hour | 23 min 54 s on the tree before its last documents and the compile fallback, a run that failed on one mutant row's build (known issues) | `.ci/run` on a clean clone with an empty HOME |
