@@ -8,7 +8,6 @@ rtl/common/bpf_ecc_ram.sv
 rtl/common/bpf_crc32_64.sv
 rtl/common/bpf_sync_2ff.sv
 rtl/common/bpf_reset_sync.sv
-rtl/common/bpf_pulse_sync.sv
 rtl/engine/bpf_pu_tables_pkg.sv
 rtl/engine/bpf_pu_lane.sv
 rtl/engine/bpf_pu_alpha.sv

@@ -98,6 +98,13 @@ if { [llength $sync_flops] > 0 } {
   set_false_path -to $sync_flops
 }
 
+# The APB reset is also brought into the core domain by a bpf_reset_sync of clk_i, whose flops it
+# resets directly. Their release is asynchronous to clk_i, which that synchronizer resolves.
+set apb_reset_core_flops [get_cells -quiet -hierarchical *u_apb_reset_sync*stage_q*]
+if { [llength $apb_reset_core_flops] > 0 && [llength $apb_clock_port] > 0 } {
+  set_false_path -from [get_clocks pclk_i] -to $apb_reset_core_flops
+}
+
 # Buses that cross under a four-phase handshake. Each is stable long before its request or
 # acknowledge leaves the synchronizer, but its skew must stay within one period of the capturing
 # clock, so we bound the data path instead of cutting it. OpenSTA has no -datapath_only, so we

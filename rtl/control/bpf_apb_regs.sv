@@ -1,9 +1,13 @@
 // APB3 slave of the register block, in the pclk domain.
 // Registers below 0x400 (identification, control, status, LINK_MASK and the shadow set) answer
-// without wait states. Reads at 0x400 and above go to the core through a four-phase request and
-// acknowledge with the address and the data held stable, and a commit is a second four-phase
-// handshake during which the shadow set is locked. The core raises a notice after each of its
-// resets, which ends a waiting read with PSLVERR, aborts a commit and sets CONFIG_LOST.
+// without wait states, apart from a CTRL write with a request bit set. Such a write raises one
+// request level per bit and is held until the core has taken each of them, so a write that
+// completes has reached the core and an APB reset after it can no longer lose it. Reads at 0x400
+// and above go to the core through a four-phase request and acknowledge with the address and the
+// data held stable, and a commit stays requested, with the shadow set locked, until its copy is
+// done. The core raises a notice after each of its resets, which ends a waiting access with
+// PSLVERR, aborts a commit and sets CONFIG_LOST. After an APB reset no handshake starts before
+// the core reports that every request the reset cut has drained (apb_open_i).
 
 `include "bpf_assert.svh"
 
@@ -28,26 +32,34 @@ module bpf_apb_regs
     output logic      pslverr_o,
     output bpf_cfg_t  shadow_o,
     output logic      commit_req_o,
+    input  logic      commit_busy_i,
     input  logic      commit_ack_i,
+    output logic      resync_req_o,
+    input  logic      resync_ack_i,
+    output logic      clear_req_o,
+    input  logic      clear_ack_i,
     output logic      read_req_o,
     output bpf_addr_t read_addr_o,
     input  logic      read_ack_i,
     input  bpf_data_t read_data_i,
     input  logic      core_notice_i,
     output logic      core_notice_ack_o,
-    output logic      resync_pulse_o,
-    output logic      clear_pulse_o
+    input  logic      apb_open_i
 );
 
   localparam int unsigned NumLinks = num_links(BUILD);
   localparam int unsigned NumRegions = num_regions(BUILD);
   localparam bpf_data_t BuildValue = {16'd0, 8'(NumRegions), 8'(NumLinks)};
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     COMMIT_IDLE,
-    COMMIT_WAIT_LOW,
     COMMIT_REQ
   } commit_state_e;
+
+  typedef enum logic {
+    CTRL_IDLE,
+    CTRL_WAIT
+  } ctrl_state_e;
 
   typedef enum logic {
     READ_IDLE,
@@ -55,35 +67,42 @@ module bpf_apb_regs
   } read_state_e;
 
   // Crossings from the core
+  logic commit_busy;
   logic commit_ack;
+  logic resync_ack;
+  logic clear_ack;
   logic read_ack;
   logic core_down;
+  logic apb_open;
 
   // The acknowledges start high so that a request after reset waits for a real low
   bpf_sync_2ff #(
-      .WIDTH(2),
-      .RESET_VALUE(2'b11)
+      .WIDTH(5),
+      .RESET_VALUE(5'b11111)
   ) u_ack_sync (
       .clk_i (pclk_i),
       .rst_ni(presetn_i),
-      .d_i   ({commit_ack_i, read_ack_i}),
-      .q_o   ({commit_ack, read_ack})
+      .d_i   ({commit_busy_i, commit_ack_i, resync_ack_i, clear_ack_i, read_ack_i}),
+      .q_o   ({commit_busy, commit_ack, resync_ack, clear_ack, read_ack})
   );
 
   bpf_sync_2ff #(
-      .WIDTH(1),
-      .RESET_VALUE(1'b0)
+      .WIDTH(2),
+      .RESET_VALUE(2'b00)
   ) u_notice_sync (
       .clk_i (pclk_i),
       .rst_ni(presetn_i),
-      .d_i   (core_notice_i),
-      .q_o   (core_down)
+      .d_i   ({core_notice_i, apb_open_i}),
+      .q_o   ({core_down, apb_open})
   );
 
   // State
   bpf_cfg_t shadow_q;
   commit_state_e commit_state_q;
   logic commit_req_q;
+  ctrl_state_e ctrl_state_q;
+  logic resync_req_q;
+  logic clear_req_q;
   logic abort_core_q;
   logic config_lost_q;
   read_state_e read_state_q;
@@ -197,6 +216,14 @@ module bpf_apb_regs
   logic read_fail;
   logic read_start;
 
+  // CTRL requests. A write with request bits raises them once the handshakes of those bits are
+  // back at zero, and completes once the core has taken every one. A core reset ends it at once.
+  logic ctrl_request;
+  logic ctrl_free;
+  logic ctrl_raise;
+  logic ctrl_taken;
+  logic ctrl_end;
+
   assign ctrl_write = word_addr == REG_CTRL;
   assign read_core  = access && !pwrite_i && core_space && core_mapped(word_addr);
 
@@ -216,10 +243,19 @@ module bpf_apb_regs
     end
   end
 
-  assign write_ok   = access && pwrite_i && !write_error;
-  assign read_start = read_core && read_state_q == READ_IDLE && !core_down && !read_ack;
-  assign read_fail  = read_core && core_down;
-  assign read_done  = read_core && read_state_q == READ_WAIT && read_ack && !core_down;
+  assign ctrl_request = access && pwrite_i && ctrl_write && !write_error && !core_down &&
+      (pwdata_i[CTRL_COMMIT] || pwdata_i[CTRL_RESYNC] || pwdata_i[CTRL_CLEAR]);
+  assign ctrl_free = apb_open && !(pwdata_i[CTRL_RESYNC] && resync_ack) &&
+      !(pwdata_i[CTRL_CLEAR] && clear_ack) && !(pwdata_i[CTRL_COMMIT] && (commit_busy || commit_ack));
+  assign ctrl_raise = ctrl_request && ctrl_state_q == CTRL_IDLE && ctrl_free;
+  assign ctrl_taken = ctrl_state_q == CTRL_WAIT && (!resync_req_q || resync_ack) &&
+      (!clear_req_q || clear_ack) && (!pwdata_i[CTRL_COMMIT] || commit_busy);
+  assign ctrl_end = ctrl_state_q == CTRL_WAIT && (!ctrl_request || ctrl_taken);
+
+  assign write_ok = access && pwrite_i && !write_error && (!ctrl_request || ctrl_taken);
+  assign read_start = read_core && read_state_q == READ_IDLE && !core_down && !read_ack && apb_open;
+  assign read_fail = read_core && core_down;
+  assign read_done = read_core && read_state_q == READ_WAIT && read_ack && !core_down;
 
   always_comb begin
     pready_o  = 1'b1;
@@ -228,6 +264,7 @@ module bpf_apb_regs
     if (!access) begin
       pready_o = resp_en_q;
     end else if (pwrite_i) begin
+      pready_o  = !ctrl_request || ctrl_taken;
       pslverr_o = write_error;
     end else if (!core_space) begin
       pslverr_o = !local_mapped;
@@ -291,12 +328,26 @@ module bpf_apb_regs
 
   assign shadow_o = shadow_q;
 
-  // Control pulses
+  // Requests of a CTRL write
   logic commit_write;
 
-  assign commit_write   = write_ok && ctrl_write && pwdata_i[CTRL_COMMIT];
-  assign resync_pulse_o = write_ok && ctrl_write && pwdata_i[CTRL_RESYNC];
-  assign clear_pulse_o  = write_ok && ctrl_write && pwdata_i[CTRL_CLEAR];
+  assign commit_write = write_ok && ctrl_write && pwdata_i[CTRL_COMMIT];
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      ctrl_state_q <= CTRL_IDLE;
+      resync_req_q <= 1'b0;
+      clear_req_q  <= 1'b0;
+    end else if (ctrl_raise) begin
+      ctrl_state_q <= CTRL_WAIT;
+      resync_req_q <= pwdata_i[CTRL_RESYNC];
+      clear_req_q  <= pwdata_i[CTRL_CLEAR];
+    end else if (ctrl_end) begin
+      ctrl_state_q <= CTRL_IDLE;
+      resync_req_q <= 1'b0;
+      clear_req_q  <= 1'b0;
+    end
+  end
 
   // Core notice, trusted two clocks after reset, before which the synchronizer shows its reset
   // value. A notice already present then came with a reset of both domains, which loses nothing.
@@ -312,13 +363,14 @@ module bpf_apb_regs
     end else begin
       settle_q <= {settle_q[0], 1'b1};
       notice_ref_q <= settle_q[1] ? core_down : 1'b1;
-      notice_ack_q <= core_down && !commit_req_q && !read_req_q;
+      notice_ack_q <= core_down && !commit_req_q && !resync_req_q && !clear_req_q && !read_req_q;
     end
   end
 
   assign core_notice_ack_o = notice_ack_q;
 
-  // Commit handshake
+  // Commit handshake. The request rises with the write, and the commit is pending from the
+  // write's completion until the copy is acknowledged. A write that ends with PSLVERR drops it.
   logic commit_abort;
   logic commit_done;
 
@@ -333,26 +385,17 @@ module bpf_apb_regs
     end else if (commit_abort) begin
       commit_state_q <= COMMIT_IDLE;
       commit_req_q   <= 1'b0;
-    end else begin
-      case (commit_state_q)
-        COMMIT_IDLE: begin
-          if (commit_write && !core_down) begin
-            commit_state_q <= COMMIT_WAIT_LOW;
-          end
-        end
-        COMMIT_WAIT_LOW: begin
-          if (!commit_ack) begin
-            commit_state_q <= COMMIT_REQ;
-            commit_req_q   <= 1'b1;
-          end
-        end
-        default: begin
-          if (commit_ack) begin
-            commit_state_q <= COMMIT_IDLE;
-            commit_req_q   <= 1'b0;
-          end
-        end
-      endcase
+    end else if (ctrl_raise && pwdata_i[CTRL_COMMIT]) begin
+      commit_req_q <= 1'b1;
+    end else if (ctrl_end) begin
+      if (commit_write) begin
+        commit_state_q <= COMMIT_REQ;
+      end else begin
+        commit_req_q <= 1'b0;
+      end
+    end else if (commit_done) begin
+      commit_state_q <= COMMIT_IDLE;
+      commit_req_q   <= 1'b0;
     end
   end
 
@@ -399,6 +442,8 @@ module bpf_apb_regs
   end
 
   assign commit_req_o = commit_req_q;
+  assign resync_req_o = resync_req_q;
+  assign clear_req_o  = clear_req_q;
   assign read_req_o   = read_req_q;
   assign read_addr_o  = read_addr_q;
 
@@ -408,9 +453,14 @@ module bpf_apb_regs
               pclk_i, presetn_i)
   `BPF_ASSERT(ReadAddrStable, read_req_q && $past(read_req_q) |-> $stable(read_addr_q), pclk_i,
               presetn_i)
-  `BPF_ASSERT(CommitLockedWhileRequest, commit_req_q |-> locked, pclk_i, presetn_i)
-  `BPF_ASSERT(ShadowStableWhileLocked, locked && $past(locked) |-> $stable(shadow_q), pclk_i,
+  `BPF_ASSERT(CommitLockedWhileRequest, commit_req_q |-> locked || ctrl_state_q == CTRL_WAIT,
+              pclk_i, presetn_i)
+  `BPF_ASSERT(ShadowStableWhileRequested,
+              commit_req_q && $past(commit_req_q) |-> $stable(shadow_q), pclk_i, presetn_i)
+  `BPF_ASSERT(CtrlHeld, ctrl_state_q == CTRL_WAIT |-> access && pwrite_i && ctrl_write, pclk_i,
               presetn_i)
+  `BPF_ASSERT(RequestOnlyInCtrlWrite, resync_req_q || clear_req_q |-> ctrl_state_q == CTRL_WAIT,
+              pclk_i, presetn_i)
   `BPF_ASSERT(NoticeAckAfterRequestsDrop, notice_ack_q |-> !commit_req_q && !read_req_q, pclk_i,
               presetn_i)
   `BPF_ASSERT_KNOWN(PreadyKnown, pready_o, pclk_i, presetn_i)

@@ -1,9 +1,14 @@
-// Core side of the register block: the two configuration banks, the epoch and the commit copy.
-// On a commit request we sample the locked shadow set into a staging register and watch the
-// request for a few more clocks, because an APB reset withdraws it and resets the shadow set at
-// the same time. Only then, and no earlier than 640 clocks after the last flip, is the staging
-// register written into the inactive bank in one clock, and the epoch flips at the next orbit
-// start. After every core reset a notice stays raised until the APB side has acknowledged it.
+// Core side of the register block: the two configuration banks, the epoch, the commit copy and
+// the core halves of the request handshakes. On a commit request we sample the locked shadow set
+// into a staging register and watch the request for a few more clocks, because an APB reset
+// withdraws it and resets the shadow set at the same time. Only then, and no earlier than 640
+// clocks after the last flip, is the staging register written into the inactive bank in one
+// clock, and the epoch flips at the next orbit start. RESYNC and CLEAR arrive as request levels,
+// each taken once and acknowledged until the APB side drops it.
+//
+// After an APB reset the APB side waits for apb_open_o before it starts a handshake. The flag is
+// cleared by the APB reset itself, through its own synchronizer, and set again only once every
+// request that the reset cut has drained, so a cut request can never answer a new one.
 
 `include "bpf_assert.svh"
 
@@ -17,14 +22,18 @@ module bpf_cfg_ctrl
     input  logic           rst_ni,
     input  logic           apb_rst_ni,
     input  logic           commit_req_i,
+    output logic           commit_busy_o,
     output logic           commit_ack_o,
     input  bpf_cfg_t       shadow_i,
+    input  logic           resync_req_i,
+    output logic           resync_ack_o,
+    input  logic           clear_req_i,
+    output logic           clear_ack_o,
     output logic           notice_o,
     input  logic           notice_ack_i,
     input  logic           read_busy_i,
     output logic           apb_ready_o,
-    input  logic           resync_pulse_i,
-    input  logic           clear_pulse_i,
+    output logic           apb_open_o,
     output logic           resync_req_o,
     output logic           clear_o,
     input  logic           orbit_start_i,
@@ -36,9 +45,6 @@ module bpf_cfg_ctrl
   localparam int unsigned FlipGuard = FLIP_GUARD;
   localparam int unsigned GuardW = $clog2(FlipGuard + 1);
   localparam int unsigned CheckClocks = 4;
-  localparam int unsigned PulseDelay = 2;
-  localparam int unsigned PulseSettle = 4;
-  localparam int unsigned PulseHoldoff = 3;
 
   typedef enum logic [1:0] {
     COPY_IDLE,
@@ -48,18 +54,19 @@ module bpf_cfg_ctrl
   } copy_state_e;
 
   // Crossings from the APB domain
-  logic apb_up;
   logic commit_req;
+  logic resync_req;
+  logic clear_req;
   logic notice_ack;
 
   bpf_sync_2ff #(
-      .WIDTH(3),
-      .RESET_VALUE(3'b000)
+      .WIDTH(4),
+      .RESET_VALUE(4'b0000)
   ) u_control_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({apb_rst_ni, commit_req_i, notice_ack_i}),
-      .q_o   ({apb_up, commit_req, notice_ack})
+      .d_i   ({commit_req_i, resync_req_i, clear_req_i, notice_ack_i}),
+      .q_o   ({commit_req, resync_req, clear_req, notice_ack})
   );
 
   // Reset notice
@@ -68,7 +75,7 @@ module bpf_cfg_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       notice_q <= 1'b1;
-    end else if (notice_ack && !commit_req && !read_busy_i) begin
+    end else if (notice_ack && !commit_req && !resync_req && !clear_req && !read_busy_i) begin
       notice_q <= 1'b0;
     end
   end
@@ -76,38 +83,35 @@ module bpf_cfg_ctrl
   assign notice_o = notice_q;
   assign apb_ready_o = !notice_q;
 
-  // Control pulses. A reset of either domain can make a pulse synchronizer emit one false
-  // pulse. After a core reset it comes on the third clock, so the first clocks are ignored. After
-  // an APB reset it comes within a clock of the APB reset state, so pulses are delayed by two
-  // clocks and dropped from the APB reset until a few clocks after it ends. This holds while the
-  // APB reset, synchronizer included, lasts at least one core clock.
-  logic [PulseSettle-1:0] settle_q;
-  logic [$clog2(PulseHoldoff+1)-1:0] holdoff_q;
-  logic [PulseDelay-1:0] resync_delay_q;
-  logic [PulseDelay-1:0] clear_delay_q;
-  logic pulse_open;
+  // RESYNC and CLEAR requests, refused while the APB side has not seen a core reset
+  logic resync_take;
+  logic clear_take;
+  logic resync_ack_q;
+  logic clear_ack_q;
+  logic resync_pulse_q;
+  logic clear_pulse_q;
+
+  assign resync_take = resync_req && !resync_ack_q && !notice_q;
+  assign clear_take  = clear_req && !clear_ack_q && !notice_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      settle_q <= '0;
-      holdoff_q <= $bits(holdoff_q)'(PulseHoldoff);
-      resync_delay_q <= '0;
-      clear_delay_q <= '0;
+      resync_ack_q <= 1'b0;
+      clear_ack_q <= 1'b0;
+      resync_pulse_q <= 1'b0;
+      clear_pulse_q <= 1'b0;
     end else begin
-      settle_q <= {settle_q[PulseSettle-2:0], 1'b1};
-      if (!apb_up) begin
-        holdoff_q <= $bits(holdoff_q)'(PulseHoldoff);
-      end else if (holdoff_q != '0) begin
-        holdoff_q <= holdoff_q - 1'b1;
-      end
-      resync_delay_q <= {resync_delay_q[PulseDelay-2:0], resync_pulse_i && settle_q[PulseSettle-1]};
-      clear_delay_q <= {clear_delay_q[PulseDelay-2:0], clear_pulse_i && settle_q[PulseSettle-1]};
+      resync_ack_q <= resync_req && (resync_ack_q || resync_take);
+      clear_ack_q <= clear_req && (clear_ack_q || clear_take);
+      resync_pulse_q <= resync_take;
+      clear_pulse_q <= clear_take;
     end
   end
 
-  assign pulse_open = apb_up && holdoff_q == '0 && !notice_q;
-  assign resync_req_o = resync_delay_q[PulseDelay-1] && pulse_open;
-  assign clear_o = clear_delay_q[PulseDelay-1] && pulse_open;
+  assign resync_ack_o = resync_ack_q;
+  assign clear_ack_o  = clear_ack_q;
+  assign resync_req_o = resync_pulse_q;
+  assign clear_o      = clear_pulse_q;
 
   // Epoch and flip guard
   logic epoch_q;
@@ -184,6 +188,10 @@ module bpf_cfg_ctrl
     end
   end
 
+  assign commit_busy_o = state_q != COPY_IDLE;
+  assign commit_ack_o  = ack_q;
+  assign abort_apb_o   = abort_apb_q;
+
   // Banks and epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -210,10 +218,25 @@ module bpf_cfg_ctrl
   // Slots that start on the flip clock already belong to the new epoch
   assign epoch_o = epoch_q ^ flip;
 
-  assign cfg_o = bank_q;
+  assign cfg_o   = bank_q;
 
-  assign commit_ack_o = ack_q;
-  assign abort_apb_o = abort_apb_q;
+  // APB side open. Only the APB reset clears it, and the core reset leaves it alone, because
+  // that reset already empties every handshake on this side.
+  logic crossing_idle;
+  logic apb_open_q;
+
+  assign crossing_idle = state_q == COPY_IDLE && !commit_req && !resync_req && !clear_req &&
+      !resync_ack_q && !clear_ack_q && !read_busy_i;
+
+  always_ff @(posedge clk_i or negedge apb_rst_ni) begin
+    if (!apb_rst_ni) begin
+      apb_open_q <= 1'b0;
+    end else if (crossing_idle) begin
+      apb_open_q <= 1'b1;
+    end
+  end
+
+  assign apb_open_o = apb_open_q;
 
   // Assertions
   `BPF_ASSERT(WriteAfterGuard, write |-> guard_ok && !flip, clk_i, rst_ni)
@@ -222,6 +245,9 @@ module bpf_cfg_ctrl
               rst_ni)
   `BPF_ASSERT(AckOnlyAfterCopy, ack_q |-> state_q == COPY_ACK, clk_i, rst_ni)
   `BPF_ASSERT(NoCopyDuringNotice, notice_q |-> state_q == COPY_IDLE, clk_i, rst_ni)
+  `BPF_ASSERT(RequestAckOnlyWhileRequested, resync_ack_q |-> $past(resync_req), clk_i, rst_ni)
+  `BPF_ASSERT(ClearAckOnlyWhileRequested, clear_ack_q |-> $past(clear_req), clk_i, rst_ni)
+  `BPF_ASSERT(NoTakeDuringNotice, notice_q |-> !resync_pulse_q && !clear_pulse_q, clk_i, rst_ni)
   `BPF_ASSERT_KNOWN(EpochKnown, epoch_o, clk_i, rst_ni)
 
 endmodule

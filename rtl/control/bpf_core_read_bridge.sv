@@ -1,6 +1,7 @@
 // Core side of the four-phase handshake for APB reads of core registers. The address is held
 // by the APB side for the whole request, and the read data is held here while the acknowledge
-// is high.
+// is high. The bridge is busy from a request until it is idle again, which after an APB reset
+// keeps a new request back until the cut one has drained.
 
 `include "bpf_assert.svh"
 
@@ -87,7 +88,7 @@ module bpf_core_read_bridge
 
   assign ack_o = ack_q;
   assign data_o = data_q;
-  assign busy_o = req;
+  assign busy_o = req || state_q != BRIDGE_IDLE;
   assign rd_req_o = rd_req_q;
   assign rd_addr_o = rd_addr_q;
 

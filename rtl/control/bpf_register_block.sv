@@ -38,15 +38,19 @@ module bpf_register_block
   bpf_cfg_t shadow;
 
   logic commit_req;
+  logic commit_busy;
   logic commit_ack;
+  logic resync_req;
+  logic resync_ack;
+  logic clear_req;
+  logic clear_ack;
   logic read_req;
   bpf_addr_t read_addr;
   logic read_ack;
   bpf_data_t read_data;
   logic core_notice;
   logic core_notice_ack;
-  logic resync_pulse_apb;
-  logic clear_pulse_apb;
+  logic apb_open;
 
   bpf_apb_regs #(
       .BUILD(BUILD)
@@ -64,37 +68,29 @@ module bpf_register_block
       .shadow_o (shadow),
 
       .commit_req_o     (commit_req),
+      .commit_busy_i    (commit_busy),
       .commit_ack_i     (commit_ack),
+      .resync_req_o     (resync_req),
+      .resync_ack_i     (resync_ack),
+      .clear_req_o      (clear_req),
+      .clear_ack_i      (clear_ack),
       .read_req_o       (read_req),
       .read_addr_o      (read_addr),
       .read_ack_i       (read_ack),
       .read_data_i      (read_data),
       .core_notice_i    (core_notice),
       .core_notice_ack_o(core_notice_ack),
-      .resync_pulse_o   (resync_pulse_apb),
-      .clear_pulse_o    (clear_pulse_apb)
+      .apb_open_i       (apb_open)
   );
 
-  // Control pulses into the core
-  logic resync_pulse_core;
-  logic clear_pulse_core;
+  // APB reset in the core domain. It asserts with the APB reset, however short, and releases
+  // two core clocks after it, so the core sees every APB reset for at least one clock.
+  logic apb_rst_core_n;
 
-  bpf_pulse_sync u_resync_sync (
-      .src_clk_i  (pclk_i),
-      .src_rst_ni (presetn_i),
-      .src_pulse_i(resync_pulse_apb),
-      .dst_clk_i  (clk_i),
-      .dst_rst_ni (rst_ni),
-      .dst_pulse_o(resync_pulse_core)
-  );
-
-  bpf_pulse_sync u_clear_sync (
-      .src_clk_i  (pclk_i),
-      .src_rst_ni (presetn_i),
-      .src_pulse_i(clear_pulse_apb),
-      .dst_clk_i  (clk_i),
-      .dst_rst_ni (rst_ni),
-      .dst_pulse_o(clear_pulse_core)
+  bpf_reset_sync u_apb_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(presetn_i),
+      .rst_no(apb_rst_core_n)
   );
 
   // Core domain
@@ -102,25 +98,29 @@ module bpf_register_block
   logic read_busy;
 
   bpf_cfg_ctrl u_cfg_ctrl (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .apb_rst_ni  (presetn_i),
-      .commit_req_i(commit_req),
-      .commit_ack_o(commit_ack),
-      .shadow_i    (shadow),
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_rst_ni   (apb_rst_core_n),
+      .commit_req_i (commit_req),
+      .commit_busy_o(commit_busy),
+      .commit_ack_o (commit_ack),
+      .shadow_i     (shadow),
+      .resync_req_i (resync_req),
+      .resync_ack_o (resync_ack),
+      .clear_req_i  (clear_req),
+      .clear_ack_o  (clear_ack),
 
-      .notice_o      (core_notice),
-      .notice_ack_i  (core_notice_ack),
-      .read_busy_i   (read_busy),
-      .apb_ready_o   (apb_ready),
-      .resync_pulse_i(resync_pulse_core),
-      .clear_pulse_i (clear_pulse_core),
-      .resync_req_o  (resync_req_o),
-      .clear_o       (clear_o),
-      .orbit_start_i (orbit_start_i),
-      .cfg_o         (cfg_o),
-      .epoch_o       (epoch_o),
-      .abort_apb_o   (abort_apb_o)
+      .notice_o     (core_notice),
+      .notice_ack_i (core_notice_ack),
+      .read_busy_i  (read_busy),
+      .apb_ready_o  (apb_ready),
+      .apb_open_o   (apb_open),
+      .resync_req_o (resync_req_o),
+      .clear_o      (clear_o),
+      .orbit_start_i(orbit_start_i),
+      .cfg_o        (cfg_o),
+      .epoch_o      (epoch_o),
+      .abort_apb_o  (abort_apb_o)
   );
 
   bpf_core_read_bridge u_read_bridge (

@@ -159,8 +159,8 @@ module tb_bpf_regs;
   int unsigned ack_waits = 0;
 
   always @(posedge pclk) begin
-    if (prst_n && dut.u_apb_regs.locked && !dut.u_apb_regs.commit_req_q &&
-        dut.u_apb_regs.commit_ack) begin
+    if (prst_n && dut.u_apb_regs.ctrl_request && !dut.u_apb_regs.commit_req_q &&
+        pwdata[CTRL_COMMIT] && (dut.u_apb_regs.commit_busy || dut.u_apb_regs.commit_ack)) begin
       ack_waits++;
     end
   end
@@ -221,11 +221,11 @@ module tb_bpf_regs;
       read_req_seen <= '0;
     end else begin
       bridge_checks++;
-      if (dut.u_read_bridge.busy_o !== read_req_seen[1]) begin
+      if (dut.u_read_bridge.req !== read_req_seen[1]) begin
         errors++;
         if (errors < 40) begin
-          $display("error: [%s] read bridge busy %b, want %b at %0t", phase,
-                   dut.u_read_bridge.busy_o, read_req_seen[1], $time);
+          $display("error: [%s] read bridge request %b, want %b at %0t", phase,
+                   dut.u_read_bridge.req, read_req_seen[1], $time);
         end
       end
       read_req_seen <= {read_req_seen[0], dut.read_req};
@@ -407,6 +407,14 @@ module tb_bpf_regs;
     return c;
   endfunction
 
+  // A CTRL write with request bits is held until the core has taken them, within 9 pclk cycles
+  // plus 8 core clocks of its setup phase
+  int max_ctrl_waits = 0;
+
+  function automatic int ctrl_wait_limit();
+    return 8 + int'($ceil(8.0 * ClkPeriod / pclk_period));
+  endfunction
+
   // Checked accesses
   task automatic write_expect(input bpf_addr_t addr, input bpf_data_t data,
                               input logic expect_error);
@@ -415,8 +423,12 @@ module tb_bpf_regs;
     apb_write(addr, data, error, waits);
     check($sformatf("write %h pslverr %0d expected %0d", addr, error, expect_error),
           error == expect_error);
-    if (addr < CORE_BASE)
+    if (addr == REG_CTRL && data[2:0] != '0) begin
+      max_ctrl_waits = waits > max_ctrl_waits ? waits : max_ctrl_waits;
+      check($sformatf("write %h took %0d wait states", addr, waits), waits <= ctrl_wait_limit());
+    end else if (addr < CORE_BASE) begin
       check($sformatf("write %h took %0d wait states", addr, waits), waits == 0);
+    end
     if (!expect_error && reg_kind(addr) == KIND_SHADOW) begin
       m_reg[int'(addr)/4] = data & reg_mask(addr);
     end
@@ -833,13 +845,11 @@ module tb_bpf_regs;
     wait_clocks(20);
     check("one resync pulse", resync_pulses == 2);
 
-    // APB reset during a copy in progress: no bank write, no flip, ABORT_APB. Both pulse
-    // synchronizers are left with their toggle set, which a reset would turn into a false pulse.
+    // APB reset during a copy in progress: no bank write, no flip, ABORT_APB, and no request
+    // from the reset
     phase = "apb reset during copy";
     write_model(REG_CTRL, 32'h2);
     wait_clocks(20);
-    check("pulse toggles set before the APB reset",
-          dut.u_resync_sync.src_toggle_q && dut.u_clear_sync.src_toggle_q);
     randomize_shadows(20);
     flip_now();
     commit();
@@ -953,8 +963,6 @@ module tb_bpf_regs;
     phase = "core reset during commit";
     write_model(REG_CTRL, 32'h6);
     wait_clocks(20);
-    check("pulse toggles set before the core reset",
-          dut.u_resync_sync.src_toggle_q && dut.u_clear_sync.src_toggle_q);
     randomize_shadows(20);
     flip_now();
     commit();
@@ -1083,6 +1091,8 @@ module tb_bpf_regs;
 
     $display("%0d checks, %0d read bridge clocks, %0d errors, %0d flips, %0d bank writes", checks,
              bridge_checks, errors, flips, bank_writes);
+    $display("longest CTRL request write: %0d wait states, limit %0d", max_ctrl_waits,
+             ctrl_wait_limit());
     if (errors == 0 && checks > 2000 && bridge_checks > 0) $display("PASS bpf_regs");
     else $display("FAIL bpf_regs");
     $finish;
