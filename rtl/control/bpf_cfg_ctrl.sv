@@ -83,13 +83,14 @@ module bpf_cfg_ctrl
   assign notice_o = notice_q;
   assign apb_ready_o = !notice_q;
 
-  // RESYNC and CLEAR requests, refused while the APB side has not seen a core reset
+  // RESYNC and CLEAR requests, refused while the APB side has not seen a core reset. The take
+  // leaves unregistered, so the timebase and the error controller act on the same edge that
+  // raises the acknowledge. Registered, it would act one clock later, and at a fast pclk_i the
+  // write could complete before that.
   logic resync_take;
   logic clear_take;
   logic resync_ack_q;
   logic clear_ack_q;
-  logic resync_pulse_q;
-  logic clear_pulse_q;
 
   assign resync_take = resync_req && !resync_ack_q && !notice_q;
   assign clear_take  = clear_req && !clear_ack_q && !notice_q;
@@ -97,21 +98,17 @@ module bpf_cfg_ctrl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       resync_ack_q <= 1'b0;
-      clear_ack_q <= 1'b0;
-      resync_pulse_q <= 1'b0;
-      clear_pulse_q <= 1'b0;
+      clear_ack_q  <= 1'b0;
     end else begin
       resync_ack_q <= resync_req && (resync_ack_q || resync_take);
-      clear_ack_q <= clear_req && (clear_ack_q || clear_take);
-      resync_pulse_q <= resync_take;
-      clear_pulse_q <= clear_take;
+      clear_ack_q  <= clear_req && (clear_ack_q || clear_take);
     end
   end
 
   assign resync_ack_o = resync_ack_q;
   assign clear_ack_o  = clear_ack_q;
-  assign resync_req_o = resync_pulse_q;
-  assign clear_o      = clear_pulse_q;
+  assign resync_req_o = resync_take;
+  assign clear_o      = clear_take;
 
   // Epoch and flip guard
   logic epoch_q;
@@ -247,7 +244,6 @@ module bpf_cfg_ctrl
   `BPF_ASSERT(NoCopyDuringNotice, notice_q |-> state_q == COPY_IDLE, clk_i, rst_ni)
   `BPF_ASSERT(RequestAckOnlyWhileRequested, resync_ack_q |-> $past(resync_req), clk_i, rst_ni)
   `BPF_ASSERT(ClearAckOnlyWhileRequested, clear_ack_q |-> $past(clear_req), clk_i, rst_ni)
-  `BPF_ASSERT(NoTakeDuringNotice, notice_q |-> !resync_pulse_q && !clear_pulse_q, clk_i, rst_ni)
   `BPF_ASSERT_KNOWN(EpochKnown, epoch_o, clk_i, rst_ni)
 
 endmodule
