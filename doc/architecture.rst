@@ -717,11 +717,39 @@ Register block (``bpf_apb_regs``, ``bpf_cfg_ctrl``)
 The APB slave holds the shadow set and the APB-domain registers in ``pclk_i``. The core side holds
 the two configuration banks (``bpf_cfg_t``), the epoch, and the copy engine that answers a
 commit. ``DISP_D0`` and ``DISP_ZCUT`` are the bank fields ``disp_d0`` and ``disp_zcut`` and are
-copied with the rest of the shadow set. A commit is a four-phase request and acknowledge across
-the clock domains. The shadow set is stable while locked, so the core samples it directly once it
-sees the request. Core-side register reads use a second four-phase handshake carrying the address
-and the read data. The core reset state reaches the APB domain through a synchronizer, so a read
-or commit that waits for a core in reset is ended by the APB side.
+copied with the rest of the shadow set.
+
+``COMMIT``, ``RESYNC`` and ``CLEAR`` each cross as a request level with acknowledges of its own,
+in a four-phase handshake. The core takes a ``RESYNC`` or ``CLEAR`` request once, sends its
+one-clock pulse to the timebase or the error controller, and holds ``resync_ack`` or
+``clear_ack`` until the request drops. A commit has two acknowledges.
+``commit_busy`` is high from the clock the core takes the request until its copy engine is idle
+again, and ``commit_ack`` is high once the copy into the inactive bank is done. The shadow set is
+stable while locked, so the core samples it into a staging register when it takes the request.
+It then watches the request for four more clocks before it may write the bank, because an APB
+reset withdraws the request and resets the shadow set at the same time.
+
+A ``CTRL`` write with request bits raises their levels and is held with ``PREADY`` low until every
+one of them is taken (``resync_ack``, ``clear_ack``, or ``commit_busy`` for a commit). The write
+then completes and ``RESYNC`` and ``CLEAR`` drop. The commit request stays up, with
+``COMMIT_PENDING`` set, until ``commit_ack``. A request bit is raised only while its previous
+handshake is back at zero, so two writes of one bit back to back are each taken once. Core-side
+register reads use a further handshake that carries the address and the read data.
+
+The core raises a notice at every core reset and holds it until the APB side acknowledges it with
+no request up, so the APB side sees a core reset of any width. A read, a held ``CTRL`` write or a
+commit that waits for a core in reset is then ended by the APB side.
+
+The APB reset reaches the core through a reset synchronizer of its own (``u_apb_reset_sync`` in
+``bpf_register_block``), which asserts with the APB reset however short it is and releases two
+core clocks after it. Its output clears the ``apb_open`` flag of ``bpf_cfg_ctrl``
+asynchronously. The core sets the flag again only on a clock on which every handshake is idle: no
+copy in progress, no request or acknowledge high and the read bridge idle. The APB side sees the
+flag through a synchronizer and starts no core read and raises no request while it is low. We
+need this because a request or read that an APB reset cuts can still be in flight in the core,
+and its acknowledge must never answer a new one. Since every request is a level that the APB
+reset clears, a reset can withdraw a request but never create one. The core reset leaves
+``apb_open`` alone, because it empties every handshake of the core side itself.
 
 Memories
 ========
@@ -891,21 +919,26 @@ part's netlist, and the netlists are joined and timed flat in OpenSTA with the s
 regions.
 
 The two clocks are not declared asynchronous in ``syn/constraints.sdc``. The first flop of every
-``bpf_sync_2ff`` is a false path. The buses that cross under a four-phase handshake are not cut
-but bounded to one period of the capturing clock, so their skew stays below the synchronizer
-delay of the request or acknowledge that qualifies them. OpenSTA has no ``-datapath_only``, so
-the bound is ``set_max_delay -ignore_clock_latency`` with the hold check cut, which is the same
-constraint. Any other crossing is timed against the closest pair of clock edges and fails, which
-is how a missing synchronizer shows up. The timing report lists every crossing path.
+``bpf_sync_2ff`` is a false path. The flops of ``u_apb_reset_sync`` are reset by the APB reset,
+and their release is asynchronous to ``clk_i``, which that synchronizer resolves, so paths from
+``pclk_i`` to them are false paths as well. The buses that cross under a four-phase handshake are
+not cut but bounded to one period of the capturing clock, so their skew stays below the
+synchronizer delay of the request or acknowledge that qualifies them. OpenSTA has no
+``-datapath_only``, so the bound is ``set_max_delay -ignore_clock_latency`` with the hold check
+cut, which is the same constraint. Any other crossing is timed against the closest pair of clock
+edges and fails, which is how a missing synchronizer shows up. The timing report lists every
+crossing path.
 
-=================== ======================================= ================================
-bus                 from                                    to
-=================== ======================================= ================================
-shadow set          ``u_apb_regs.shadow_q`` (``pclk_i``)    ``u_cfg_ctrl.stage_q`` (``clk_i``)
-core read address   ``u_apb_regs.read_addr_q`` (``pclk_i``) ``u_read_bridge.rd_addr_q``
+=================== ======================================= ================================== ======================
+crossing            from                                    to                                 constraint
+=================== ======================================= ================================== ======================
+shadow set          ``u_apb_regs.shadow_q`` (``pclk_i``)    ``u_cfg_ctrl.stage_q`` (``clk_i``) one ``clk_i`` period
+core read address   ``u_apb_regs.read_addr_q`` (``pclk_i``) ``u_read_bridge.rd_addr_q``        one ``clk_i`` period
                                                             (``clk_i``)
-core read data      ``u_read_bridge.data_q`` (``clk_i``)    ``prdata_o`` (``pclk_i``)
-=================== ======================================= ================================
+core read data      ``u_read_bridge.data_q`` (``clk_i``)    ``prdata_o`` (``pclk_i``)          one ``pclk_i`` period
+APB reset           ``u_apb_reset.stage_q`` (``pclk_i``)    ``u_apb_reset_sync.stage_q``       false path
+                                                            (``clk_i``)
+=================== ======================================= ================================== ======================
 
 The APB clock has no specified frequency. The constraints assume 100 MHz, which sets the bound of
 the read data path, and must follow the real APB clock.

@@ -7,7 +7,7 @@ particle-flow candidates for every eta-phi region and sends the top 128 of them 
 with the event objects computed from them on a third, a fixed number of clocks after the event's
 input deadline. This document defines everything that
 is seen at the ports and registers. It is written so that a reference model and a testbench can
-be built from it alone. Every rule below is exact: an event without any error bit must match a
+be built from it alone. Every rule below is exact, and every event, errored or not, must match a
 model built from this text bit for bit.
 
 Builds
@@ -38,9 +38,11 @@ clock        reset         domain
 ============ ============= =================================================================
 
 The core clock runs at 440.88 MHz, eleven clocks per bunch crossing. The APB clock is
-asynchronous to it and has no specified frequency. The synthesis constraints assume 100 MHz, and
-the commit and reset-window tests also run at periods of 1.37 ns and 100 ns. Both resets are active low and asynchronous. Inside the block each reset is
-released synchronously, two clocks of its own domain after the input deasserts.
+asynchronous to it and has no specified frequency. ``pclk_i`` may stop. The core does not depend
+on it. The synthesis constraints assume 100 MHz, and the commit and reset-window tests also run
+at periods of 1.37 ns and 100 ns. Both resets are active low and asynchronous. Either reset acts
+at any pulse width. Inside the block each reset is released synchronously, two clocks of its own
+domain after the input deasserts.
 
 Core reset alone
 ----------------
@@ -72,19 +74,43 @@ holds for a write of ``CTRL.COMMIT``, which is then either aborted as above or s
 that completes normally. One that starts later completes normally, so the first access after
 that window is the first access after the core reset.
 
+The APB side learns that a core reset has asserted through two ``pclk_i`` flops. An access that
+starts less than 4 ``pclk_i`` cycles after ``rst_ni`` asserts may likewise complete either way, and
+so may a ``CTRL`` write that is still held with wait states (Registers) when ``rst_ni`` asserts.
+Such a write of ``RESYNC`` or ``CLEAR`` completes with ``PSLVERR``, or without it when the core
+took the request just before its reset. The core reset itself then covers the request, because it
+clears the counters and stops the timebase until the next ``bc0_i``. Such a write of ``COMMIT``
+alone completes without ``PSLVERR``, and its commit starts and is then aborted with
+``STATUS.ABORT_CORE`` set.
+
 APB reset alone
 ---------------
 
-While the APB domain is in reset, including the three ``pclk_i`` cycles after ``presetn_i``
-deasserts, ``PREADY`` is low. A transfer that starts in that window is held with wait states and
-completes normally once the domain is out of reset, so an access in the first cycle after reset
-works. The shadow registers and ``STATUS`` return to their reset values. The core keeps running
-on its active configuration bank and traffic is not disturbed.
+While the APB domain is in reset, and on the first three rising edges of ``pclk_i`` after
+``presetn_i`` deasserts, ``PREADY`` is low. A transfer that starts in that window is held with wait
+states and completes normally once the domain is out of reset, so an access in the first cycle
+after reset works. A transfer in progress when ``presetn_i`` asserts is held the same way, with
+the master keeping ``PSEL``, ``PENABLE``, ``PADDR`` and ``PWDATA``. It then completes normally,
+and a core-side read returns its register's data, because the APB side waits until the core has
+drained the read that the reset cut. After an APB reset the first core-side read or ``CTRL``
+write with a request bit also waits until the core has seen the reset and drained every handshake
+that the reset cut. That wait ends at most 8 core clocks plus 3 ``pclk_i`` cycles after the window
+above.
+
+The shadow registers and ``STATUS`` return to their reset values. The core keeps running on its
+active configuration bank and traffic is not disturbed.
 
 A commit that has not completed is aborted, whether its copy into the core is in progress or has
 not started yet (for example while it waits out the 640 clocks after an epoch flip). The core
 discards any partly written bank, does not flip the epoch, and sets ``CORE_STATUS.ABORT_APB``. A
 copy that had already completed stands, and its flip happens at the next orbit start as usual.
+
+A ``RESYNC`` or ``CLEAR`` write that completed before ``presetn_i`` asserts has already acted in
+the core. A ``CTRL`` write with a request bit that the reset cuts may already have reached the
+core, so its requests can act once before the reset and once more when the held write completes.
+Two ``RESYNC`` requests before one ``bc0_i`` pulse merge into one resynchronization, and a
+``CLEAR`` clears the counters twice. A commit that the core had taken is aborted with
+``ABORT_APB`` set as above, and the held write then starts it again.
 
 Ports
 =====
@@ -170,10 +196,11 @@ orbit in which ``N(k)`` was scheduled.
 The timebase only ever lengthens a slot. At a resynchronization the slot in progress completes.
 A new-phase slot that would start less than 66 clocks after the previous slot start is skipped:
 it is not scheduled, it produces no event, and the next scheduled event carries the skipped bit.
-At most one slot is skipped per resynchronization. An old-phase slot due on the clock of a
-resynchronization does not start, because that clock is already ``c = 0`` of the new phase, and
-it does not count as skipped. Every scheduled slot produces exactly one
-output event, whatever its input.
+At most one slot is skipped per resynchronization. A skip is decided when the slot would start,
+so a phase that a later resynchronization replaces before its first slot skips nothing. An
+old-phase slot due on the clock of a resynchronization does not start, because that clock is
+already ``c = 0`` of the new phase, and it does not count as skipped. Every scheduled slot
+produces exactly one output event, whatever its input.
 
 Each scheduled slot gets an event tag: slot index ``k``, expected crossing ID, expected orbit ID
 and the configuration epoch in force at ``N(k)``. The tag travels with the event's data through
@@ -198,7 +225,8 @@ On every clock a link either carries a word (``link_valid_i`` high) or not. A ca
 control word when ``link_ctrl_i`` is high and a payload word otherwise. A link frame is 64
 carried words: a header, 62 payload words and a trailer, with bubbles (clocks with
 ``link_valid_i`` low) allowed anywhere after the header. Between frames a link sends at least two
-idle clocks per 66-clock period.
+idle clocks per 66-clock period, bubbles included, so a header may follow a trailer on the next
+clock.
 
 ========== ========== =========================================================================
 word       ctrl       content
@@ -578,8 +606,9 @@ Output frames
 Each of the three output links sends 66 words per event on consecutive clocks, word 0 at
 ``W(k) - 1 + L``, so the three links always carry the same event on the same clocks.
 ``out_ctrl_o`` is high on words 0 and 65. Between events, and before the first event after
-reset, ``out_valid_o`` is low and ``out_data_o`` is zero. Links 0 and 1 carry the candidates as
-below, and link 2, the objects link, carries the event objects (Event objects).
+reset, ``out_valid_o`` and ``out_ctrl_o`` are low and ``out_data_o`` is zero. Links 0 and 1
+carry the candidates as below, and link 2, the objects link, carries the event objects (Event
+objects).
 
 ====== ====================== ===============================================================
 word   link 0                 link 1
@@ -636,8 +665,9 @@ bits   field        set when
 57     ecc          an uncorrectable error in an event buffer or a candidate buffer dropped
                     data of this event
 58     resync       the slot started during a resynchronization, which lasts from the clock
-                    it is performed until no unmasked link of the build with ``link_up_i``
-                    high is ``HUNTING`` or ``QUALIFYING``
+                    it is performed until no unmasked link of the build (by the mask of the
+                    bank in force on that clock) with ``link_up_i`` high is ``HUNTING`` or
+                    ``QUALIFYING``
 59     skipped      a slot was skipped just before this event
 60     bc0          a bc0 error was detected after the previous scheduled slot start, up to
                     and including the clock of this event's slot start
@@ -649,7 +679,7 @@ whether from ``link_up_i``, a verdict or the resynchronization itself. A resynch
 therefore end on the clock on which it is performed, when every link is masked or has
 ``link_up_i`` low, and a slot starting on that clock then has the bit clear.
 
-An event whose error word is zero is bit-exact with the rules above.
+Every event, errored or not, is bit-exact with the rules above.
 
 Trailer
 -------
@@ -906,11 +936,13 @@ Registers
 =========
 
 The APB3 slave is 32 bits wide. Registers below offset 0x400 live in the APB domain and answer
-without wait states. Registers at 0x400 and above live in the core and are read through a
-request and acknowledge handshake, with wait states. An access to an unmapped address, a write to
-a read-only register and a write to a shadow register while ``STATUS.COMMIT_PENDING`` is set
-complete with ``PSLVERR`` high and have no effect. Reads of unmapped addresses return zero.
-Unused bits read as zero.
+without wait states, except a ``CTRL`` write that sets ``COMMIT``, ``RESYNC`` or ``CLEAR``, which
+is held until the core has taken its requests. Registers at 0x400 and above live in the core and
+are read through a request and acknowledge handshake, with wait states. Outside the reset windows
+(Clocks and resets), a read at 0x400 and above completes within 9 ``pclk_i`` cycles plus 12 core
+clocks of its setup phase. An access to an unmapped address, a write to a read-only register and
+a write to a shadow register while ``STATUS.COMMIT_PENDING`` is set complete with ``PSLVERR`` high
+and have no effect. Reads of unmapped addresses return zero. Unused bits read as zero.
 
 APB-domain registers
 --------------------
@@ -949,6 +981,13 @@ offset    name             access reset         fields
 ``CTRL`` reads as zero. Writing 1 to ``COMMIT`` locks the shadow registers (``LINK_MASK`` to
 ``RES_THR``) and sets ``COMMIT_PENDING`` until the core has copied them into its inactive
 configuration bank. ``RESYNC`` requests a resynchronization. ``CLEAR`` clears every counter.
+A write that sets ``COMMIT``, ``RESYNC`` or ``CLEAR`` is held with wait states until the core has
+taken each of those requests. So when the write completes, ``RESYNC`` and ``CLEAR`` have acted in
+the core (the resynchronization is requested and the counters are cleared), and the core has taken
+the commit, which stays pending until its copy is complete. Outside the reset windows such a write
+completes within 9 ``pclk_i`` cycles plus 8 core clocks of its setup phase. A write of a request
+bit whose previous handshake is not yet back at zero is held until it is, so writes of one bit
+back to back each act once.
 Writing 1 to ``COMMIT`` while ``COMMIT_PENDING`` is set completes with ``PSLVERR``, and no bit of
 that write has an effect, ``RESYNC`` and ``CLEAR`` included. The bits of one write act together.
 
@@ -991,13 +1030,19 @@ offset           name               access fields
 0x754            TAU_OVERFLOW       RO     events with the tau overflow flag set
 ================ ================== ====== =========================================================
 
-``ABORT_APB`` is set when an APB reset aborts a copy and is cleared by the next completed commit.
-Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by ``CTRL.CLEAR``. A link counter
-increments once for every event on which the link had that error bit (crc, id, missing) and once
-per transition from ``ACTIVE`` to ``HUNTING`` at the error limit (lock lost). Region counters add the event's
-counts. On the small build the counters of links 6 to 15 and of regions 3 to 8 read as zero
-without ``PSLVERR``, and a write to one of them completes with ``PSLVERR``, as to any read-only
-register.
+``ABORT_APB`` is set when an APB reset aborts a commit and is cleared by the next completed commit
+and by a core reset. Counters are 32 bits, saturate at 0xFFFFFFFF and are cleared by
+``CTRL.CLEAR``. A link counter increments once for every event on which the link had that error
+bit (crc, id, missing) and once per transition from ``ACTIVE`` to ``HUNTING`` at the error limit
+(lock lost). Region counters add the event's counts. The counts of an event, lock losses
+included, land between ``W(k) + 70`` (the link and event buffer counters) and two clocks after its
+trailer (``EVENTS``, ``JET_OVERFLOW`` and ``TAU_OVERFLOW``). ``SKIPPED``, ``RESYNCS`` and
+``BC0_ERRORS`` land two clocks after their cause, which is the clock of the skipped slot start, of
+the resynchronization or of the bc0 error.
+
+On the small build the counters of links 6 to 15 and of regions 3 to 8 read as zero without
+``PSLVERR``, and a write to one of them completes with ``PSLVERR``, as to any read-only register.
+On the small build, ``LINK_MASK`` bits 6 to 15 read back as written and have no effect.
 
 Configuration commit and epochs
 -------------------------------
@@ -1036,4 +1081,9 @@ APB access during the APB reset window           held with wait states until out
 core register read during a core reset           ``PSLVERR``, data zero
 ``COMMIT`` alone during a core reset             aborted, ``ABORT_CORE`` set, no ``PSLVERR``
 ``COMMIT`` and ``RESYNC`` during a core reset    ``PSLVERR``, neither takes effect
+two ``CTRL`` writes of one bit back to back      each acts, the second is held until the
+                                                 handshake of the first is back at zero
+``CTRL`` request write cut by an APB reset       held, its requests may act twice (APB reset
+                                                 alone)
+core register read cut by an APB reset           held, completes with its register's data
 ================================================ ===============================================
