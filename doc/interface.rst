@@ -104,6 +104,9 @@ A commit that has not completed is aborted, whether its copy into the core is in
 not started yet (for example while it waits out the 640 clocks after an epoch flip). The core
 discards any partly written bank, does not flip the epoch, and sets ``CORE_STATUS.ABORT_APB``. A
 copy that had already completed stands, and its flip happens at the next orbit start as usual.
+The core sees the withdrawn commit through a synchronizer, so a copy that completes less than 3
+core clocks after ``presetn_i`` asserts may also stand, with its flip and with ``ABORT_APB``
+clear.
 
 A ``RESYNC`` or ``CLEAR`` write that completed before ``presetn_i`` asserts has already acted in
 the core. A ``CTRL`` write with a request bit that the reset cuts may already have reached the

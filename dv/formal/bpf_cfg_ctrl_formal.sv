@@ -1,6 +1,7 @@
-// Commit copy of the configuration control, with the APB side reduced to a requester on the
-// core clock that holds its shadow set while it requests. A withdrawn request stands for an APB
-// reset, which also returns the shadow set to its reset values.
+// Configuration control with the APB side reduced to a requester on the core clock. The requester
+// holds its shadow set while it requests a commit and raises RESYNC and CLEAR as four-phase
+// requests. An APB reset withdraws every request, returns the shadow set to its reset values and
+// keeps the requester waiting until the core opens the APB side again.
 
 module bpf_cfg_ctrl_formal
   import bpf_pkg::*;
@@ -15,7 +16,6 @@ module bpf_cfg_ctrl_formal
 
   localparam int unsigned FlipGuard = FLIP_GUARD;
   localparam int unsigned GuardW = $clog2(FlipGuard + 1);
-  localparam int unsigned Settle = 8;
 
   typedef logic [1:0] tag_t;
   typedef logic [GuardW-1:0] guard_t;
@@ -27,6 +27,12 @@ module bpf_cfg_ctrl_formal
     return cfg;
   endfunction
 
+  // APB reset in the core domain. A reset of the harness asserts it too, because it resets the
+  // requester, which stands for the APB side.
+  logic apb_rst_n;
+
+  assign apb_rst_n = rst_ni && !(stim_i[3] && stim_i[4] && stim_i[10] && stim_i[11] && stim_i[18]);
+
   // Requester
   typedef enum logic [1:0] {
     COMMIT_IDLE,
@@ -36,56 +42,67 @@ module bpf_cfg_ctrl_formal
 
   commit_state_e       commit_q;
   logic                req_q;
-  tag_t                tag_q;
   tag_t                shadow_tag_q;
-  logic          [3:0] quiet_q;
-  logic                withdraw;
   logic                notice_ack_q;
+  // RESYNC and CLEAR as bits 0 and 1
+  logic          [1:0] flag_req_q;
+  logic                commit_raise;
+  logic          [1:0] flag_raise;
+  logic          [1:0] flag_drop;
 
+  logic                commit_busy;
   logic                ack;
+  logic                resync_ack;
+  logic                clear_ack;
   logic                notice;
   logic                apb_ready;
-  logic                resync_req;
+  logic                apb_open;
+  logic                resync_pulse;
   logic                clear;
   bpf_cfg_t      [1:0] cfg;
   logic                epoch;
   logic                abort_apb;
   logic                orbit_start;
+  logic                read_busy;
+  logic          [1:0] flag_ack;
+  logic          [1:0] flag_pulse;
 
-  assign withdraw = commit_q == COMMIT_WAIT && stim_i[3] && stim_i[4];
   assign orbit_start = stim_i[5];
+  assign read_busy = stim_i[16] && stim_i[17];
+  assign flag_ack = {clear_ack, resync_ack};
+  assign flag_pulse = {clear, resync_pulse};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  assign commit_raise = commit_q == COMMIT_IDLE && stim_i[2] && !commit_busy && !ack && !notice &&
+      apb_open;
+
+  for (genvar flag = 0; flag < 2; flag++) begin : g_flag
+    assign flag_raise[flag] = !flag_req_q[flag] && !flag_ack[flag] && stim_i[12+flag] &&
+        !notice && apb_open;
+    assign flag_drop[flag] = flag_req_q[flag] && flag_ack[flag] && stim_i[14+flag];
+  end
+
+  always_ff @(posedge clk_i or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
       commit_q     <= COMMIT_IDLE;
       req_q        <= 1'b0;
-      tag_q        <= '0;
       shadow_tag_q <= '0;
-      quiet_q      <= 4'(Settle);
       notice_ack_q <= 1'b0;
+      flag_req_q   <= '0;
     end else begin
-      notice_ack_q <= notice && !req_q;
-      if (quiet_q != '0) begin
-        quiet_q <= quiet_q - 1'b1;
-      end
+      notice_ack_q <= notice && !req_q && flag_req_q == '0;
+      flag_req_q   <= (flag_req_q | flag_raise) & ~flag_drop;
       case (commit_q)
         COMMIT_IDLE: begin
-          if (stim_i[2] && !ack && !notice && quiet_q == '0) begin
+          if (commit_raise) begin
             commit_q     <= COMMIT_WAIT;
             req_q        <= 1'b1;
-            tag_q        <= stim_i[7:6];
             shadow_tag_q <= stim_i[7:6];
-          end else if (!req_q) begin
+          end else begin
             shadow_tag_q <= stim_i[9:8];
           end
         end
         COMMIT_WAIT: begin
-          if (withdraw) begin
-            commit_q     <= COMMIT_IDLE;
-            req_q        <= 1'b0;
-            shadow_tag_q <= '0;
-            quiet_q      <= 4'(Settle);
-          end else if (ack) begin
+          if (ack) begin
             commit_q <= COMMIT_RELEASE;
             req_q    <= 1'b0;
           end
@@ -102,24 +119,28 @@ module bpf_cfg_ctrl_formal
   bpf_cfg_ctrl #(
       .FLIP_GUARD(FLIP_GUARD)
   ) u_ctrl (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .apb_rst_ni    (1'b1),
-      .commit_req_i  (req_q),
-      .commit_ack_o  (ack),
-      .shadow_i      (with_tag(shadow_tag_q)),
-      .notice_o      (notice),
-      .notice_ack_i  (notice_ack_q),
-      .read_busy_i   (1'b0),
-      .apb_ready_o   (apb_ready),
-      .resync_pulse_i(1'b0),
-      .clear_pulse_i (1'b0),
-      .resync_req_o  (resync_req),
-      .clear_o       (clear),
-      .orbit_start_i (orbit_start),
-      .cfg_o         (cfg),
-      .epoch_o       (epoch),
-      .abort_apb_o   (abort_apb)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .apb_rst_ni   (apb_rst_n),
+      .commit_req_i (req_q),
+      .commit_busy_o(commit_busy),
+      .commit_ack_o (ack),
+      .shadow_i     (with_tag(shadow_tag_q)),
+      .resync_req_i (flag_req_q[0]),
+      .resync_ack_o (resync_ack),
+      .clear_req_i  (flag_req_q[1]),
+      .clear_ack_o  (clear_ack),
+      .notice_o     (notice),
+      .notice_ack_i (notice_ack_q),
+      .read_busy_i  (read_busy),
+      .apb_ready_o  (apb_ready),
+      .apb_open_o   (apb_open),
+      .resync_req_o (resync_pulse),
+      .clear_o      (clear),
+      .orbit_start_i(orbit_start),
+      .cfg_o        (cfg),
+      .epoch_o      (epoch),
+      .abort_apb_o  (abort_apb)
   );
 
   // Copy states by their encoding in the unit, COPY_IDLE to COPY_ACK as 0 to 3
@@ -135,7 +156,9 @@ module bpf_cfg_ctrl_formal
   assign staged = u_ctrl.state_q[1];
   assign copy_done = u_ctrl.state_q == 2'd3;
 
-  // Bank writes of the current request, flips, the clocks between them and copies held by the guard
+  // Bank writes of the current commit, flips, the clocks between them and copies held by the
+  // guard. These and the records below survive an APB reset.
+  tag_t           tag_q;
   logic     [1:0] writes_q;
   logic           ack_q;
   logic           epoch_q;
@@ -150,8 +173,34 @@ module bpf_cfg_ctrl_formal
 
   assign flip = epoch != u_ctrl.epoch_q;
 
+  // Request inputs of the last three clocks, COMMIT, RESYNC and CLEAR as bits 0 to 2. The core
+  // samples the inputs through two-flop synchronizers, so on each clock it acts on stage 1.
+  logic [2:0][2:0] line_q;
+  logic [2:0] seen;
+
+  assign seen = line_q[1];
+
+  // RESYNC and CLEAR requests raised and not yet taken
+  logic [1:0] owed_q;
+  logic [1:0] flag_ack_q;
+
+  // APB side open on the last clock, and a last clock on which the core could have opened it
+  logic apb_open_q;
+  logic drained;
+  logic drained_q;
+
+  assign drained = apb_rst_n && !commit_busy && !ack && flag_ack == '0 && !read_busy && seen == '0;
+
+  // A commit that an APB reset withdrew before its bank write, and the clocks since, up to 3
+  logic       commit_cut;
+  logic       cut_q;
+  logic [1:0] cut_age_q;
+
+  assign commit_cut = !apb_rst_n && line_q[0][0] && writes_q == '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      tag_q         <= '0;
       writes_q      <= '0;
       ack_q         <= 1'b0;
       epoch_q       <= 1'b0;
@@ -162,12 +211,20 @@ module bpf_cfg_ctrl_formal
       held_q        <= 1'b0;
       guard_open_q  <= 1'b1;
       early_write_q <= 1'b0;
+      line_q        <= '0;
+      owed_q        <= '0;
+      flag_ack_q    <= '0;
+      apb_open_q    <= 1'b0;
+      drained_q     <= 1'b0;
+      cut_q         <= 1'b0;
+      cut_age_q     <= '0;
     end else begin
       past_valid_q <= 1'b1;
       ack_q        <= ack;
       epoch_q      <= u_ctrl.epoch_q;
       cfg_q        <= cfg;
-      if (commit_q == COMMIT_IDLE && stim_i[2] && !ack && !notice && quiet_q == '0) begin
+      if (commit_raise) begin
+        tag_q    <= stim_i[7:6];
         writes_q <= '0;
       end else if (u_ctrl.write && writes_q != '1) begin
         writes_q <= writes_q + 1'b1;
@@ -194,27 +251,46 @@ module bpf_cfg_ctrl_formal
       end else if (flip) begin
         early_write_q <= 1'b0;
       end
+
+      line_q     <= {line_q[1], line_q[0], {flag_req_q, req_q}};
+      owed_q     <= flag_raise | (owed_q & ~flag_pulse);
+      flag_ack_q <= flag_ack;
+      apb_open_q <= apb_open;
+      drained_q  <= drained;
+
+      if (commit_raise) begin
+        cut_q <= 1'b0;
+      end else if (commit_cut) begin
+        cut_q <= 1'b1;
+      end
+      if (commit_cut) begin
+        cut_age_q <= 2'd1;
+      end else if (cut_q && cut_age_q != 2'd3) begin
+        cut_age_q <= cut_age_q + 1'b1;
+      end
     end
   end
+
+  logic ack_rise;
+  logic [1:0] flag_ack_rise;
+  logic active_kept;
+  logic written_bank_ok;
+
+  assign ack_rise = ack && !ack_q;
+  assign flag_ack_rise = flag_ack & ~flag_ack_q;
+  assign active_kept = cfg[u_ctrl.epoch_q] == cfg_q[u_ctrl.epoch_q] || !past_valid_q;
+  assign written_bank_ok = cfg[!u_ctrl.epoch_q] == with_tag(tag_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       checks_o <= '0;
-    end else if (ack && !ack_q) begin
+    end else if (ack_rise || flag_ack_rise != '0) begin
       checks_o <= checks_o + 1'b1;
     end
   end
 
   logic unused;
-  assign unused = ^{apb_ready, resync_req, clear, abort_apb};
-
-  logic ack_rise;
-  logic active_kept;
-  logic written_bank_ok;
-
-  assign ack_rise = ack && !ack_q;
-  assign active_kept = cfg[u_ctrl.epoch_q] == cfg_q[u_ctrl.epoch_q] || !past_valid_q;
-  assign written_bank_ok = cfg[!u_ctrl.epoch_q] == with_tag(tag_q);
+  assign unused = ^{apb_ready, stim_i[1:0], stim_i[31:19]};
 
 `ifdef FORMAL
   logic started = 1'b0;
@@ -225,6 +301,7 @@ module bpf_cfg_ctrl_formal
     if (!started) assume (!rst_ni);
   end
 
+  // Commit copy
   OneWritePerCommit :
   assert property (@(posedge clk_i) !rst_ni || writes_q <= 2'd1);
   AckAfterWrite :
@@ -239,6 +316,49 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) !rst_ni || !u_ctrl.write || !notice);
   WriteOnlyRequested :
   assert property (@(posedge clk_i) !rst_ni || !u_ctrl.write || u_ctrl.stage_q == with_tag(tag_q));
+
+  // Commit withdrawn by an APB reset before its bank write, as the core sees it two clocks later
+  NoWriteAfterCutSeen :
+  assert property (@(posedge clk_i) !rst_ni || !cut_q || cut_age_q < 2'd2 || !u_ctrl.write);
+  CutAbortsUnwritten :
+  assert property (@(posedge clk_i)
+      !rst_ni || !cut_q || cut_age_q != 2'd3 || writes_q != '0 || abort_apb);
+  CutEndsCopy :
+  assert property (@(posedge clk_i) !rst_ni || !cut_q || cut_age_q != 2'd3 || !commit_busy);
+`ifdef CUT_AT_APB_RESET
+  // The same commit as seen by the specification, which aborts every copy not yet written when
+  // the APB reset asserts. The core still writes one in the two clocks its synchronizer takes.
+  CutAbortsAtApbReset :
+  assert property (@(posedge clk_i)
+      !rst_ni || !cut_q || cut_age_q != 2'd3 || (writes_q == '0 && abort_apb));
+`endif
+
+  // RESYNC and CLEAR
+  ResyncPulseTaken :
+  assert property (@(posedge clk_i) !rst_ni || !resync_pulse || owed_q[0]);
+  ClearPulseTaken :
+  assert property (@(posedge clk_i) !rst_ni || !clear || owed_q[1]);
+  ResyncPulseBeforeAck :
+  assert property (@(posedge clk_i)
+      !rst_ni || !flag_req_q[0] || !resync_ack || !owed_q[0] || resync_pulse);
+  ClearPulseBeforeAck :
+  assert property (@(posedge clk_i) !rst_ni || !flag_req_q[1] || !clear_ack || !owed_q[1] || clear);
+  NoPulseDuringNotice :
+  assert property (@(posedge clk_i) !rst_ni || !notice || flag_pulse == '0);
+  ResyncAckWhileRequested :
+  assert property (@(posedge clk_i) !rst_ni || !resync_ack || line_q[2][1]);
+  ClearAckWhileRequested :
+  assert property (@(posedge clk_i) !rst_ni || !clear_ack || line_q[2][2]);
+
+  // APB side open
+  ClosedInApbReset :
+  assert property (@(posedge clk_i) !rst_ni || apb_rst_n || !apb_open);
+  OpenOnlyWhenDrained :
+  assert property (@(posedge clk_i) !rst_ni || !apb_open || apb_open_q || drained_q);
+  OpenWhenDrained :
+  assert property (@(posedge clk_i) !rst_ni || !drained_q || !apb_rst_n || apb_open);
+  ClosedOnlyByApbReset :
+  assert property (@(posedge clk_i) !rst_ni || !apb_open_q || apb_open || !apb_rst_n);
 
   // Invariants that close the induction
   GuardCounted :
@@ -259,15 +379,20 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) !rst_ni || ack == copy_done);
   IdleDuringNotice :
   assert property (@(posedge clk_i)
-      !rst_ni || !notice || (copy_idle && commit_q == COMMIT_IDLE && writes_q == '0));
+      !rst_ni || !notice || (copy_idle && commit_q == COMMIT_IDLE && writes_q == '0 &&
+      flag_req_q == '0 && line_q == '0));
+  ResyncAckHeld :
+  assert property (@(posedge clk_i)
+      !rst_ni || !flag_req_q[0] || !resync_ack || (line_q[0][1] && line_q[1][1] && line_q[2][1]));
+  ClearAckHeld :
+  assert property (@(posedge clk_i)
+      !rst_ni || !flag_req_q[1] || !clear_ack || (line_q[0][2] && line_q[1][2] && line_q[2][2]));
   BusyBeforeWrite :
   assert property (@(posedge clk_i) !rst_ni || !copy_busy || writes_q == '0);
   DoneAfterWrite :
   assert property (@(posedge clk_i) !rst_ni || !copy_done || writes_q == 2'd1);
-  QuietBounded :
-  assert property (@(posedge clk_i) !rst_ni || quiet_q <= 4'(Settle));
 
-  // Commits and flips that the proof relies on being reachable
+  // Events that the proof relies on being reachable
   AckSeen :
   cover property (@(posedge clk_i) rst_ni && ack_rise);
   FlipSeen :
@@ -275,7 +400,19 @@ module bpf_cfg_ctrl_formal
   // A flip of a copy that the guard held back and that was written on the first clock allowed
   GuardedFlipSeen :
   cover property (@(posedge clk_i) rst_ni && flip && early_write_q);
+  ResyncSeen :
+  cover property (@(posedge clk_i) rst_ni && flag_req_q[0] && flag_ack_rise[0]);
+  ClearSeen :
+  cover property (@(posedge clk_i) rst_ni && flag_req_q[1] && flag_ack_rise[1]);
+  // A pulse of a request that an APB reset withdrew after the core had sampled it
+  CutPulseSeen :
+  cover property (@(posedge clk_i) rst_ni && flag_pulse != '0 && !apb_open);
+  CutAbortSeen :
+  cover property (@(posedge clk_i) rst_ni && cut_q && cut_age_q == 2'd3 && abort_apb);
+  ReopenSeen :
+  cover property (@(posedge clk_i) rst_ni && cut_q && apb_open && !apb_open_q);
 `else
+  // Commit copy
   OneWritePerCommit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_ctrl.write |-> writes_q == '0);
   AckAfterWrite :
@@ -294,6 +431,45 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_ctrl.write |-> u_ctrl.stage_q == with_tag(
       tag_q
   ));
+
+  // Commit withdrawn by an APB reset before its bank write, as the core sees it two clocks later
+  NoWriteAfterCutSeen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_q && cut_age_q >= 2'd2 |-> !u_ctrl.write);
+  CutAbortsUnwritten :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_q && cut_age_q == 2'd3 && writes_q == '0 |-> abort_apb);
+  CutEndsCopy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_q && cut_age_q == 2'd3 |-> !commit_busy);
+
+  // RESYNC and CLEAR
+  ResyncPulseTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resync_pulse |-> owed_q[0]);
+  ClearPulseTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear |-> owed_q[1]);
+  ResyncPulseBeforeAck :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flag_req_q[0] && resync_ack && owed_q[0] |-> resync_pulse);
+  ClearPulseBeforeAck :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flag_req_q[1] && clear_ack && owed_q[1] |-> clear);
+  NoPulseDuringNotice :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) notice |-> flag_pulse == '0);
+  ResyncAckWhileRequested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resync_ack |-> line_q[2][1]);
+  ClearAckWhileRequested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_ack |-> line_q[2][2]);
+
+  // APB side open
+  ClosedInApbReset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !apb_rst_n |-> !apb_open);
+  OpenOnlyWhenDrained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_open && !apb_open_q |-> drained_q);
+  OpenWhenDrained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drained_q && apb_rst_n |-> apb_open);
+  ClosedOnlyByApbReset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) apb_open_q && !apb_open |-> !apb_rst_n);
 
   // Invariants that close the induction
   GuardCounted :
@@ -317,13 +493,18 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack == copy_done);
   IdleDuringNotice :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      notice |-> copy_idle && commit_q == COMMIT_IDLE && writes_q == '0);
+      notice |-> copy_idle && commit_q == COMMIT_IDLE && writes_q == '0 && flag_req_q == '0 &&
+      line_q == '0);
+  ResyncAckHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flag_req_q[0] && resync_ack |-> line_q[0][1] && line_q[1][1] && line_q[2][1]);
+  ClearAckHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flag_req_q[1] && clear_ack |-> line_q[0][2] && line_q[1][2] && line_q[2][2]);
   BusyBeforeWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy |-> writes_q == '0);
   DoneAfterWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_done |-> writes_q == 2'd1);
-  QuietBounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q <= 4'(Settle));
 
 `endif
 
