@@ -18,9 +18,6 @@ module bpf_tb;
   // read by every check that counts pclk cycles in time.
   realtime pclk_half = 4.885ns;
 
-  // Core clocks from an APB write to the clock at which the model applies it
-  localparam int APB_TO_CORE = 24;
-
   // Watchdog clocks left for the closing register reads, which take longer on the large build
   // (143 reads to the small build's 55)
   localparam int CLOSING_READ_CLOCKS = LARGE ? 16000 : 8000;
@@ -163,15 +160,6 @@ module bpf_tb;
     longint to;
   } window_t;
   window_t down_windows[$];
-
-  // Model writes waiting for their core clock
-  typedef struct {
-    longint due;
-    int unsigned addr;
-    int unsigned data;
-    bit dut_error;
-  } model_write_t;
-  model_write_t model_writes[$];
 
   // Output monitor
   word_t out_words[2][66];
@@ -384,24 +372,6 @@ module bpf_tb;
   endfunction
 
   // Model side
-
-  function automatic void apply_model_writes(longint now);
-    while (model_writes.size() > 0 && model_writes[0].due <= now) begin
-      model_write_t w;
-      int expected_error;
-      w = model_writes.pop_front();
-      expected_error = bpf_model_apb_write(w.addr, w.data);
-      if (expected_error != int'(w.dut_error)) begin
-        fail($sformatf(
-             "APB write %03h data %08h: PSLVERR %0d, expected %0d",
-             w.addr,
-             w.data,
-             w.dut_error,
-             expected_error
-             ));
-      end
-    end
-  endfunction
 
   // Model side information of the event just popped, checked against the source
   function automatic void side_checks(expected_event e);
@@ -750,7 +720,6 @@ module bpf_tb;
     cycle++;
     if (rst_ni) begin
       if (model_base < 0) model_base = now;
-      apply_model_writes(now);
       model_clock();
     end
     check_idle_and_timing(now);
@@ -796,32 +765,56 @@ module bpf_tb;
     pwrite <= 1'b0;
   endtask
 
-  function automatic bit deferred_write(int unsigned addr, int unsigned data);
-    return addr == REG_CTRL && (data & CTRL_COMMIT) == 0;
+  // A CTRL write that sets COMMIT, RESYNC or CLEAR is held until the core has taken its requests,
+  // so the model takes every write at its completion. Once the APB side is open, such a write
+  // completes within 9 pclk_i cycles plus 8 core clocks of its setup edge.
+  function automatic bit ctrl_request(int unsigned addr, int unsigned data);
+    return addr == REG_CTRL && (data & (CTRL_COMMIT | CTRL_RESYNC | CTRL_CLEAR)) != 0;
+  endfunction
+
+  // After an APB reset the first request write also waits for the handshakes that the reset cut
+  // to drain, so the bound is checked only on writes well after the reset
+  realtime presetn_rise_time = -1;
+  always @(posedge presetn) presetn_rise_time = $realtime;
+
+  function automatic bit apb_side_open(realtime setup);
+    return presetn && setup - presetn_rise_time > 16 * 2 * pclk_half + 16 * 2 * CLK_HALF;
+  endfunction
+
+  int ctrl_writes_timed = 0;
+  realtime ctrl_span_longest = 0;
+
+  function automatic void check_ctrl_waits(int unsigned addr, int unsigned data, int waits,
+                                           realtime done);
+    realtime setup;
+    realtime span;
+    setup = done - (waits + 1) * 2 * pclk_half;
+    span  = done - setup;
+    if (!ctrl_request(addr, data) || !apb_side_open(setup)) return;
+    ctrl_writes_timed++;
+    if (span > ctrl_span_longest) ctrl_span_longest = span;
+    if (span > 9 * 2 * pclk_half + 8 * 2 * CLK_HALF + 1ps) begin
+      fail($sformatf(
+           "CTRL write %08h completes %0.3f ns after its setup edge, %0d wait states",
+           data,
+           span / 1ns,
+           waits
+           ));
+    end
   endfunction
 
   task automatic apb_checked_write(input int unsigned addr, input int unsigned data,
                                    output bit error);
     int unsigned rdata;
     int waits;
-    model_write_t w;
+    int expected_error;
     apb_cycle(1, addr, data, rdata, error, waits);
-    if (deferred_write(addr, data)) begin
-      // Core-side effects are given to the model once the write has certainly crossed over
-      w.due = cycle + APB_TO_CORE;
-      w.addr = addr;
-      w.data = data;
-      w.dut_error = error;
-      model_writes.push_back(w);
-    end else begin
-      int expected_error;
-      expected_error = bpf_model_apb_write(addr, data);
-      if (expected_error != int'(error)) begin
-        fail(
-            $sformatf(
-            "APB write %03h data %08h: PSLVERR %0d, expected %0d", addr, data, error, expected_error
-            ));
-      end
+    check_ctrl_waits(addr, data, waits, $realtime);
+    expected_error = bpf_model_apb_write(addr, data);
+    if (expected_error != int'(error)) begin
+      fail($sformatf(
+           "APB write %03h data %08h: PSLVERR %0d, expected %0d", addr, data, error, expected_error
+           ));
     end
   endtask
 
@@ -1108,6 +1101,11 @@ module bpf_tb;
     if (sb.compared < min_events) begin
       fail($sformatf("only %0d events compared, at least %0d expected", sb.compared, min_events));
     end
+    if (ctrl_writes_timed > 0) begin
+      $display(
+          "CTRL request writes: %0d timed, the longest completes %0.3f ns after its setup edge",
+          ctrl_writes_timed, ctrl_span_longest / 1ns);
+    end
     if (bpf_model_ambiguity_count() != 0) begin
       fail($sformatf("%0d situations outside the specification", bpf_model_ambiguity_count()));
     end
@@ -1138,6 +1136,7 @@ module bpf_tb;
   `include "bpf_tb_readings.svh"
   `include "bpf_tb_objects.svh"
   `include "bpf_tb_displaced.svh"
+  `include "bpf_tb_crossing.svh"
 
   always @(posedge pclk) cover_apb_step();
 

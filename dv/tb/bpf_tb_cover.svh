@@ -48,6 +48,10 @@ typedef enum int {
   CP_CB_UNCORRECTABLE,
   CP_OB_CORRECTED,
   CP_OB_UNCORRECTABLE,
+  CP_CTRL_BACK_TO_BACK,
+  CP_APB_RESET_AFTER_REQUEST,
+  CP_APB_RESET_SHORT,
+  CP_CORE_READ_OVER_APB_RESET,
   APB_POINTS
 } apb_point_e;
 
@@ -145,6 +149,10 @@ function automatic void cover_apb_points(bit [APB_POINTS-1:0] hits, bit [3:0][3:
   cp_cb_uncorrectable : cover (hits[CP_CB_UNCORRECTABLE]);
   cp_ob_corrected : cover (hits[CP_OB_CORRECTED]);
   cp_ob_uncorrectable : cover (hits[CP_OB_UNCORRECTABLE]);
+  cp_ctrl_back_to_back : cover (hits[CP_CTRL_BACK_TO_BACK]);
+  cp_apb_reset_after_request : cover (hits[CP_APB_RESET_AFTER_REQUEST]);
+  cp_apb_reset_short : cover (hits[CP_APB_RESET_SHORT]);
+  cp_core_read_over_apb_reset : cover (hits[CP_CORE_READ_OVER_APB_RESET]);
 
   // Link states by kind, from LINK_STATE reads
   cp_link_track_down : cover (states[0][0]);
@@ -454,6 +462,34 @@ bit apb_after_core_reset;
 bit apb_core_reset_seen;
 bit apb_pending_at_start;
 
+// CTRL requests, APB resets between pclk edges and transfers held over them
+longint apb_edge = 0;
+longint apb_request_edge = -1;
+int unsigned apb_request_bits = 0;
+realtime apb_request_time = -1;
+realtime apb_setup_time = -1;
+realtime presetn_fall_time = -1;
+bit apb_back_to_back;
+bit apb_after_short_reset;
+bit short_reset_pending = 0;
+bit reset_after_request = 0;
+
+// Hits of the APB points so far, for the tests that must reach one
+int apb_point_hits[APB_POINTS];
+
+always @(negedge presetn) begin
+  presetn_fall_time = $realtime;
+  if (apb_request_time >= 0 && $realtime - apb_request_time < 2 * pclk_half) begin
+    reset_after_request = 1;
+  end
+end
+
+always @(posedge presetn) begin
+  if (presetn_fall_time >= 0 && $realtime - presetn_fall_time < 2 * CLK_HALF) begin
+    short_reset_pending = 1;
+  end
+end
+
 function automatic bit apb_mapped(int unsigned addr);
   if (addr <= REG_DISP_ZCUT) return 1;
   if (addr >= REG_PU_MEDIAN && addr < REG_PU_INVRMS + 32) return 1;
@@ -509,6 +545,18 @@ function automatic void apb_completed_transfer(
   if (apb_is_write || model_match) begin
     if (apb_after_apb_reset) hits[CP_APB_AFTER_APB_RESET] = 1;
     if (apb_after_core_reset) hits[CP_APB_AFTER_CORE_RESET] = 1;
+    if (apb_after_short_reset) hits[CP_APB_RESET_SHORT] = 1;
+  end
+  if (!apb_is_write && core_side && model_match && presetn_fall_time > apb_setup_time) begin
+    hits[CP_CORE_READ_OVER_APB_RESET] = 1;
+  end
+
+  // CTRL requests, and one set up on the edge after another of the same bit
+  if (apb_is_write && ctrl_request(apb_addr, apb_wdata)) begin
+    if (apb_back_to_back) hits[CP_CTRL_BACK_TO_BACK] = 1;
+    apb_request_edge = apb_edge;
+    apb_request_bits = apb_wdata;
+    apb_request_time = $realtime;
   end
 
   // Writes that start a resynchronization or a commit
@@ -548,13 +596,24 @@ function automatic void cover_apb_step();
     apb_after_core_reset = core_release_armed && rst_ni &&
         $realtime - core_release_time <= 4 * pclk_half;
     if (rst_ni) core_release_armed = 0;
-    apb_core_reset_seen  = !rst_ni;
+    apb_core_reset_seen = !rst_ni;
     apb_pending_at_start = bpf_model_commit_pending() != 0;
+    apb_setup_time = $realtime;
+    apb_back_to_back = pwrite && apb_addr == REG_CTRL && apb_request_edge == apb_edge - 1 &&
+        (pwdata & apb_request_bits & (CTRL_RESYNC | CTRL_CLEAR)) != 0;
+    apb_after_short_reset = short_reset_pending;
+    short_reset_pending = 0;
   end
   if (psel && !rst_ni) apb_core_reset_seen = 1;
   if (psel && penable && pready) apb_completed_transfer(pslverr, prdata, hits, states);
   presetn_was_low = !presetn;
+  if (reset_after_request) begin
+    hits[CP_APB_RESET_AFTER_REQUEST] = 1;
+    reset_after_request = 0;
+  end
   cover_apb_points(hits, states);
+  for (int p = 0; p < APB_POINTS; p++) apb_point_hits[p] += int'(hits[p]);
+  apb_edge++;
 endfunction
 
 // Tests for the points that the other tests leave out

@@ -356,11 +356,11 @@ package bpf_tb_pkg;
       endcase
       if (start < next_free) start = next_free;
       if (start > nominal + HEADER_WINDOW && injection != INJ_LATE9) begin
-        // The link slipped past the header window, so this frame is lost and the next one
-        // starts clean at its own skew.
+        // The link slipped past the header window, so this frame is lost. The next one starts
+        // at its own skew, but never on top of a frame still in flight, which can reach into
+        // the next slot when the source restarts its orbits.
         first = -1;
-        last = -1;
-        next_free = 0;
+        last  = -1;
         return 0;
       end
 

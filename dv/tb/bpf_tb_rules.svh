@@ -87,7 +87,7 @@ task automatic test_unused_bits();
   apb_write(REG_STATUS, 32'hFFFF_FFFF);
   read_expect(REG_STATUS, 32'h4, "STATUS with ABORT_CORE cleared");
   apb_write(REG_CTRL, 32'hFFFF_FFF8);
-  wait_clocks(APB_TO_CORE + 10);
+  wait_clocks(40);
   read_expect(REG_STATUS, 32'h4, "STATUS after a CTRL write of unused bits");
   read_expect(REG_CTRL, 0, "CTRL");
 

@@ -920,6 +920,7 @@ task automatic run_test();
         if (!found) large_error_run_test(test_name, found);
         if (!found) objects_run_test(test_name, found);
         if (!found) disp_run_test(test_name, found);
+        if (!found) cross_run_test(test_name, found);
         if (!found) fail($sformatf("unknown test %s", test_name));
       end
     end
