@@ -1352,6 +1352,9 @@ task automatic test_obj_overflow_counter();
          "JET_OVERFLOW reads %0d, %0d events with the flag sent", value, obj_overflow_count));
   end else obj_hits[OC_OVERFLOW_READ]++;
 
+  // The clear acts while its write is held, so it goes out away from the trailer clock on which
+  // the counters step
+  wait_slot_phase(14);
   apb_write(REG_CTRL, CTRL_CLEAR);
   obj_overflow_count = 0;
   obj_tau_overflow_count = 0;
@@ -1943,6 +1946,9 @@ task automatic test_obj_tau_overflow();
          ));
   end
 
+  // The clear acts while its write is held, so it goes out away from the trailer clock on which
+  // the counters step
+  wait_slot_phase(14);
   apb_write(REG_CTRL, CTRL_CLEAR);
   obj_overflow_count = 0;
   obj_tau_overflow_count = 0;
