@@ -47,9 +47,11 @@ R9  A bc0 10 clocks early starts a slot 56       high     The timebase only leng
                                                                                                 the testbench's own count), tb_bc0_late
 R10 A 0.25 link limit lets two regions subtract  medium   Link limits clamped in hardware (now  link_stage_directed
     one track from different clusters.                    to 30 units, see S1).
-R11 An APB-only reset between commit and orbit   medium   The copy runs under a handshake, the  regs_small, tb_commit_traffic,
-    boundary let the core flip to a reset or              flip waits for a complete copy, and   tb_large_commit_traffic
-    half-copied bank.                                     an APB reset aborts the copy.
+R11 An APB-only reset between commit and orbit   medium   The copy runs under a handshake, the  regs_small, regs_cross_*,
+    boundary let the core flip to a reset or              flip waits for a complete copy, and   tb_commit_traffic,
+    half-copied bank.                                     an APB reset aborts the copy.         tb_large_commit_traffic,
+                                                                                                tb_apb_reset_commit_*,
+                                                                                                tb_large_apb_reset_commit_*
 R12 Latency measured from the actual last word   low      Latency is defined from the deadline  tb_skew_sweep, tb_skew_high, tb_link_down,
     varies with skew.                                     W(k) - 1, with L = 400.               tb_large_skew_sweep
 === ============================================ ======== ===================================== ================================================

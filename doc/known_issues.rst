@@ -7,18 +7,11 @@ Failing tests
 
 No test of ``make test`` fails, and ``dv/known_failures.txt`` lists none. A test that fails is
 listed here and in that file, which keeps it running on every ``make test`` as ``XFAIL`` without
-failing the target. Outside ``make test``, the long proof ``bpf_merge_node_queue4`` is a known
-failure of ``make formal``, the mutant M28 survives its test and is waived in ``make
-mutants``, and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties`` on the synthesized top
-fail when their flops start from X (all under Known weaknesses). Layouts that stopped or did not
-finish are listed under Units not laid out.
-
-The objects stage test ``object_stage_reset_early`` used to fail here. Its testbench looked for a
-free configuration bank by scanning the events in flight and stopped at the first event whose
-merge strobe was still ahead, which after a core reset could be an event lost to the reset. It then
-rewrote the bank of an event already in the stage, so the stage saw new thresholds part-way
-through that event. The scan now skips the lost events, and the test passes at every seed tried
-(35). No RTL changed.
+failing the target. Outside ``make test``, the proof ``bpf_cfg_ctrl_cut`` and the long proof
+``bpf_merge_node_queue4`` are known failures of ``make formal``, the mutant M28 survives its test
+and is waived in ``make mutants``, and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties``
+on the synthesized top fail when their flops start from X (all under Known weaknesses). Layouts that
+stopped or did not finish are listed under Units not laid out.
 
 Missed targets
 ==============
@@ -30,15 +23,17 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
-* The two-core run of ``.ci/run`` (``taskset -c 0,1``) took 75 min 31 s, within the aim of 100
-  minutes, but it failed. The jet finder proof did not finish in its wall-clock limit of 400 s,
-  because on two cores it shared them with the tests and the mutants. The limits of proofs, test
-  runs and builds were then raised (Makefile header), and the two-core run was not repeated on the
-  final tree, which also adds 13 mutant rows and one unit test to that run.
-* ``make formal`` misses its target that every proof passes, for the long proof
-  ``bpf_merge_node_queue4`` alone. It is undecided after its time-out of 1,500 s, with four of its
-  six properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
+* The large top-level testbench took 907 s to build in ``.ci/run`` on 8 cores (commit 8da46b1),
+  against its aim of 15 minutes (900 s), with the small testbench, lint, elaboration, the proofs
+  and the mutants building beside it. The whole run took 28 min 19 s, within its aim.
+* The two-core run of ``.ci/run`` (``taskset -c 0,1``, aim 100 minutes) has not been made on this
+  tree. The last one, on an earlier tree, is given in the verification plan (section CI time).
+* ``make formal`` misses its target that every proof passes, for two proofs. The long proof
+  ``bpf_merge_node_queue4`` is undecided after its time-out of 1,500 s, with four of its six
+  properties proved and ``AllWordsOut`` and ``NoWordInvented`` still open (``make formal
   FORMAL_FILTER=bpf_merge_node_queue4``). The default run proves the merge node with queues of 2.
+  ``bpf_cfg_ctrl_cut`` fails on the window in which a commit copy outlives an APB reset (Known
+  weaknesses).
 
 Features and sign-off steps not built yet
 =========================================
@@ -53,10 +48,7 @@ loaded machine, so its tests have not run.
 
 No sign-off step is left unbuilt, but three have been run only in part. The layouts still missing
 are listed under Units not laid out. The gate-level check has run on the small build only, and the
-large top was synthesized in parts rather than in one run (both under Known weaknesses). Both tops
-have been synthesized with the event objects stage, and the gate-level reset check and the replay
-of ``tb_gate_smoke`` with all three links pass on the small top with the stage. The gate-level replay of ``tb_ties`` is still of
-the tree before the region slots stopped clearing their bodies, a change that removes logic only.
+large top was synthesized in parts rather than in one run (both under Known weaknesses).
 
 Known weaknesses
 ================
@@ -127,13 +119,14 @@ Known weaknesses
   result but takes the large build back to about 25 minutes. In ``.ci/run`` lint, elaboration
   (about 4 GB), the weight and model checks and the proofs now run beside the test builds, which
   raises the peak memory of CI.
-* The interface specification gives no frequency for ``pclk_i``. ``tb_commit_after_reset``,
-  ``tb_commit_window_sweep`` and ``tb_apb_reset_window`` run at 9.77 ns (the commit tests at five
-  phases) and, as the tests ending in ``_fast_apb`` and ``_slow_apb``, at 1.37 ns and 100 ns, one
-  period below the core clock period and one well above the default. No other period was run at
-  the top level. The register block's unit tests run at ``pclk_i`` periods from 1.37 ns to
-  23.9 ns. The constraints assume 100 MHz, which sets the bound of the core read data path, and
-  must follow the real APB clock.
+* The interface specification gives no frequency for ``pclk_i``. At the top level
+  ``tb_commit_after_reset``, ``tb_commit_window_sweep`` and ``tb_apb_reset_window`` run at 9.77 ns
+  (the commit tests at five phases) and, as the tests ending in ``_fast_apb`` and ``_slow_apb``, at
+  1.37 ns and 100 ns. The crossing tests run at 10 ns and 1.37 ns, with writes back to back also
+  at 1.6 ns and 1.0 ns and cut core reads at 2.268 ns and 4 ns. No other period was run at the top
+  level. The register block's unit tests run at ``pclk_i`` periods from 1.0 ns to 23.9 ns. The
+  constraints assume 100 MHz, which sets the bound of the core read data path, and must follow
+  the real APB clock.
 * At a 100 ns ``pclk_i`` the commit tests never reach the part of the window in which the APB side
   still sees the core in reset. A write issued after ``rst_ni`` rises is set up on the second
   ``pclk_i`` edge at the earliest, and every write inside the window was then taken as normal.
@@ -142,9 +135,9 @@ Known weaknesses
   taken as normal (``make test TEST_FILTER='tb_commit_window_sweep_slow_apb'``). The writes after
   the window at 100 ns come from ``tb_commit_after_reset_slow_apb``, whose delays stretch to 200
   core clocks.
-* ``tb_apb_reset_window`` releases ``presetn_i`` on a ``pclk_i`` edge only. The specification
-  counts the three cycles of the window from the release and does not say how a release between
-  two edges counts.
+* ``tb_apb_reset_window`` releases ``presetn_i`` on a ``pclk_i`` edge only. A release between two
+  edges is tested at the top level only with the core reads of ``tb_core_read_apb_reset_*``, which
+  check ``PREADY`` on the three edges after the release, and in the register block's unit tests.
 * A single-bit error in a word of a delivered frame, on a link that then sends no header of that
   sequence parity, counts only if the scrubber reads the word before the next such header, as the
   interface specification says. The count depends on where the scrubber is, which an event-level
@@ -193,13 +186,12 @@ Known weaknesses
   and are left to the unit tests of the error controller.
 * ``tb_unused_bits`` writes ones only to the bits outside the register fields. On the small build
   the ``LINK_MASK`` bits of links 6 to 15 lie inside the field, although the build has no such
-  links, and the specification does not say whether they read back as written. No test writes
-  them.
+  links. The specification has them read back as written, and no test writes them.
 * ``tb_commit_traffic`` and ``tb_abort_apb_clear`` end a commit with an APB reset while the commit
   waits for the flip guard, before its copy has started, which the interface specification counts
   as an aborted commit (APB reset alone). An APB reset during the copy itself is not reached at the
-  top level, because the ports do not show when the copy runs. The specification does not say
-  whether a core reset clears ``ABORT_APB``. The model clears it, and no test was written for it.
+  top level, because the ports do not show when the copy runs. No test checks that a core reset
+  clears ``ABORT_APB``.
   ``tb_abort_apb_no_flip`` ends its commit at the same point and checks that no flip follows at
   the next orbit start.
 * The verdict of slot ``k`` is taken 6 clocks after the start of slot ``k + 1``, so a drop of
@@ -300,21 +292,20 @@ Known weaknesses
   machine's look-ahead count, has the same slack, both with 680 ps of external delay at the ports. The
   whole path on through the timebase's resynchronization flag into the error controller is timed
   in the whole-top runs of both builds (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1`` and,
-  for the large build, ``make synth-parts``), whose worst paths have +404.9 ps and +174.8 ps.
+  for the large build, ``make synth-parts``), whose worst paths are given in the README (section
+  Results).
 * The reset nets are not buffered before placement, so the syntheses time data pins only and
   leave reset recovery and removal to placement. Neither whole top has been placed, so the reset
   timing of the block as a whole is not checked.
-* The large build's whole top was synthesized in four parts (the region engine, the regionizer,
-  the vertex finder and the top around them) and not in one hierarchical run, which was estimated
-  at four to five hours alone on the machine. The joined netlist was timed flat, so every path
-  across the parts is timed, but ABC maps each part without the rest of the netlist. On two small
-  units synthesized both ways the parts differed from one run by 0.15 % and 0.5 % of the cells
-  and up to 31 ps of slack. Its worst path, +174.8 ps from a configuration bit into the sixteen
-  link state machines, runs over two nets of fanout 123 and 96 that are unbuffered before
-  placement. On the current tree the region engine joined the top as a liberty model of its
-  ports, timed alone with +489.2 ps. The flat timing with the engine's netlist needs 16.6 GB and
-  was run on the tree before the region slots stopped clearing their bodies, where it gave the
-  same worst paths as the run with the model.
+* The large build's whole top is synthesized in parts (the region engine, the regionizer, the
+  vertex finder, the objects stage and the top around them) and not in one hierarchical run, which
+  was estimated at four to five hours alone on the machine. The joined netlist is timed flat, so
+  every path across the parts is timed, but ABC maps each part without the rest of the netlist.
+  On two small units synthesized both ways the parts differed from one run by 0.15 % and 0.5 % of
+  the cells and up to 31 ps of slack. The region engine joins the top as a liberty model of its
+  ports. The flat timing with the engine's netlist needs 16.6 GB and was last run on the tree
+  before the region slots stopped clearing their bodies, where it gave the same worst paths as
+  the run with the model.
 * OpenSTA's ``get_cells -hierarchical`` matches a pattern within each level of the hierarchy, so
   on a hierarchical netlist the crossing bounds of the constraints find no register inside a kept
   module and the crossings go unbounded. The timing script of ``make synth-parts`` matches whole
@@ -345,16 +336,27 @@ Known weaknesses
   ``dv/formal/known_failures.txt``. The commit copy of ``bpf_cfg_ctrl`` is proved unbounded at its
   real flip guard of 640 clocks, but the default cover run reaches a flip after the guard only
   with the guard shortened to 24 clocks. The same cover at 640 clocks (``bpf_cfg_ctrl_cover_640``)
-  passes in 274 s and is left out of the default run to keep CI short. The global sorter as a
-  whole and separate resets of the two clock domains are not proved.
+  passes and is left out of the default run to keep CI short. The global sorter as a whole
+  is not proved, and neither is a core reset alone with the APB side out of reset.
 * The merge node is not proved with output credits and back pressure or with a stream that arrives
   while the window is open, and the merge queue not with a ``LIMIT`` stream or pops of an empty
-  queue. The commit copy is not proved with the APB side on its own clock or with a new commit
-  sooner than 8 clocks after a withdrawn one, and its control pulses and the clearing of the reset
-  notice are not checked. The payload order, the store selection and the full capacity of 32 of the
-  region slots are not proved either (Verification, section Not proved). The proofs of the pulse
-  synchronizer and the read bridge do not model metastability, and the units' own assertions are
-  not part of any proof, because the units are read with ``SYNTHESIS`` defined.
+  queue. The commit copy and the requests of ``bpf_cfg_ctrl`` are not proved with the APB side on
+  its own clock, and the clearing of the reset notice is not checked. The payload order, the store
+  selection and the full capacity of 32 of the region slots are not proved either (Verification,
+  section Not proved). The proofs of the configuration control and the read bridge do not model
+  metastability, and the units' own assertions are not part of any proof, because the units are
+  read with ``SYNTHESIS`` defined.
+* A commit whose copy completes less than 3 core clocks after ``presetn_i`` asserts can stand,
+  with its flip and with ``ABORT_APB`` clear, because the core sees the withdrawn request through a
+  synchronizer. The interface specification allows this (APB reset alone). The proof
+  ``bpf_cfg_ctrl_cut`` asks instead that every copy not yet written when the APB reset asserts is
+  aborted, and fails at step 16 (Verification, section Formal proofs). It runs in the default
+  ``make formal`` and is listed in ``dv/formal/known_failures.txt``.
+* A ``CTRL`` write with a request bit that an APB reset cuts while it is held can act twice, once
+  when the core takes the request before the reset and once when the held write completes
+  (interface specification, APB reset alone). Two ``RESYNC`` requests before one ``bc0_i`` merge
+  into one resynchronization, but a ``CLEAR`` clears the counters twice, and a commit that the
+  core had taken is aborted with ``ABORT_APB`` set and then started again.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
   and ``bpf_region_member.sv`` and the slot map of ``bpf_region_engine.sv`` were therefore
@@ -365,15 +367,17 @@ Known weaknesses
   small top-level build and the unit tests alone. A line that only the large top-level tests
   reach would therefore show as missed. In the full run of 195 tests before the region membership
   had tests of its own, these were the eta rows of ``bpf_region_member.sv`` alone, which
-  ``region_member_large`` now covers. The regionizer unit tests are built without coverage, so
-  the regionizer's lines and branches count from ``tb_small`` and the membership tests alone.
+  ``region_member_large`` now covers. The small and large regionizer unit builds run without
+  coverage, so the regionizer's lines and branches count from ``tb_small``, the forward build's
+  regionizer tests and the membership tests.
 
 * The gate-level replay of the synthesized small-build top passes only when its flops and macro
   words start at random values (``make gate NETLIST=<1_2_yosys.v of make synth SYNTH_TOP=bpf_top
-  SYNTH_HIERARCHICAL=1> GATE_EXPAND=table GATE_START=random``). Started from X, ``tb_gate_smoke``
-  reports 1,890 failures from clock 661, and ``tb_ties`` reported 9,475 failures from clock 808 in
-  an earlier run with ``GATE_EXPAND=1``, which has not been repeated since the flop output buffers
-  were dropped from the netlist copy. The cause is X pessimism of the cell models, not a design
+  SYNTH_HIERARCHICAL=1> GATE_EXPAND=table GATE_START=random``). Started from X on the netlist
+  before the objects stage, ``tb_gate_smoke`` reported 1,890 failures from clock 661, and
+  ``tb_ties`` reported 9,475 failures from clock 808 in an earlier run with ``GATE_EXPAND=1``,
+  which has not been repeated since the flop output buffers were dropped from the netlist copy.
+  The cause is X pessimism of the cell models, not a design
   fault. The running sums of the vertex histogram have no reset, and the RTL clears them on the
   first row of an event. Synthesis folds that clear into the adder, so a bit's next value on the
   clearing clock is written as ``~q & q``, which is 0 in silicon and X in simulation. The X then
@@ -392,9 +396,10 @@ Known weaknesses
   outside the tree that gave it random but known stores and configuration. Bit 15 of the sums of
   clusters 2 and 20 and bit 17 of cluster 17 stayed X on every event, and ``dv/gate/x_cone.py``
   found each of them 0 for either value of the flop, merged in an ``OA211x2``, an ``AOI21x1`` and an
-  ``OA22x2``. On the whole-top netlist of the current tree the first X into the pile-up weighting
-  of region 0 is the vertex (36 bits of ``vertex_i`` from about clock 401), and the link stage's
-  output follows from about clock 477 (26 bits of ``linked_i``). In the link stage of region 0,
+  ``OA22x2``. On the whole-top netlist before the objects stage the first X into the pile-up
+  weighting of region 0 is the vertex (36 bits of ``vertex_i`` from about clock 401), and the link
+  stage's output follows from about clock 477 (26 bits of ``linked_i``). In the link stage of
+  region 0,
   ``x_cone.py`` found ``sum_q[86]`` and ``sum_q[392]`` 0 for either value of the flop on clock 445,
   merged in an ``OA22x2`` and an ``OA21x2``, so the construct is the same. Only clocks 405 to 471
   and these two bits were traced. In the RTL no flop of the link
@@ -402,16 +407,10 @@ Known weaknesses
   pTs, the pair sums and the best match of a linker lane that has none) are masked by a valid bit.
   The table primitives were compared with the one-assignment form of the cells only on a copy of the
   netlist without the link stages and pile-up weighting.
-* The gate-level check has run only on the synthesized small-build top, before placement. The large
-  build's joined netlist of ``make synth-parts`` has not been simulated at gate level. The small top
-  with the objects stage (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``, 1,712,223 cells)
-  passes the reset check from X with ``GATE_EXPAND=table``, control outputs known from clock 4 and
-  ``out_valid_o`` high on 453 clocks (compile 99 s at 5.60 GB, run 231 s at 1.52 GB). The replay of
-  ``tb_gate_smoke`` with flops and macro words started at random values passes at ``GATE_SEED`` 1,
-  with 1,671 clocks, 3,030 output words (1,010 on the objects link), 38 reads and 6 writes compared
-  in 412 s. Seed 2, the replay from X and the replay of ``tb_ties`` were not run on this netlist,
-  for time. On the netlist before the objects stage, the replay from X failed with 1,890 failures
-  from clock 661 (word 0 of link 0 at ``xxx0000000xxxxxx``).
+* The gate-level check has run only on the synthesized small-build top, before placement (README,
+  section Results). The large build's joined netlist of ``make synth-parts`` has not been simulated
+  at gate level. The replay of ``tb_ties`` and the replay from X have run only on netlists of
+  earlier trees (Verification, section Gate-level results).
 * ``dv/gate/x_cone.py`` counts a flop whose next value is X through a literal X on a cell input
   (``1'hx``) among the flops that are known for every value of their X leaves, with no merge
   cell. Such a cone has no leaves to set, and its one empty setting gives X. That X is the
@@ -460,17 +459,16 @@ Units not laid out
 ==================
 
 The block has been laid out only unit by unit, and some units only at a reduced size (Layout
-section of the microarchitecture). The pile-up weighting has no passing layout cut out alone, though it
-passes inside the reduced region engine, and the objects stage has no layout at a reduced size
-(Missed targets). Every unit that is too
+section of the microarchitecture). The pile-up weighting has no passing layout cut out alone,
+though it passes inside the reduced region engine. Every unit that is too
 large for a whole run has reduced-size parameters, and the table gives the runs we made, with the
 cell count after ``make synth`` and what became of each. Detailed routing needs the most memory of
 the flow: 6 to 12.7 GB for the layouts of 20,000 to 35,000 cells that passed, 13.7 GB for the
 error controller's 44,219, 15.8 GB for the 31,771 of the track region slots, and 23.3 GB for the
-52,901 of the reduced region engine, which passed with the machine to itself (README, layout
+52,901 of the reduced region engine, which passed with the machine to itself (README, section
 table). The runs below could not finish beside the other work of the machine (24 GB). The
 reduced link stage cut out alone passed on its third run, after two that were stopped in detailed
-routing for memory (README, layout table).
+routing for memory (README, section Layout).
 
 ====================== ====== ============================================ ======= ==================================================
 unit                   build  run (``PNR_PARAMS`` and utilization)         cells   what became of it
@@ -496,7 +494,7 @@ logic. ``PNR_PINS=dense`` of ``make pnr`` puts the pins on M4 and M6 and on M5 a
 apart, which fits 3.5 times as many on an edge. It routed ``bpf_pu_lane`` with every pin on
 neighbouring tracks and no violation left (``make pnr PNR_TOP=bpf_pu_lane PNR_PINS=dense``, 3,138
 cells, +181.9 ps setup at WC and +31.8 ps hold at BC), and the reduced link stage with its 11,000
-pins (README, layout table). The unit build ``link_stage_reduced`` simulates the link stage at twice the slot
+pins (README, section Layout). The unit build ``link_stage_reduced`` simulates the link stage at twice the slot
 counts of these runs (the microarchitecture's layout table), not at this size. The second runs of the link
 stage and the pile-up weighting each stalled for over 18 minutes in the flow's metrics report after
 the resizer, in OpenSTA's power report, and were rerun with ``SKIP_REPORT_METRICS=1`` on the make
@@ -541,7 +539,7 @@ WIDTH 50"``) were stopped for time twice in detailed routing at the default 40 %
 the second time with 7,940, 2,249 and 2,091 violations left after its first three passes. The
 third run, on the slots that no longer clear their bodies (14,814 cells after synthesis) and with
 ``CORE_UTILIZATION=25``, left 7,153 and 1,622 violations after its first two passes, then
-converged to none and passes (README, layout table).
+converged to none and passes (README, section Layout).
 
 The reduced ingress (``LINKS`` 2) was laid out before the protected RAM gained the compare that
 holds a scrub read off a write of its word and a write-back off a live read of its word. The
@@ -559,15 +557,10 @@ the three-bin add into ``window_sum_q``. An earlier run took 31 min on the share
 in ABC, and the run with the clock uncertainty 12 min. The small build's finder (``make synth SYNTH_TOP=bpf_vertex_finder``) has +578.8 ps, with
 its worst path from the histogram's first-row flag into a bin's running sum, and took 6 min.
 
-The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its large build now
-passes laid out whole (README, layout table). The crossing bounds of the constraints are timed in
-that layout on extracted wires. The shadow set (``u_apb_regs.shadow_o``) reaches the commit
-staging register (``u_cfg_ctrl.stage_q``) with +2,010.7 ps of its 2,268 ps bound, and the core
-read data reaches ``prdata_o`` with +6,637.4 ps (``make pnr PNR_TOP=bpf_register_block
-PNR_LIST=rtl/bpf_large.f PNR_PARAMS="BUILD 1"``, report ``7_pnr_crossings.txt``). Its worst
-setup path in the core clock runs from port to port, from ``orbit_start_i`` to ``epoch_o``
-(+619.8 ps), and its hold slack at BC, +28.1 ps, is below the 30 ps that hold repair aims for
-but meets the check. Detailed routing of its 34,764 cells took 10.8 GB.
+The register block holds every crossing between ``pclk_i`` and ``clk_i``. Its large build is laid
+out whole (README, section Layout), and that layout times the crossing bounds of the constraints
+on extracted wires (``make pnr PNR_TOP=bpf_register_block PNR_LIST=rtl/bpf_large.f
+PNR_PARAMS="BUILD 1"``, report ``7_pnr_crossings.txt``).
 
 The large error controller was laid out whole as well (``make pnr PNR_TOP=bpf_error_ctrl
 PNR_LIST=rtl/bpf_large.f PNR_PARAMS="BUILD 1"``). Its 37,830 cells after the flow's own synthesis

@@ -271,15 +271,15 @@ Tests
 folder                what the tests check
 ===================== =====================================================================
 dv/unit/common        SECDED with every single and double error, CRC-32 against a bitwise C
-                      reference, the RAM model, the RAM wrapper's macro tiling against models
-                      of the register-file macros, the pulse synchronizer, the protected RAM
-                      against a model of the counting rule (two RAMs on shared controls,
-                      random flips, scrub races with live writes, write-backs held off by
-                      write bursts, a reset in mid-traffic, no write-back of a word not
-                      written since the reset), reads and writes of one word on one clock
-                      (live and scrub reads against live writes and write-backs, at read
-                      latencies 2 and 3), the scrub address, and the event buffer's scrub
-                      counting against its delivered halves and the lane's writes
+                      reference, the RAM model, the RAM wrapper's macro tiling against
+                      models of the register-file macros, the protected RAM against a model
+                      of the counting rule (two RAMs on shared controls, random flips,
+                      scrub races with live writes, write-backs held off by write bursts, a
+                      reset in mid-traffic, no write-back of a word not written since the
+                      reset), reads and writes of one word on one clock (live and scrub
+                      reads against live writes and write-backs, at read latencies 2 and
+                      3), the scrub address, and the event buffer's scrub counting against
+                      its delivered halves and the lane's writes
 dv/unit/timebase      strobes and tags, bc0 early, late, missing and misplaced, skips, resync,
                       ocr, reset in mid-traffic, the orbit number after a late bc0 with and
                       without ocr and at half an orbit
@@ -333,7 +333,9 @@ dv/unit/object_stage  the whole objects stage against the model's objects of the
                       clocks between pairs, a scene rich in taus, and a core reset in mid-event
 dv/unit/regs          register map (the jet and tau registers and ``TAU_OVERFLOW`` included),
                       PSLVERR, commit and epoch, each reset alone, first access,
-                      and the read bridge's request two core clocks behind the APB side's
+                      and the read bridge's request two core clocks behind the APB side's,
+                      and the clock crossings against APB resets at fractions of a clock
+                      (``regs_cross_*``, below)
 dv/unit/model         the reference model's self-test on hand-worked cases
 dv/formal             the formal harnesses under random stimulus, properties as assertions
 dv/tb                 top-level tests on both builds, listed below
@@ -362,6 +364,63 @@ The data registers are not reset and keep whatever they held. In ``tau_reset``,
 clock after ``rst_ni`` rises. That event must come out right. The tests also check that the strobes
 stay low during the reset, that no output carries the tag of a lost event, that every reset lost
 at least one event and that every event sent straight after a reset was compared.
+
+The crossing testbench of the register block (``dv/unit/regs/tb_bpf_regs_cross.sv``) runs the
+register block with the error controller and slot traffic against a register model and a counter
+model of its own, with ``pclk_i`` periods from 1.0 ns to 10 ns against the 2.268 ns core clock.
+It keeps both ends of every reset pulse a few ps off every clock edge, so that no result depends
+on the simulator's order within a time step. Every ``CTRL`` write with a request bit is checked
+in three ways. The core must have taken each request, as the pulse to the timebase or the error
+controller, no later than the ``pclk_i`` edge that completes the write. Each request must reach
+the core exactly once, once or twice for a write held through an APB reset and never for a write
+refused with ``PSLVERR``, and no request may reach the core without a write. The write must
+complete within 9 ``pclk_i`` cycles plus 8 core clocks of its setup phase, and a core read, which
+must have a wait state, within 9 ``pclk_i`` cycles plus 12 core clocks. After an APB reset both
+bounds start no earlier than 8 core clocks plus 3 ``pclk_i`` cycles after the reset window, by
+which the core has drained what the reset cut. Registers below 0x400 must answer without wait
+states, or in the first cycle after the window. The cases are these.
+
+=================== ============================================== ================================
+case                stimulus                                       checks
+=================== ============================================== ================================
+commit_abort        a commit written 20 core clocks after a flip,  ``ABORT_APB`` set, no bank write
+                    so that its copy waits out the 640-clock       and no flip at the orbit start
+                    guard, and an APB reset of 3 ``pclk_i``        after the guard, then a commit
+                    cycles 0.3 ns and 0.53 periods after the       that completes and flips. Once
+                    edge that completes the write                  without the reset, the copy
+                                                                   after the guard and its flip
+request_reset       a ``RESYNC`` or ``CLEAR`` write and an APB     the request taken before the
+                    reset of 3 cycles 0.1, 0.3, 2.5, 5.3 and       write completes, the counters
+                    7.8 ns after its completion, then an access    cleared by ``CLEAR``, and the
+                    set up on the first, second or third           first access after the window
+                    ``pclk_i`` edge after the window               with its data and timing
+request_reset_sweep the same at 78 delays from 0.1 ns in steps of  the same
+                    0.1 ns
+short_reset         a ``RESYNC`` or ``CLEAR`` write, and five      no request without a write,
+                    slots later an APB reset of 150 ps or 300 ps   and the counters of the model
+                    from 20 ps after a core clock edge, released   over a whole orbit after
+                    at most 0.5 ns before a ``pclk_i`` edge        ``RESYNC``
+short_reset_sweep   such resets at 220 phases, 20 offsets in the   no request without a write at
+                    core clock times 11 bins of the time from the  any phase, the count of phases
+                    release to the next ``pclk_i`` edge, each      with one printed
+                    after a write of both bits
+back_to_back        two writes of ``CLEAR``, of ``RESYNC`` and of  each write taken once, and the
+                    both, the second set up on the edge after the  counters cleared by the second
+                    first completes, and three in the first of 8   ``CLEAR``
+                    rounds
+read_cut            reads of ``LINK_STATE``, ``CORE_STATUS`` and   each held read completes without
+                    ``ID`` and ``RESYNC`` or ``CLEAR`` writes,     ``PSLVERR`` and with its
+                    held by the master through APB resets of       register's data, and so does
+                    0.3, 0.7 and 3 ns from 0.2 to 12 ns after      the next read. Each held write
+                    their setup                                    acts once or twice
+=================== ============================================== ================================
+
+``regs_cross_small_10ns``, ``regs_cross_large_10ns``, ``regs_cross_small_1ns37``,
+``regs_cross_large_1ns37`` and ``regs_cross_large_1ns0`` run every case at the period of their
+name. ``regs_cross_small_1ns0``, ``regs_cross_small_1ns6``, ``regs_cross_large_1ns6``,
+``regs_cross_small_2ns268`` and ``regs_cross_large_4ns`` run the cases their test line names at
+1.0, 1.6, 2.268 and 4 ns. The section Run records gives their outcome on the register block
+before the request handshakes.
 
 Small build at the top level
 ============================
@@ -787,8 +846,8 @@ in 24 groups and compile the groups on four jobs, with the usual optimisation (`
 fast path. Three such builds took 912 s to 984 s of CPU time (user and system) and 1,106 s to
 1,236 s of wall time, on the 8-core machine while other builds kept it loaded two to four times
 over (``make test``), and a fourth took 1,091 s of CPU time and 874 s of wall time. CI builds it
-with user coverage (Coverage), and the README (section Measured results) gives the time of that
-build in the last CI run against its aim of 15 minutes. Each large-build test then runs in under
+with user coverage (Coverage), and the README (section Results) gives the time of that build in the
+CI run of the delivered tree against its aim of 15 minutes. Each large-build test then runs in under
 a minute, the commit test in 38 s to 52 s and the others in 5 s to 13 s.
 
 Most of that build went into one file. The testbench's initial process, with every test inlined,
@@ -805,8 +864,8 @@ the new one 309 s and 601 s. ``tb_large_smoke``, ``tb_large_commit_traffic``,
 seeds, took about the same CPU time (``tb_large_commit_traffic`` 30.4 s and 27.7 s, run side by
 side) and wrote byte-identical coverage files. Later, ``make coverage TEST_FILTER='tb_large_*'
 JOBS=4`` built ``tb_large`` in 194 s of wall time and 439 s of CPU time, and all 45 large-build
-tests passed in 253 s from the start of the build. They hit ``cp_output_full`` 156 times, as in
-the last CI run. The target itself fails on such a filtered run, as described under Coverage.
+tests passed in 253 s from the start of the build. They hit ``cp_output_full`` 156 times. The
+target itself fails on such a filtered run, as described under Coverage.
 
 Full output events
 ------------------
@@ -956,7 +1015,8 @@ Seeds of the large-build tests
 ------------------------------
 
 Every large-build test runs at three seeds in ``make test``, apart from ``tb_large_bc0_late_ocr``,
-the ``+late_ocr`` variant of ``tb_large_bc0_late``, at one. The first line of each test keeps its
+the ``+late_ocr`` variant of ``tb_large_bc0_late``, at one, and the crossing tests, which run once
+at each of two ``pclk_i`` periods (Register block crossings). The first line of each test keeps its
 original seed, and the others are named after their seed (for example ``tb_large_smoke_seed116``).
 The seed draws the generated events, the bit flips and, through ``+verilator+seed`` set to the same
 value, the random initial state. The directed events of ``tb_large_corners``, ``tb_large_full_halo``
@@ -988,8 +1048,7 @@ tb_large_output_full      45, 139, 140  3 passed   7 s to 8 s
 The build took 874 s of wall time and 1,091 s of CPU time, with the machine loaded about twice
 over. The 25 runs at seeds 116 to 140 took 294 s of wall time and 207 s of CPU time together, and
 all 45 runs finished 142 s after the build at four jobs. ``tb_large_commit_traffic`` is the
-longest run at every seed. The last CI run of ``.ci/run`` contained all 45 runs, sharing the
-cores with the other tests, and the README (section Measured results) gives its times.
+longest run at every seed.
 
 Before these lines were added, every large-build test was also run by hand at seeds 101 to 105
 (75 runs), and the twelve tests other than the three directed ones at seeds 106 to 115 (120 runs),
@@ -1145,6 +1204,57 @@ window in cycles from the release. Built against the register block of the previ
 whose window ended after two cycles, the test reports ``PREADY`` high at edge 3 in every transfer
 but the ``CORE_STATUS`` read, which still waits for the core handshake there.
 
+Register block crossings
+------------------------
+
+The crossing tests (``dv/tb/bpf_tb_crossing.svh``) take the cases of the register block's
+crossing testbench (Tests) to the whole block in traffic, on both builds, the large one as
+``tb_large_*`` with seeds of its own. Each test runs at a ``pclk_i`` period of 10 ns (the name ends
+in ``_10ns``) and of 1.37 ns (``_fast_apb``). Every APB reset starts and ends between ``pclk_i``
+edges, and the model takes the reset when it asserts. As in every top-level test, every output
+word is compared with the model.
+
+====================== ===========================================================================
+test                   case and checks
+====================== ===========================================================================
+tb_apb_reset_commit    A commit written 20 clocks after a flip waits out the 640-clock guard, and
+                       an APB reset of three ``pclk_i`` cycles comes 0.03 and 0.53 of a period
+                       after the edge that completes the write, so that only the core holds the
+                       commit. ``STATUS`` must read zero after the reset, and ``CORE_STATUS``
+                       must show ``ABORT_APB`` with the old epoch then, after the guard and after
+                       the next orbit start. A completed commit between the two cuts flips at its
+                       orbit start, so the epoch of the events must change exactly once.
+tb_apb_reset_request   ``CLEAR``, then an APB reset of three cycles 0.01 and 0.78 of a period
+                       after the edge that completes the write. ``RESYNCS`` must read zero in the
+                       first access after the reset, and two slots later ``RESYNCS``,
+                       ``BC0_ERRORS``, ``SKIPPED`` and, in the first round, every link, region
+                       and memory counter and ``JET_OVERFLOW`` and ``TAU_OVERFLOW`` must read
+                       zero, and ``EVENTS`` must count only events sent after the ``CLEAR``.
+                       Then ``RESYNC`` with every link ``ACTIVE``, the same reset, and a bc0 pulse
+                       on a slot boundary off the orbit phase about 60 clocks after the write.
+                       That pulse must perform the resynchronization (no link ``ACTIVE``,
+                       ``RESYNCS`` one up, no bc0 error), and the links must qualify again.
+tb_apb_reset_short     APB resets of 150 ps and 300 ps from 20 ps after a core clock edge, with
+                       the next ``pclk_i`` edge 0 to 0.5 ns after the release. Five slots after a
+                       ``CLEAR`` such a reset must leave ``EVENTS`` counting on from the
+                       ``CLEAR``. Five slots after a ``RESYNC``, which a bc0 pulse performs, a bc0
+                       pulse off the orbit phase four slots after the reset must count as a bc0
+                       error and perform nothing (``RESYNCS`` one up in all, every link
+                       ``ACTIVE``).
+tb_ctrl_back_to_back   Two ``CLEAR`` writes, the second set up on the edge after the first
+                       completes, must leave ``RESYNCS`` and ``BC0_ERRORS`` at zero and
+                       ``EVENTS`` counting from the second. Two ``RESYNC`` writes before one bc0
+                       pulse off the orbit phase must give one resynchronization and no bc0
+                       error, and the links must qualify again. At the run's period, then at
+                       1.6, 1.37 and 1.0 ns.
+tb_core_read_apb_reset Reads of ``LINK_STATE`` with every link ``ACTIVE``, held by the master
+                       through an APB reset of 0.3, 0.7 and 3 ns from 3.5 and 6.5 ns after their
+                       setup edge, at the run's period and at 1.37, 2.268 and 4 ns. ``PREADY``
+                       must stay low on the three ``pclk_i`` edges after the release, and the read
+                       must complete without ``PSLVERR`` and with the link states, and so must
+                       the next read.
+====================== ===========================================================================
+
 Clock phases
 ------------
 
@@ -1173,11 +1283,11 @@ counter read there may return any value between the model's values at its setup 
 completion, as the other checked reads of the testbench allow. Before that rule the slow run
 failed on an ``EVENTS`` read of 0xCC between 0xCA and 0xCE.
 
-The figures below were measured with ``make test TEST_FILTER='tb_commit_*'``. The starts are
-counted from the release of ``rst_ni``. In the sweep every write that started up to 21.0 ns after
-the release was taken as in reset and every one from 21.3 ns on as normal, at all five phases. The
-change-over thus lies well inside the window of the specification, which is 57.2 ns at these
-clocks.
+The figures below are of the ``.ci/run`` of commit 8da46b1 (``make coverage``).
+The starts are counted from the release of ``rst_ni``. In the sweep every write that started up to
+21.0 ns after the release was taken as in reset and every one from 21.4 ns on as normal, at all
+five phases. The change-over thus lies well inside the window of the specification, which is
+57.2 ns at these clocks.
 
 ================================ ========== ======== ======== =========== ===========
 test                             phase (ps) writes   taken as latest as   earliest
@@ -1185,24 +1295,24 @@ test                             phase (ps) writes   taken as latest as   earlie
                                             window            (ns)        (ns)
 ================================ ========== ======== ======== =========== ===========
 tb_commit_after_reset            3,300      6        2        16.3        34.7
-tb_commit_after_reset_pclk4300   4,300      6        2        16.4        35.7
-tb_commit_after_reset_pclk6800   6,800      6        2        16.6        35.9
-tb_commit_after_reset_pclk9500   9,500      6        2        17.3        35.6
-tb_commit_after_reset_pclk12100  12,100     6        2        16.7        35.9
-tb_commit_window_sweep           3,300      60       16       20.6        21.3
-tb_commit_window_sweep_pclk4300  4,300      60       17       21.0        21.5
-tb_commit_window_sweep_pclk6800  6,800      60       17       20.6        21.3
-tb_commit_window_sweep_pclk9500  9,500      60       17       21.0        21.5
-tb_commit_window_sweep_pclk12100 12,100     60       17       20.7        21.3
-tb_commit_after_reset_fast_apb   3,300      4        2        2.5         19.6
+tb_commit_after_reset_pclk4300   4,300      6        2        16.4        35.5
+tb_commit_after_reset_pclk6800   6,800      6        2        16.6        35.8
+tb_commit_after_reset_pclk9500   9,500      6        2        17.3        35.5
+tb_commit_after_reset_pclk12100  12,100     6        2        16.7        35.8
+tb_commit_window_sweep           3,300      60       17       20.9        21.4
+tb_commit_window_sweep_pclk4300  4,300      60       17       21.0        21.6
+tb_commit_window_sweep_pclk6800  6,800      60       18       20.9        21.4
+tb_commit_window_sweep_pclk9500  9,500      60       17       20.9        21.6
+tb_commit_window_sweep_pclk12100 12,100     60       18       20.8        21.8
+tb_commit_after_reset_fast_apb   3,300      4        2        2.4         19.7
 tb_commit_after_reset_slow_apb   3,300      6        0        none        141.5
-tb_commit_window_sweep_fast_apb  3,300      50       25       11.7        12.7
-tb_commit_window_sweep_slow_apb  3,300      60       0        none        114.3
+tb_commit_window_sweep_fast_apb  3,300      50       25       11.6        12.8
+tb_commit_window_sweep_slow_apb  3,300      60       0        none        114.0
 ================================ ========== ======== ======== =========== ===========
 
 Within one sweep the change-over does move with the release. At the default phase, for example,
 the latest start taken as in reset is 14.5 ns with the case start moved by one core clock and
-20.6 ns with it moved by two.
+20.9 ns with it moved by two.
 
 Seeds
 -----
@@ -1640,31 +1750,31 @@ assertion with an implication without a message. The units are read with ``SYNTH
 so their own assertions are not part of the proofs. The first step of every proof is in reset,
 and reset can be asserted again at any later step.
 
-The proofs below were run with ``make formal``. In a run on two cores of a shared machine the
-whole target took 53 s, and the slowest proofs were ``bpf_merge_node`` with 41 s and
-``bpf_cfg_ctrl`` with 27 s. Under heavier load ``bpf_merge_node`` has taken up to 198 s and
-``bpf_cfg_ctrl`` up to 51 s. The time of the target in the last CI run is given in the README
-(section Measured results).
+The README (section Results) gives the result of ``make formal`` in the CI run of the delivered
+tree.
 
-====================== ================================================== ========================
-proof                  unit and size                                      method
-====================== ================================================== ========================
-bpf_merge_fifo         ``bpf_merge_fifo``, 3-bit words, ``DEPTH`` 4       abc pdr, unbounded
-bpf_merge_node         ``bpf_merge_node``, 3-bit keys, queues and limits  abc pdr, unbounded
-                       of 2, window of 4 clocks, no output credit
-bpf_link_fsm           ``bpf_link_fsm``, 8-bit targets                    k-induction, depth 6
-bpf_pulse_sync         ``bpf_pulse_sync`` between two random clocks       abc pdr, unbounded
-bpf_core_read_bridge   ``bpf_core_read_bridge`` between random APB and    abc pdr, unbounded
-                       core clocks
-bpf_region_slots       ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
-                       up to 6 rows
-bpf_cfg_ctrl           ``bpf_cfg_ctrl``, one clock, APB reset as a        k-induction, depth 8
-                       withdrawn request, flip guard of 640 clocks
-bpf_cfg_ctrl_cover     the same with a flip guard of 24 clocks            cover, depth 50
-bpf_jet_finder         ``bpf_jet_finder``, 2 jets, 2 pairs per event,     bmc, depth 20
-                       valid candidates in ranks 0 to 3 on a grid of 46
-                       units, events 3 clocks apart
-====================== ================================================== ========================
+========================== ================================================== ========================
+proof                      unit and size                                      method
+========================== ================================================== ========================
+bpf_merge_fifo             ``bpf_merge_fifo``, 3-bit words, ``DEPTH`` 4       abc pdr, unbounded
+bpf_merge_node             ``bpf_merge_node``, 3-bit keys, queues and limits  abc pdr, unbounded
+                           of 2, window of 4 clocks, no output credit
+bpf_link_fsm               ``bpf_link_fsm``, 8-bit targets                    k-induction, depth 6
+bpf_core_read_bridge       ``bpf_core_read_bridge`` between random APB and    abc pdr, unbounded
+                           core clocks, APB resets that withdraw the request
+bpf_core_read_bridge_cover the same                                           cover, depth 100
+bpf_region_slots           ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
+                           up to 6 rows
+bpf_cfg_ctrl               ``bpf_cfg_ctrl``, one clock, ``COMMIT``,           k-induction, depth 8
+                           ``RESYNC`` and ``CLEAR`` requests, APB resets
+                           that withdraw them, flip guard of 640 clocks
+bpf_cfg_ctrl_cover         the same with a flip guard of 24 clocks            cover, depth 50
+bpf_cfg_ctrl_cut           the same as ``bpf_cfg_ctrl``, with a commit cut at bmc, depth 24, a known
+                           the APB reset itself                               failure
+bpf_jet_finder             ``bpf_jet_finder``, 2 jets, 2 pairs per event,     bmc, depth 20
+                           valid candidates in ranks 0 to 3 on a grid of 46
+                           units, events 3 clocks apart
+========================== ================================================== ========================
 
 The properties are these.
 
@@ -1701,11 +1811,15 @@ The properties are these.
   qualification count asks, lock loss is flagged exactly when the run of bad verdicts reaches the
   error limit, active is left for hunting only by a lock loss or a resynchronization, and the
   look-ahead state equals the state two clocks later.
-* bpf_pulse_sync: no pulse is invented, none is lost while source pulses are at least three
-  destination clocks apart, and each pulse comes out by the third destination clock.
-* bpf_core_read_bridge: each request makes exactly one register read at the held address, the
+* bpf_core_read_bridge: each request makes at most one register read, at the held address, the
   acknowledge carries the data of that read, it rises within 7 core clocks of the request when a
-  register read takes up to 3, and it falls within 3 core clocks of the request falling.
+  register read takes up to 3, and it falls within 3 core clocks of the request falling. The busy
+  output is high exactly while the request is in the bridge's synchronizer or a read or
+  acknowledge of the bridge is up, and it falls within 6 core clocks of the request falling. A
+  request that an APB reset withdraws before the bridge has taken it is never read or answered.
+  The requester stands for the APB side. After a withdrawal it starts a new request only once the
+  core has opened the APB side again, two core clocks after the withdrawal and with the bridge not
+  busy, as in the register block.
 * bpf_region_slots: core copies kept plus core copies truncated equal the core copies that arrived,
   and halo copies kept plus dropped equal the halo copies that arrived. No core copy is truncated
   while a halo copy is stored, halo copies are dropped only from a full store, and core copies fill
@@ -1714,7 +1828,20 @@ The properties are these.
   only after that write and with the requested set in the inactive bank, a write only ever carries
   the set of the latest request, the active bank is never written, the epoch flips only with a
   written bank pending, and no write comes within 640 clocks of a flip or while the reset notice is
-  raised.
+  raised. A commit that an APB reset withdraws before its bank write is written, if at all, only
+  in the two clocks in which the core's synchronizer still shows the request, and three clocks
+  after the withdrawal its copy has ended and, unless written, has set ``ABORT_APB``
+  (``NoWriteAfterCutSeen``, ``CutAbortsUnwritten``, ``CutEndsCopy``). Every ``RESYNC`` or ``CLEAR``
+  pulse to the timebase or the error controller answers a request that was raised and not yet
+  taken, no request is acknowledged before its pulse, no pulse comes while the reset notice is
+  raised, and an acknowledge is high only while the core sees its request. The core closes the APB
+  side while the APB reset is asserted, opens it only on a clock on which every handshake has
+  drained, then opens it at once, and closes it only for an APB reset.
+* bpf_cfg_ctrl_cut: the property ``CutAbortsAtApbReset`` asks that a commit not yet written when
+  the APB reset asserts is never written and sets ``ABORT_APB``. It fails at step 16, because the
+  core still writes such a copy in the two clocks its synchronizer takes, and the copy then stands
+  without ``ABORT_APB``, as the interface specification allows (APB reset alone). The proof is
+  listed in ``dv/formal/known_failures.txt``.
 
 Every word of the merge node harness carries a marker bit, and at most one word of an event is
 marked. The proof lets the mark sit on any word, so the marked word shows that each word is output
@@ -1726,13 +1853,16 @@ counter equals the run of good verdicts while qualifying and the run of bad verd
 active, the run is empty while hunting, and the counter never reaches 255. They are proved with
 the rest.
 
-The requester of the ``bpf_cfg_ctrl`` harness stands in for the APB side on the core clock. It
-holds its shadow set while it requests and, after withdrawing a request, waits 8 clocks before the
-next one. The proof is unbounded and uses the real flip guard of 640 clocks. A flip after the guard
-lies at least 660 clocks from reset, and at that depth a single step of a bounded check takes
-minutes, so we prove it by induction. The harness counts the clocks since the last flip itself, and
-once the unit's guard counter is tied to that count an induction over 8 clocks closes. These
-invariants are needed for it and are proved with the other properties.
+The requester of the ``bpf_cfg_ctrl`` harness stands in for the APB side on the core clock. It holds
+its shadow set while it requests a commit, raises ``RESYNC`` and ``CLEAR`` as four-phase requests,
+and raises nothing while the reset notice is up or the APB side is closed. An APB reset of the
+harness withdraws every request at once and returns the shadow set to its reset values, and the core
+sees the withdrawal through its synchronizers. The proof is unbounded and uses the real flip guard
+of 640 clocks. A flip after the guard lies more than 640 clocks from reset, and at that depth a
+single step of a bounded check takes minutes, so we prove it by induction. The harness counts the
+clocks since the last flip itself, and once the unit's guard counter is tied to that count an
+induction over 8 clocks closes. These invariants are needed for it and are proved with the other
+properties.
 
 ===================== ===========================================================================
 invariant             holds that
@@ -1745,12 +1875,13 @@ StagedRequested       in ``COPY_WAIT`` and ``COPY_ACK`` the staging register hol
 RequestWhileWaiting   the requester raises its request exactly while it waits for the acknowledge
 ShadowHeld            the requester holds the shadow set of its request while it waits
 AckWhenDone           the acknowledge is raised exactly in ``COPY_ACK``
-IdleDuringNotice      while the reset notice is raised, the copy and the requester are idle and
-                      no bank has been written
+IdleDuringNotice      while the reset notice is raised, the copy and the requester are idle, no
+                      request is up and no bank has been written
+ResyncAckHeld         while a ``RESYNC`` request is up and acknowledged, the core has seen it on
+                      each of the last three clocks (``ClearAckHeld`` the same for ``CLEAR``)
 BusyBeforeWrite       no bank has been written for the request in ``COPY_CHECK`` and
                       ``COPY_WAIT``
 DoneAfterWrite        exactly one bank has been written for it in ``COPY_ACK``
-QuietBounded          the wait of the requester after a withdrawn request stays within 8 clocks
 ===================== ===========================================================================
 
 Note that the harness reads the copy state by its encoding in the unit (``COPY_IDLE`` to
@@ -1759,20 +1890,25 @@ a short guard. In a trial run by hand on a copy of the unit that compared its co
 the induction step failed on ``WriteAfterGuard``, which ``make formal`` counts as a failure.
 
 The cover run ``bpf_cfg_ctrl_cover`` shows that the proved states are actually reached. It sets the
-``FLIP_GUARD`` parameter of the unit to 24 clocks, which no other build changes. It reaches the
-first acknowledge and flip at step 19, and at step 44 a flip whose copy was held in ``COPY_WAIT``
-by the guard and written on the first clock the guard allowed. The shorter guard keeps this
+``FLIP_GUARD`` parameter of the unit to 24 clocks, which no other build changes. It reaches a
+pulse of a request that an APB reset withdrew after the core had sampled it at step 9, a taken
+``RESYNC`` and ``CLEAR`` at step 10, a commit aborted by an APB reset at step 11 and the APB side
+opened again after it at step 12, the first acknowledge and flip at step 15, and at step 40 a flip
+whose copy was held in ``COPY_WAIT`` by the guard and written on the first clock the guard
+allowed. The shorter guard keeps this
 meaningful because the guard is one counter compared with the parameter and nothing else in the
-unit depends on its value. With 640 clocks the same sequence only waits longer, and its flip comes
-at step 660 (19 + 641). The long proof ``bpf_cfg_ctrl_cover_640`` looks for it at the real guard
-over steps 659 to 670 only, and reaches it at step 660. It took 274 s, which is why it is left out
-of the default run.
+unit depends on its value. With 640 clocks the same sequence only waits longer. The long proof
+``bpf_cfg_ctrl_cover_640`` looks for every cover point at the real guard over steps 659 to 670
+only, and reaches each of them, the flip of a copy held by the guard included, at step 659. It
+took 128 s, which is why it is left out of the default run.
 
 Two clocks are modelled by making both from the harness clock with random enables, so either
 clock can run faster, slower or stall for any time. Metastability is not modelled, so a
-synchronizer flop always settles to the value at its input. The bounds of the pulse synchronizer
-are tight, because the proof fails with a spacing of two destination clocks or a latency bound of
-two, and the acknowledge bound of the read bridge fails at six.
+synchronizer flop always settles to the value at its input. The bounds of the read bridge are
+tight, because the proof fails with an acknowledge bound of 6 core clocks or a busy bound of 5.
+The cover run ``bpf_core_read_bridge_cover`` reaches, at step 45, an acknowledge of a request that
+an APB reset withdrew after the bridge had taken it, and at step 93 a read completed after such an
+acknowledge.
 
 Each harness also runs in Verilator under random stimulus from ``dv/formal/bpf_formal_tb.sv``,
 with its properties as concurrent assertions (``dv/formal/tests.txt``, picked up by
@@ -1782,14 +1918,14 @@ no property applied. The units' own assertions are active in these runs.
 Long proofs
 -----------
 
-Both long proofs were run with ``make formal FORMAL_FILTER=<name>``, one beside the other on the
-shared machine.
+Both long proofs were run with ``make formal FORMAL_FILTER=<name>`` on the shared machine,
+``bpf_cfg_ctrl_cover_640`` on the configuration control with the request handshakes.
 
 ====================== ================================================= ============
 long proof             result                                            time-out
 ====================== ================================================= ============
-bpf_cfg_ctrl_cover_640 passes, flip after the guard reached at step 660  900 s
-                       in 274 s
+bpf_cfg_ctrl_cover_640 passes, every cover point reached at step 659, in 900 s
+                       128 s
 bpf_merge_node_queue4  undecided after 1,500 s, listed as a known        1,500 s
                        failure
 ====================== ================================================= ============
@@ -1809,20 +1945,21 @@ Not proved
   and with a stream that arrives while the window is open. With queues of 4, ``AllWordsOut`` and
   ``NoWordInvented`` stay undecided (section Long proofs). The whole global sorter is not proved.
 * The merge queue with a ``LIMIT`` stream and pops of an empty queue.
-* The commit copy of ``bpf_cfg_ctrl`` with the APB side on its own clock, or with a new commit
-  sooner than 8 clocks after a withdrawn one. In the default run a flip after the guard is
-  covered only with the guard shortened to 24 clocks. The control pulses and the clearing of the
-  reset notice are not checked. Separate resets of the two clock domains are not proved anywhere,
-  and the read bridge proof uses one reset for both clocks.
+* The commit copy and the requests of ``bpf_cfg_ctrl`` with the APB side on its own clock. The
+  harness runs the requester on the core clock, and its APB reset reaches the unit on that clock.
+  In the default run a flip after the guard is covered only with the guard shortened to 24 clocks.
+  The clearing of the reset notice is not checked. A core reset alone, with the APB side out of
+  reset, is not proved, because in both harnesses a core reset resets the requester as well. The
+  APB registers and the register block as a whole are not proved.
 * Payload order in the region slots, which store is read by ``show_i`` while the other is written,
   and the full capacity of 32 slots.
 
 Mutants
 =======
 
-``dv/mutants/mutants.tsv`` holds 81 deliberate test bugs, drawn with ``shuf`` by
-``scripts/mutants.py draw`` over the RTL of the units, 36 of them on lines that the script classes
-as control logic, each with a fault from a fixed list of operators. Each row gives the file, the
+``dv/mutants/mutants.tsv`` holds deliberate test bugs, drawn with ``shuf`` by
+``scripts/mutants.py draw`` over the RTL of the units, on lines that the script classes as control
+logic or data, each with a fault from a fixed list of operators. Each row gives the file, the
 line, the old and the new text and the test that catches it. ``make mutants`` runs every named
 test on the tree as it is before any of its rows, because a test that already fails would kill
 every row. It then applies each row to its own copy of the tree, never to the product, and runs
@@ -1848,8 +1985,7 @@ A build error or a wall-clock time-out is never a kill. A row that does not buil
 is gone fails the run until ``scripts/mutants.py prune`` moves it to ``dv/mutants/retired.tsv``,
 which keeps its id from being used again. ``scripts/mutants.py draw`` then appends new rows until
 the table holds 52. Each class takes what it lacks of 26 rows, control rows first, up to the 52
-in all. Rows are never replaced or redrawn. Every unit's own tests pass, so all 82 rows run in
-CI.
+in all. Rows are never replaced or redrawn. Every unit's own tests pass, so every row runs in CI.
 
 Five rows of the table name a test other than the unit test they were drawn with. M19 only
 changes the link index of the second EM link, which exists in the large build alone, so it runs
@@ -1983,10 +2119,8 @@ shared the 8 cores with other work at a load average between 15 and 50, so the w
 and only roughly comparable, and the CPU times are the better measure. The CPU time of the row
 builds alone fell from 2,838 s to 1,452 s. Every row ended in the same class in every run except
 M01, which its proof, since retired with the row, moved from waived to equivalent. Before these
-changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The current
-table, with M32 and M33 in place of M01 and M14 and with M34 to M55, runs in every run of
-``.ci/run``. The README (section Measured results) gives the time and the classes of the last CI
-run, which had 76 rows, before 18 rows of the objects stage left the table.
+changes, the CI run of ``.ci/run`` with ``JOBS`` at 8 took 842 s for ``make mutants``. The README
+(section Results) gives the classes of the rows in the CI run of the delivered tree.
 
 ================================ ======= ======= =============================================
 run                              wall    CPU     rows
@@ -2233,15 +2367,48 @@ registers, entries and ports into a few partitions, because the default of one p
 gives 13,063 in the small build. Run against a real change of the index (``MuonFirst + 1``) the
 proof fails. In M101 the cast only sets the width of the shift, and ``fraction`` keeps the low 13
 bits, which a left shift gives the same at either width. Three runs of ``scripts/mutants.py run``
-with three jobs covered every row of the table: 77 killed, 3 equivalent (M31, M97, M101) and 1
-waived (M28).
+with three jobs covered every row of the table then. M31, M97 and M101 were equivalent, M28 was
+waived and every other row was killed.
 
 The forward regionizer rewrote the row edges of ``bpf_region_member``, so the line of M45 is
 gone and the row moved to ``retired.tsv``. A draw of two rows on the regionizer added M108 and
 M109. M109 is killed by ``region_member_small``. M108 turns ``used_end < CAP`` into ``<=`` in the
 selection of ``used_next`` in ``bpf_region_slots``, and at ``used_end = CAP`` both sides select
-``CAP``, which the proof in ``dv/mutants/proofs/M108`` confirms. The table then has 82 rows: 77
-killed, 4 equivalent (M31, M97, M101, M108) and 1 waived (M28).
+``CAP``, which the proof in ``dv/mutants/proofs/M108`` confirms, so M108 is equivalent.
+
+Rows of the register block
+--------------------------
+
+The request handshakes of the register block rewrote the line of M13, the condition that clears
+the reset notice in ``bpf_cfg_ctrl``, which now also waits for the ``RESYNC`` and ``CLEAR``
+requests, and the row moved to ``retired.tsv``. M34, M37, M43 and M50 kept their text on one
+line each. We drew two rows each for the APB registers, the configuration control and the core
+read bridge, one module at a time with ``scripts/mutants.py draw --rows 2 <module>`` and the
+default seed. ``bpf_register_block`` has no line with an operator of the fixed list and got no
+row. The read bridge has no free data line besides that of M50, so both of its rows are control
+rows. Every row runs against ``regs_small``.
+
+===== ================= ===================================================== =====================
+row   module            fault                                                 killed by
+===== ================= ===================================================== =====================
+M110  APB registers     every pending commit is aborted, not only one that    the testbench's cycle
+                        meets a core in reset                                 watchdog
+M111  APB registers     every completed write clears ``ABORT_CORE``           a ``STATUS`` read
+                                                                              after a core reset
+                                                                              during a read
+M112  configuration     the reset notice clears on its acknowledge while a    a ``STATUS`` read
+      control           request or read is still up                           after a short core
+                                                                              reset
+M113  configuration     the commit's check count never advances, so no copy   the testbench's cycle
+      control           completes                                             watchdog
+M114  core read bridge  a read starts when the bridge is enabled, with or     a counter read
+                        without a request
+M115  core read bridge  the acknowledge drops while the request is still high ``AckHeldUntilRelease``
+===== ================= ===================================================== =====================
+
+A run of the 13 rows on ``rtl/control`` alone (``make mutants MUTANTS='M03 M06 M07 M34 M37 M43
+M50 M110 M111 M112 M113 M114 M115' JOBS=3``), the three rows of the error controller included,
+killed all 13 in 163 s with 404 s of CPU on the shared machine. M111 fails a single check.
 
 Cover points
 ============
@@ -2312,6 +2479,15 @@ cp_apb_after_apb_reset      a transfer set up on the first pclk edge after      
                             ``presetn_i`` rises completes normally
 cp_apb_after_core_reset     the first transfer after ``rst_ni`` rises, set up within two APB
                             pclk cycles of it, completes normally
+cp_apb_reset_after_request  ``presetn_i`` asserts less than one ``pclk_i`` period after  APB
+                            a ``CTRL`` write with a request bit completed
+cp_apb_reset_short          the first transfer after an APB reset shorter than a core    APB
+                            clock period completes normally
+cp_ctrl_back_to_back        a ``CTRL`` write of ``RESYNC`` or ``CLEAR``, set up on the   APB
+                            edge after a request write of the same bit completed,
+                            completes normally
+cp_core_read_over_apb_reset a core-side read over which ``presetn_i`` asserted completes APB
+                            normally with the model's value
 cp_abort_core               ``STATUS.ABORT_CORE`` read as 1                              APB
 cp_abort_apb                ``CORE_STATUS.ABORT_APB`` read as 1                          APB
 cp_eb_corrected             ``EB_CORRECTED`` read above zero                             APB
@@ -2454,12 +2630,11 @@ of every build count for the pass or fail of the target.
 Measured figures
 ----------------
 
-The last whole run of ``make coverage`` was part of a CI run of ``.ci/run`` on a clean clone.
-Its tests, lines, branches and cover points are given in the README (section Measured results).
-In that run ``tb_large`` recorded its cover points alone, the large and small regionizer builds
-ran plain and the four exclusions of ``dv/coverage`` applied. ``cp_output_full`` was hit 156
-times, all in the large build. The run before it had 7 lines and 7 arms missed, in the
-region engine's slot map and the link stage's unbuilt slots. The reduced-size unit builds
+The tests, lines, branches and cover points of the README (section Results) come from the whole
+run of ``make coverage`` in the CI run of the delivered tree. In it ``tb_large`` records its cover
+points alone, the large and small regionizer builds run plain and the four exclusions of
+``dv/coverage`` apply. An earlier run had 7 lines and 7 arms missed, in the region engine's slot
+map and the link stage's unbuilt slots. The reduced-size unit builds
 ``link_stage_reduced`` and ``engine_reduced`` and the slot map written with a result variable
 now reach them (see the runs of those two folders below). With ``region_member_small`` alone the
 membership keeps the miss of earlier runs (41 of 51 lines, 4 of 12 branches), so its eta rows
@@ -2571,8 +2746,7 @@ build                                        ``make test``    ``make coverage``
 The test times are the simulator's own CPU figures from the run logs, and the ``tb_large`` figure
 for ``make test`` is the one given under Large build at the top level. In CI, ``make coverage``
 took 1,403 s in an earlier run on an otherwise idle machine, and its tests took 1,654 s in a
-later run with two layouts beside it. The README (section Measured results) gives the time of the
-last CI run.
+later run with two layouts beside it.
 
 The second table gives the build times of three runs. The filtered runs are ``make coverage``
 with ``TEST_FILTER`` set, at ``JOBS=4`` with a load average of about 18 on the 8 cores, made when
@@ -2580,7 +2754,6 @@ the regionizer unit tests were first built without coverage. The earlier CI run 
 clean-clone ``.ci/run`` of 33 min 6 s on an otherwise idle machine, in which ``tb_large`` was
 built plain and ``regionizer_small`` with coverage. The CI run with two layouts is a later
 run of ``.ci/run`` with two layouts running beside it, which did not record the unit builds.
-The README (section Measured results) gives the testbench builds of the last CI run.
 
 =============================== ===================== ===================== =====================
 build                           filtered runs         earlier CI run        CI run, two layouts
@@ -2628,9 +2801,11 @@ to ``JOBS``. The runner writes the start and end of every build and test run to
 ``build/ci/coverage/test/timeline.txt``, and ``make mutants`` prints each row's build and run in
 its log. The table below sums them per build, per test folder and per mutant test.
 
-The run before the changes below is ``.ci/run`` on a clean clone with an empty HOME on the
-8-core machine, with other builds and two syntheses beside it at a load average of 7 to 17. The
-run after them is the same command on this tree, with one layout on three threads beside it.
+The README (section Results) gives the time of ``.ci/run`` on the delivered tree. The table
+below measures the changes listed after it, on earlier trees. The run before them is ``.ci/run``
+on a clean clone with an empty HOME on the 8-core machine, with other builds and two syntheses
+beside it at a load average of 7 to 17. The run after them is the same command on the tree with
+the redesigned objects stage, before displaced tracks, with one layout on three threads beside it.
 Times are in seconds, wall and CPU (user and system). The side targets and the coverage merge
 were timed apart, one at a time, on the tree before the objects stage was redesigned, because
 ``.ci/run`` runs them together. A step that is missing in one column did not exist in that run.
@@ -2818,7 +2993,7 @@ On two cores (``taskset -c 0,1`` on the whole of ``.ci/run``, on a clean clone w
 HOME) the tree before the new mutant rows of the redesigned objects stage took 75 min 31 s and
 8,503 s of CPU, within the aim of 100 minutes. That run failed, because the jet finder proof hit
 its old limit of 400 s while sharing the two cores. The limits were raised after it, and the
-two-core run was not repeated on this tree (known issues).
+two-core run was not repeated on the delivered tree (known issues).
 
 Gate-level check
 ================
@@ -2940,12 +3115,13 @@ on its own output and is listed as such, which is correct. For example:
 Gate-level results
 ------------------
 
-The synthesized small top with the objects stage (``make synth SYNTH_TOP=bpf_top
-SYNTH_HIERARCHICAL=1``, 1,712,223 cells, 73 min 48 s at 8.2 GB) passes both checks of ``make gate
-GATE_EXPAND=table GATE_START=random``. Check 1 passed from X in 231 s with ``out_valid_o`` high on
-453 clocks, and the replay of ``tb_gate_smoke`` compared 3,030 output words (1,010 on the objects
-link), 38 reads and 6 writes without a difference in 412 s. Each compile took about 100 s at
-5.60 GB.
+The README (section Results) gives both checks on the small top of the delivered tree. The runs
+below are of earlier trees. The small top with the objects stage and displaced tracks, before the
+build parameter (``make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1``, 1,712,223 cells, 73 min
+48 s at 8.2 GB), passed both checks of ``make gate GATE_EXPAND=table GATE_START=random``. Check 1
+passed from X in 231 s with ``out_valid_o`` high on 453 clocks, and the replay of
+``tb_gate_smoke`` compared 3,030 output words (1,010 on the objects link), 38 reads and 6 writes
+without a difference in 412 s. Each compile took about 100 s at 5.60 GB.
 
 An earlier replay on the word-level netlist of ``make gate-word-netlist`` failed on 8 objects-link
 words, where the missing transverse energy came out about 100 counts high. The cause was in the
@@ -2958,7 +3134,7 @@ types as signed. The only ones widened by a cast or an assignment were those two
 rest are sign tests, same-width compares and concatenations. That list was made once by hand and
 is not a CI check. The rows below predate the objects link and compare links 0 and 1 only.
 
-The synthesized small-build top of the current tree (``make synth SYNTH_TOP=bpf_top
+The synthesized small-build top before the event objects (``make synth SYNTH_TOP=bpf_top
 SYNTH_HIERARCHICAL=1``, ``1_2_yosys.v``, 311 modules and 1,567,780 cells and macros) compiles in
 Icarus with ``GATE_EXPAND=table`` in 99 to 125 s at 5.13 GB, and a run takes 1.40 GB. The netlist
 of the tree before the region slots stopped clearing their bodies had 1,592,058 cells. It did not
@@ -3019,3 +3195,92 @@ with 5,767 clocks, 9,918 output words and 60 APB reads compared. The same replay
 Verilator (``GATE_SIM=verilator``). With one expected word changed in a copy of the dump the
 replay failed at clock 808 with that word, and ``GATE_CLOCKS=812`` stopped it and was reported as
 a failure. Neither check printed an unknown macro enable or address on the word-level netlist.
+
+Run records
+===========
+
+Register block crossings before the request handshakes
+------------------------------------------------------
+
+The crossing tests of the register block were run on the tree before the request handshakes
+(commit 6bf2968), where ``RESYNC``, ``CLEAR`` and ``COMMIT`` crossed as toggles through
+``bpf_pulse_sync``. The testbench and the test lines of ``regs_cross_*`` were copied in, with
+``rtl/common/bpf_pulse_sync.sv`` in the file list of the register tests, and run with ``make test
+TEST_FILTER='regs_cross*' JOBS=3``. All ten failed::
+
+    FAIL regs_cross_large_10ns (exit code 1)
+    FAIL regs_cross_large_1ns0 (exit code 1)
+    FAIL regs_cross_large_1ns37 (exit code 1)
+    FAIL regs_cross_large_1ns6 (exit code 1)
+    FAIL regs_cross_large_4ns (failure reported)
+    FAIL regs_cross_small_10ns (exit code 1)
+    FAIL regs_cross_small_1ns0 (exit code 1)
+    FAIL regs_cross_small_1ns37 (exit code 1)
+    FAIL regs_cross_small_1ns6 (exit code 1)
+    FAIL regs_cross_small_2ns268 (exit code 1)
+    test: 0 passed, 10 failed
+
+An exit code of 1 is a stop on an assertion of the design. The first messages were of these kinds::
+
+    error: [commit, reset 0.300 ns after] core read: read 400 = 00000003 pslverr 0, expected 0000000b
+    %Error: bpf_pulse_sync.sv:52: Assertion failed in tb_bpf_regs_cross.dut.u_resync_sync.DstPulseSingle
+    error: [RESYNC, reset 0.100 ns after] one request per write: RESYNC write gave 0 requests at the core
+    error: [RESYNC, then a 150 ps reset] request at the core without a write: RESYNC pulse at core clock 421
+    error: [read 404, 0.3 ns reset 8.6 ns after setup] read cut by an APB reset: read 404 = 00000000 pslverr 0, expected 00000713
+
+Each case was then run alone (``+case=<name>``) on the small build at every period. The large
+build gave the same outcome at every period.
+
+=================== ==========================================================================
+case                outcome before the request handshakes
+=================== ==========================================================================
+commit_abort        ``CORE_STATUS`` reads 0x3 after the APB reset, ``ABORT_APB`` clear where
+                    0xb is due, at every period
+request_reset and   the write completes before the core has the request, and an APB reset
+request_reset_sweep after it loses the request, so the counters are not cleared. The next
+                    write stops on ``DstPulseSingle`` at every period
+short_reset and     requests without a write at the core after APB resets of 150 ps and
+short_reset_sweep   300 ps, at 22 and 15 of 220 phases at 1.37 ns, 8 and 4 at 1.6 ns and 66
+                    and 48 at 1.0 ns, and ``EVENTS`` below the model after a false ``CLEAR``.
+                    None at 10 ns
+back_to_back        ``DstPulseSingle`` at 1.0, 1.37 and 1.6 ns. At 10 ns the case ran to its
+                    end with 64 failures of "one request per write"
+read_cut            held reads of core registers complete without ``PSLVERR`` and with data
+                    0 for resets 8.6 to 11.8 ns after their setup at 1.0 and 1.37 ns. The
+                    resets 3.5 and 6.5 ns after setup did not reproduce it
+every case          every ``CTRL`` request write fails "request taken before the write
+                    completes", because the write completed without wait states
+=================== ==========================================================================
+
+Top-level crossing tests before the request handshakes
+------------------------------------------------------
+
+The new top-level tests of the small build were run on the tree of commit 6bf2968 with the
+testbench of this tree (``make test TEST_FILTER='tb_apb_reset_commit*,tb_apb_reset_request*,``
+``tb_apb_reset_short*,tb_ctrl_back_to_back*,tb_core_read_apb_reset*'``). The large-build tests
+were not run on that tree, because both of their builds were stopped for lack of memory beside a
+layout. Nine of the ten failed::
+
+    FAIL tb_apb_reset_commit_10ns (failure reported)
+    FAIL tb_apb_reset_commit_fast_apb (failure reported)
+    FAIL tb_apb_reset_request_10ns (failure reported)
+    FAIL tb_apb_reset_request_fast_apb (exit code 1)
+    PASS tb_apb_reset_short_10ns
+    FAIL tb_apb_reset_short_fast_apb (exit code 1)
+    FAIL tb_core_read_apb_reset_10ns (failure reported)
+    FAIL tb_core_read_apb_reset_fast_apb (failure reported)
+    FAIL tb_ctrl_back_to_back_10ns (exit code 1)
+    FAIL tb_ctrl_back_to_back_fast_apb (exit code 1)
+    test: 1 passed, 9 failed
+
+The first messages were of these kinds::
+
+    FAIL tb_apb_reset_commit seed 240: commit cut 0.30 ns after it completes: CORE_STATUS 00000007 (PSLVERR 0), expected EPOCH 1 and ABORT_APB 1
+    FAIL tb_apb_reset_request seed 242: CLEAR cut 0.10 ns after it completes: RESYNCS 1 (PSLVERR 0)
+    FAIL tb_apb_reset_short seed 245: APB reset of 150 ps after a CLEAR: EVENTS reads 3 (PSLVERR 0), 7 to 8 events sent since the CLEAR
+    [4558000] %Error: bpf_pulse_sync.sv:52: Assertion failed in bpf_tb.u_dut.u_register_block.u_clear_sync.DstPulseSingle: assertion DstPulseSingle failed
+    FAIL tb_core_read_apb_reset seed 248: LINK_STATE read cut by 0.3 ns of APB reset from 3.5 ns after setup, quarter 0: PSLVERR 0 data 00000000, expected 00000fff
+
+``tb_apb_reset_short_10ns`` passed on that tree, because at a 10 ns ``pclk_i`` none of its 14
+short resets made the old block clear or resynchronize. ``tb_ctrl_back_to_back_10ns`` failed at
+its 1.6 ns step.
