@@ -105,6 +105,13 @@ if { [llength $apb_reset_core_flops] > 0 && [llength $apb_clock_port] > 0 } {
   set_false_path -from [get_clocks pclk_i] -to $apb_reset_core_flops
 }
 
+# Likewise the core reset is brought into the APB domain for the completion toggles of the request
+# writes, which must outlive an APB reset
+set core_reset_apb_flops [get_cells -quiet -hierarchical *u_core_reset_sync*stage_q*]
+if { [llength $core_reset_apb_flops] > 0 && [llength $apb_clock_port] > 0 } {
+  set_false_path -from [get_clocks clk_i] -to $core_reset_apb_flops
+}
+
 # Buses that cross under a four-phase handshake. Each is stable long before its request or
 # acknowledge leaves the synchronizer, but its skew must stay within one period of the capturing
 # clock, so we bound the data path instead of cutting it. OpenSTA has no -datapath_only, so we

@@ -8,6 +8,13 @@
 // done. The core raises a notice after each of its resets, which ends a waiting access with
 // PSLVERR, aborts a commit and sets CONFIG_LOST. After an APB reset no handshake starts before
 // the core reports that every request the reset cut has drained (apb_open_i).
+//
+// A CTRL write that an APB reset cuts is held over the reset and then continues. We must not
+// raise again what the core took before the reset, so the core keeps a record of the requests it
+// took in a write that has not completed (req_took_i), and we toggle a bit of req_done_o at the
+// completion of every request write, which clears that record. The toggles live on the core
+// reset rather than the APB reset, because a reset right after a completion must not take the
+// completion back.
 
 `include "bpf_assert.svh"
 
@@ -17,34 +24,38 @@ module bpf_apb_regs
 #(
     parameter int unsigned BUILD = BUILD_SMALL
 ) (
-    input  logic      pclk_i,
-    input  logic      presetn_i,
-    input  logic      psel_i,
-    input  logic      penable_i,
-    input  logic      pwrite_i,
+    input  logic          pclk_i,
+    input  logic          presetn_i,
+    input  logic          psel_i,
+    input  logic          penable_i,
+    input  logic          pwrite_i,
     // Bits 1:0 of the address are ignored
     /* verilator lint_off UNUSEDSIGNAL */
-    input  bpf_addr_t paddr_i,
+    input  bpf_addr_t     paddr_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  bpf_data_t pwdata_i,
-    output bpf_data_t prdata_o,
-    output logic      pready_o,
-    output logic      pslverr_o,
-    output bpf_cfg_t  shadow_o,
-    output logic      commit_req_o,
-    input  logic      commit_busy_i,
-    input  logic      commit_ack_i,
-    output logic      resync_req_o,
-    input  logic      resync_ack_i,
-    output logic      clear_req_o,
-    input  logic      clear_ack_i,
-    output logic      read_req_o,
-    output bpf_addr_t read_addr_o,
-    input  logic      read_ack_i,
-    input  bpf_data_t read_data_i,
-    input  logic      core_notice_i,
-    output logic      core_notice_ack_o,
-    input  logic      apb_open_i
+    input  bpf_data_t     pwdata_i,
+    output bpf_data_t     prdata_o,
+    output logic          pready_o,
+    output logic          pslverr_o,
+    output bpf_cfg_t      shadow_o,
+    output logic          commit_req_o,
+    input  logic          commit_busy_i,
+    input  logic          commit_ack_i,
+    output logic          resync_req_o,
+    input  logic          resync_ack_i,
+    output logic          clear_req_o,
+    input  logic          clear_ack_i,
+    output logic          read_req_o,
+    output bpf_addr_t     read_addr_o,
+    input  logic          read_ack_i,
+    input  bpf_data_t     read_data_i,
+    input  logic          core_notice_i,
+    output logic          core_notice_ack_o,
+    input  logic          apb_open_i,
+    input  logic          core_rst_ni,
+    output bpf_ctrl_req_t req_done_o,
+    input  bpf_ctrl_req_t req_seen_i,
+    input  bpf_ctrl_req_t req_took_i
 );
 
   localparam int unsigned NumLinks = num_links(BUILD);
@@ -96,13 +107,27 @@ module bpf_apb_regs
       .q_o   ({core_down, apb_open})
   );
 
+  bpf_ctrl_req_t req_seen;
+  bpf_ctrl_req_t req_took;
+
+  bpf_sync_2ff #(
+      .WIDTH(2 * $bits(bpf_ctrl_req_t)),
+      .RESET_VALUE('0)
+  ) u_record_sync (
+      .clk_i (pclk_i),
+      .rst_ni(presetn_i),
+      .d_i   ({req_seen_i, req_took_i}),
+      .q_o   ({req_seen, req_took})
+  );
+
   // State
   bpf_cfg_t shadow_q;
   commit_state_e commit_state_q;
   logic commit_req_q;
   ctrl_state_e ctrl_state_q;
-  logic resync_req_q;
-  logic clear_req_q;
+  bpf_ctrl_req_t ctrl_raised_q;
+  bpf_ctrl_req_t req_done_q;
+  logic setup_seen_q;
   logic abort_core_q;
   logic config_lost_q;
   read_state_e read_state_q;
@@ -218,11 +243,17 @@ module bpf_apb_regs
 
   // CTRL requests. A write with request bits raises them once the handshakes of those bits are
   // back at zero, and completes once the core has taken every one. A core reset ends it at once.
+  // A write held over an APB reset, whose access phase comes with no setup phase since the
+  // reset, leaves out what the core took before the reset.
+  bpf_ctrl_req_t ctrl_bits;
+  bpf_ctrl_req_t ctrl_skip;
+  bpf_ctrl_req_t ctrl_raise_bits;
   logic ctrl_request;
   logic ctrl_free;
   logic ctrl_raise;
   logic ctrl_taken;
   logic ctrl_end;
+  logic ctrl_complete;
 
   assign ctrl_write = word_addr == REG_CTRL;
   assign read_core  = access && !pwrite_i && core_space && core_mapped(word_addr);
@@ -243,14 +274,20 @@ module bpf_apb_regs
     end
   end
 
+  assign ctrl_bits = bpf_ctrl_req_t'(pwdata_i[$bits(bpf_ctrl_req_t)-1:0]);
+  assign ctrl_skip = setup_seen_q ? '0 : ctrl_bits & req_took;
+  assign ctrl_raise_bits = ctrl_bits & ~ctrl_skip;
+
   assign ctrl_request = access && pwrite_i && ctrl_write && !write_error && !core_down &&
-      (pwdata_i[CTRL_COMMIT] || pwdata_i[CTRL_RESYNC] || pwdata_i[CTRL_CLEAR]);
-  assign ctrl_free = apb_open && !(pwdata_i[CTRL_RESYNC] && resync_ack) &&
-      !(pwdata_i[CTRL_CLEAR] && clear_ack) && !(pwdata_i[CTRL_COMMIT] && (commit_busy || commit_ack));
+      ctrl_bits != '0;
+  assign ctrl_free = apb_open && (req_seen & ctrl_bits) == (req_done_q & ctrl_bits) &&
+      !(ctrl_raise_bits.resync && resync_ack) && !(ctrl_raise_bits.clear && clear_ack) &&
+      !(ctrl_raise_bits.commit && (commit_busy || commit_ack));
   assign ctrl_raise = ctrl_request && ctrl_state_q == CTRL_IDLE && ctrl_free;
-  assign ctrl_taken = ctrl_state_q == CTRL_WAIT && (!resync_req_q || resync_ack) &&
-      (!clear_req_q || clear_ack) && (!pwdata_i[CTRL_COMMIT] || commit_busy);
+  assign ctrl_taken = ctrl_state_q == CTRL_WAIT && (!ctrl_raised_q.resync || resync_ack) &&
+      (!ctrl_raised_q.clear || clear_ack) && (!ctrl_raised_q.commit || commit_busy);
   assign ctrl_end = ctrl_state_q == CTRL_WAIT && (!ctrl_request || ctrl_taken);
+  assign ctrl_complete = ctrl_end && ctrl_request;
 
   assign write_ok = access && pwrite_i && !write_error && (!ctrl_request || ctrl_taken);
   assign read_start = read_core && read_state_q == READ_IDLE && !core_down && !read_ack && apb_open;
@@ -335,19 +372,35 @@ module bpf_apb_regs
 
   always_ff @(posedge pclk_i or negedge presetn_i) begin
     if (!presetn_i) begin
-      ctrl_state_q <= CTRL_IDLE;
-      resync_req_q <= 1'b0;
-      clear_req_q  <= 1'b0;
+      ctrl_state_q  <= CTRL_IDLE;
+      ctrl_raised_q <= '0;
     end else if (ctrl_raise) begin
-      ctrl_state_q <= CTRL_WAIT;
-      resync_req_q <= pwdata_i[CTRL_RESYNC];
-      clear_req_q  <= pwdata_i[CTRL_CLEAR];
+      ctrl_state_q  <= CTRL_WAIT;
+      ctrl_raised_q <= ctrl_raise_bits;
     end else if (ctrl_end) begin
-      ctrl_state_q <= CTRL_IDLE;
-      resync_req_q <= 1'b0;
-      clear_req_q  <= 1'b0;
+      ctrl_state_q  <= CTRL_IDLE;
+      ctrl_raised_q <= '0;
     end
   end
+
+  always_ff @(posedge pclk_i or negedge presetn_i) begin
+    if (!presetn_i) begin
+      setup_seen_q <= 1'b0;
+    end else if (psel_i && !penable_i) begin
+      setup_seen_q <= 1'b1;
+    end
+  end
+
+  // Completions, on the core reset
+  always_ff @(posedge pclk_i or negedge core_rst_ni) begin
+    if (!core_rst_ni) begin
+      req_done_q <= '0;
+    end else if (ctrl_complete) begin
+      req_done_q <= req_done_q ^ ctrl_bits;
+    end
+  end
+
+  assign req_done_o = req_done_q;
 
   // Core notice, trusted two clocks after reset, before which the synchronizer shows its reset
   // value. A notice already present then came with a reset of both domains, which loses nothing.
@@ -363,7 +416,8 @@ module bpf_apb_regs
     end else begin
       settle_q <= {settle_q[0], 1'b1};
       notice_ref_q <= settle_q[1] ? core_down : 1'b1;
-      notice_ack_q <= core_down && !commit_req_q && !resync_req_q && !clear_req_q && !read_req_q;
+      notice_ack_q <= core_down && !commit_req_q && !ctrl_raised_q.resync &&
+          !ctrl_raised_q.clear && !read_req_q;
     end
   end
 
@@ -385,9 +439,9 @@ module bpf_apb_regs
     end else if (commit_abort) begin
       commit_state_q <= COMMIT_IDLE;
       commit_req_q   <= 1'b0;
-    end else if (ctrl_raise && pwdata_i[CTRL_COMMIT]) begin
+    end else if (ctrl_raise && ctrl_raise_bits.commit) begin
       commit_req_q <= 1'b1;
-    end else if (ctrl_end) begin
+    end else if (ctrl_end && ctrl_raised_q.commit) begin
       if (commit_write) begin
         commit_state_q <= COMMIT_REQ;
       end else begin
@@ -442,8 +496,8 @@ module bpf_apb_regs
   end
 
   assign commit_req_o = commit_req_q;
-  assign resync_req_o = resync_req_q;
-  assign clear_req_o  = clear_req_q;
+  assign resync_req_o = ctrl_raised_q.resync;
+  assign clear_req_o  = ctrl_raised_q.clear;
   assign read_req_o   = read_req_q;
   assign read_addr_o  = read_addr_q;
 
@@ -459,8 +513,12 @@ module bpf_apb_regs
               commit_req_q && $past(commit_req_q) |-> $stable(shadow_q), pclk_i, presetn_i)
   `BPF_ASSERT(CtrlHeld, ctrl_state_q == CTRL_WAIT |-> access && pwrite_i && ctrl_write, pclk_i,
               presetn_i)
-  `BPF_ASSERT(RequestOnlyInCtrlWrite, resync_req_q || clear_req_q |-> ctrl_state_q == CTRL_WAIT,
-              pclk_i, presetn_i)
+  `BPF_ASSERT(RequestOnlyInCtrlWrite, ctrl_raised_q != '0 |-> ctrl_state_q == CTRL_WAIT, pclk_i,
+              presetn_i)
+  `BPF_ASSERT(CtrlBitsHeld, ctrl_state_q == CTRL_WAIT |-> $stable(ctrl_bits), pclk_i, presetn_i)
+  `BPF_ASSERT(RaisedWithinWrite, (ctrl_raised_q & ~ctrl_bits) == '0, pclk_i, presetn_i)
+  `BPF_ASSERT(DoneOnlyOnCompletion, req_done_q != $past(req_done_q) |-> $past(ctrl_complete),
+              pclk_i, presetn_i && core_rst_ni)
   `BPF_ASSERT(NoticeAckAfterRequestsDrop, notice_ack_q |-> !commit_req_q && !read_req_q, pclk_i,
               presetn_i)
   `BPF_ASSERT_KNOWN(PreadyKnown, pready_o, pclk_i, presetn_i)

@@ -4,7 +4,10 @@
 // withdraws it and resets the shadow set at the same time. Only then, and no earlier than 640
 // clocks after the last flip, is the staging register written into the inactive bank in one
 // clock, and the epoch flips at the next orbit start. RESYNC and CLEAR arrive as request levels,
-// each taken once and acknowledged until the APB side drops it.
+// each taken once and acknowledged until the APB side drops it. We also keep a record of the
+// requests taken in a CTRL write that has not completed yet, so that a write held over an APB
+// reset leaves them out when it continues. The APB side clears the record of a bit by toggling
+// it in req_done_i when a write completes.
 //
 // After an APB reset the APB side waits for apb_open_o before it starts a handshake. The flag is
 // cleared by the APB reset itself, through its own synchronizer, and set again only once every
@@ -14,32 +17,36 @@
 
 module bpf_cfg_ctrl
   import bpf_pkg::*;
+  import bpf_reg_pkg::*;
 #(
     // Shortened only by the formal cover run, which could not reach a flip after 640 clocks
     parameter int unsigned FLIP_GUARD = 640
 ) (
-    input  logic           clk_i,
-    input  logic           rst_ni,
-    input  logic           apb_rst_ni,
-    input  logic           commit_req_i,
-    output logic           commit_busy_o,
-    output logic           commit_ack_o,
-    input  bpf_cfg_t       shadow_i,
-    input  logic           resync_req_i,
-    output logic           resync_ack_o,
-    input  logic           clear_req_i,
-    output logic           clear_ack_o,
-    output logic           notice_o,
-    input  logic           notice_ack_i,
-    input  logic           read_busy_i,
-    output logic           apb_ready_o,
-    output logic           apb_open_o,
-    output logic           resync_req_o,
-    output logic           clear_o,
-    input  logic           orbit_start_i,
-    output bpf_cfg_t [1:0] cfg_o,
-    output logic           epoch_o,
-    output logic           abort_apb_o
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    input  logic                apb_rst_ni,
+    input  logic                commit_req_i,
+    output logic                commit_busy_o,
+    output logic                commit_ack_o,
+    input  bpf_cfg_t            shadow_i,
+    input  logic                resync_req_i,
+    output logic                resync_ack_o,
+    input  logic                clear_req_i,
+    output logic                clear_ack_o,
+    input  bpf_ctrl_req_t       req_done_i,
+    output bpf_ctrl_req_t       req_seen_o,
+    output bpf_ctrl_req_t       req_took_o,
+    output logic                notice_o,
+    input  logic                notice_ack_i,
+    input  logic                read_busy_i,
+    output logic                apb_ready_o,
+    output logic                apb_open_o,
+    output logic                resync_req_o,
+    output logic                clear_o,
+    input  logic                orbit_start_i,
+    output bpf_cfg_t      [1:0] cfg_o,
+    output logic                epoch_o,
+    output logic                abort_apb_o
 );
 
   localparam int unsigned FlipGuard = FLIP_GUARD;
@@ -59,14 +66,16 @@ module bpf_cfg_ctrl
   logic clear_req;
   logic notice_ack;
 
+  bpf_ctrl_req_t req_done;
+
   bpf_sync_2ff #(
-      .WIDTH(4),
-      .RESET_VALUE(4'b0000)
+      .WIDTH(4 + $bits(bpf_ctrl_req_t)),
+      .RESET_VALUE('0)
   ) u_control_sync (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .d_i   ({commit_req_i, resync_req_i, clear_req_i, notice_ack_i}),
-      .q_o   ({commit_req, resync_req, clear_req, notice_ack})
+      .d_i   ({commit_req_i, resync_req_i, clear_req_i, notice_ack_i, req_done_i}),
+      .q_o   ({commit_req, resync_req, clear_req, notice_ack, req_done})
   );
 
   // Reset notice
@@ -189,6 +198,28 @@ module bpf_cfg_ctrl
   assign commit_ack_o  = ack_q;
   assign abort_apb_o   = abort_apb_q;
 
+  // Requests taken in a write that has not completed
+  bpf_ctrl_req_t req_seen_q;
+  bpf_ctrl_req_t req_took_q;
+  bpf_ctrl_req_t take;
+  bpf_ctrl_req_t completed;
+
+  assign take = '{clear: clear_take, resync: resync_take, commit: start};
+  assign completed = req_done ^ req_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_seen_q <= '0;
+      req_took_q <= '0;
+    end else begin
+      req_seen_q <= req_done;
+      req_took_q <= (req_took_q & ~completed) | take;
+    end
+  end
+
+  assign req_seen_o = req_seen_q;
+  assign req_took_o = req_took_q;
+
   // Banks and epoch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -223,7 +254,7 @@ module bpf_cfg_ctrl
   logic apb_open_q;
 
   assign crossing_idle = state_q == COPY_IDLE && !commit_req && !resync_req && !clear_req &&
-      !resync_ack_q && !clear_ack_q && !read_busy_i;
+      !resync_ack_q && !clear_ack_q && !read_busy_i && completed == '0;
 
   always_ff @(posedge clk_i or negedge apb_rst_ni) begin
     if (!apb_rst_ni) begin
@@ -244,6 +275,7 @@ module bpf_cfg_ctrl
   `BPF_ASSERT(NoCopyDuringNotice, notice_q |-> state_q == COPY_IDLE, clk_i, rst_ni)
   `BPF_ASSERT(RequestAckOnlyWhileRequested, resync_ack_q |-> $past(resync_req), clk_i, rst_ni)
   `BPF_ASSERT(ClearAckOnlyWhileRequested, clear_ack_q |-> $past(clear_req), clk_i, rst_ni)
+  `BPF_ASSERT(TakeNotOnCompletion, (take & completed) == '0, clk_i, rst_ni)
   `BPF_ASSERT_KNOWN(EpochKnown, epoch_o, clk_i, rst_ni)
 
 endmodule

@@ -67,6 +67,13 @@ package bpf_reg_pkg;
   localparam int unsigned CORE_STATUS_RESYNC = 2;
   localparam int unsigned CORE_STATUS_ABORT_APB = 3;
 
+  // Request bits of a CTRL write, in the order of the register
+  typedef struct packed {
+    logic clear;
+    logic resync;
+    logic commit;
+  } bpf_ctrl_req_t;
+
   // Counter groups
   localparam int unsigned LINK_COUNTERS = 4;
   localparam int unsigned LINK_COUNT_CRC = 0;

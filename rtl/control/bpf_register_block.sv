@@ -51,6 +51,19 @@ module bpf_register_block
   logic core_notice;
   logic core_notice_ack;
   logic apb_open;
+  bpf_ctrl_req_t req_done;
+  bpf_ctrl_req_t req_seen;
+  bpf_ctrl_req_t req_took;
+
+  // Core reset in the APB domain, for the completion toggles of the request writes, which an
+  // APB reset must not clear
+  logic core_rst_apb_n;
+
+  bpf_reset_sync u_core_reset_sync (
+      .clk_i (pclk_i),
+      .rst_ni(rst_ni),
+      .rst_no(core_rst_apb_n)
+  );
 
   bpf_apb_regs #(
       .BUILD(BUILD)
@@ -80,7 +93,11 @@ module bpf_register_block
       .read_data_i      (read_data),
       .core_notice_i    (core_notice),
       .core_notice_ack_o(core_notice_ack),
-      .apb_open_i       (apb_open)
+      .apb_open_i       (apb_open),
+      .core_rst_ni      (core_rst_apb_n),
+      .req_done_o       (req_done),
+      .req_seen_i       (req_seen),
+      .req_took_i       (req_took)
   );
 
   // APB reset in the core domain. It asserts with the APB reset, however short, and releases
@@ -109,6 +126,9 @@ module bpf_register_block
       .resync_ack_o (resync_ack),
       .clear_req_i  (clear_req),
       .clear_ack_o  (clear_ack),
+      .req_done_i   (req_done),
+      .req_seen_o   (req_seen),
+      .req_took_o   (req_took),
 
       .notice_o     (core_notice),
       .notice_ack_i (core_notice_ack),
