@@ -583,6 +583,8 @@ module tb_bpf_regs;
     int start_flips;
     int start_writes;
     int start_pulses;
+    int unsigned start_resyncs;
+    int unsigned start_clears;
     int unsigned start_waits;
     static
     bpf_addr_t
@@ -1073,6 +1075,33 @@ module tb_bpf_regs;
     if (pclk_period < ClkPeriod) begin
       check("a commit request waited for the acknowledge", ack_waits > start_waits);
     end
+
+    // RESYNC and CLEAR written while a commit waits out the guard after a flip. The commit stays
+    // requested and completes, and each request acts once.
+    phase = "requests during a commit";
+    flip_now();
+    randomize_shadows(10);
+    expected = model_cfg();
+    start_flips = flips;
+    start_writes = bank_writes;
+    start_resyncs = resync_pulses;
+    start_clears = clear_pulses;
+    commit();
+    write_model(REG_CTRL, 32'h2);
+    write_model(REG_CTRL, 32'h4);
+    wait_clocks(20);
+    check("requests written inside the guard", clocks - last_flip < FlipGuard);
+    check("one resync pulse during the commit", resync_pulses == start_resyncs + 1);
+    check("one clear pulse during the commit", clear_pulses == start_clears + 1);
+    read_local_expect(REG_STATUS);
+    wait_commit();
+    wait_clocks(4);
+    check("commit copied after the requests", bank_writes == start_writes + 1);
+    check("inactive bank holds the commit", cfg[!epoch] == expected);
+    check("commit not aborted by the requests", !abort_apb);
+    pulse_orbit_start();
+    wait_clocks(2);
+    check("flip after the requests", flips == start_flips + 1 && cfg[epoch] == expected);
 
     // Both resets together leave STATUS clear
     phase = "joint reset";
