@@ -751,6 +751,25 @@ and its acknowledge must never answer a new one. Since every request is a level 
 reset clears, a reset can withdraw a request but never create one. The core reset leaves
 ``apb_open`` alone, because it empties every handshake of the core side itself.
 
+A ``CTRL`` write that an APB reset cuts while it is held continues after the reset, because the
+master keeps the transfer. The reset has dropped its request levels, so the APB side must raise
+again exactly those requests that the core had not taken. The core therefore keeps a record
+(``req_took``) with one bit per request, set when it takes the request and cleared when the write
+that raised it completes. The APB side tells it of every completion by toggling one bit per
+request bit of the write in ``req_done``, raised or not. These toggles are reset by the core reset
+through a reset synchronizer of ``pclk_i`` (``u_core_reset_sync`` in ``bpf_register_block``)
+rather than by the APB reset, because an APB reset just after a completion must not take it back.
+Any flop of the APB domain would lose it. The APB side treats an access phase that comes with no
+setup phase since its reset as the held transfer, and raises only the bits of that write that
+the record does not hold. A new write raises its bits once the core has seen the last completion
+of each of them (``req_seen``, the core's copy of ``req_done``), so a take and a toggle of one bit
+never meet, and the core sets ``apb_open`` only with no toggle pending, so the record is final
+when the held write reads it. For example, a ``RESYNC`` write cut 40 ns after its setup phase at
+a 10 ns ``pclk_i`` has been taken. The record holds ``resync``, the held write raises nothing when
+the APB side opens again, completes, and toggles ``req_done.resync``, which clears the record.
+A commit left out this way has already been aborted with ``ABORT_APB`` or copied, and
+``COMMIT_PENDING`` stays clear.
+
 Memories
 ========
 
@@ -921,9 +940,10 @@ regions.
 The two clocks are not declared asynchronous in ``syn/constraints.sdc``. The first flop of every
 ``bpf_sync_2ff`` is a false path. The flops of ``u_apb_reset_sync`` are reset by the APB reset,
 and their release is asynchronous to ``clk_i``, which that synchronizer resolves, so paths from
-``pclk_i`` to them are false paths as well. The buses that cross under a four-phase handshake are
-not cut but bounded to one period of the capturing clock, so their skew stays below the
-synchronizer delay of the request or acknowledge that qualifies them. OpenSTA has no
+``pclk_i`` to them are false paths as well. The same holds the other way for
+``u_core_reset_sync``, which brings the core reset into the APB domain. The buses that cross
+under a four-phase handshake are not cut but bounded to one period of the capturing clock, so
+their skew stays below the synchronizer delay of the request or acknowledge that qualifies them. OpenSTA has no
 ``-datapath_only``, so the bound is ``set_max_delay -ignore_clock_latency`` with the hold check
 cut, which is the same constraint. Any other crossing is timed against the closest pair of clock
 edges and fails, which is how a missing synchronizer shows up. The timing report lists every
@@ -938,6 +958,8 @@ core read address   ``u_apb_regs.read_addr_q`` (``pclk_i``) ``u_read_bridge.rd_a
 core read data      ``u_read_bridge.data_q`` (``clk_i``)    ``prdata_o`` (``pclk_i``)          one ``pclk_i`` period
 APB reset           ``u_apb_reset.stage_q`` (``pclk_i``)    ``u_apb_reset_sync.stage_q``       false path
                                                             (``clk_i``)
+core reset          ``u_core_reset.stage_q`` (``clk_i``)    ``u_core_reset_sync.stage_q``      false path
+                                                            (``pclk_i``)
 =================== ======================================= ================================== ======================
 
 The APB clock has no specified frequency. The constraints assume 100 MHz, which sets the bound of

@@ -80,8 +80,9 @@ so may a ``CTRL`` write that is still held with wait states (Registers) when ``r
 Such a write of ``RESYNC`` or ``CLEAR`` completes with ``PSLVERR``, or without it when the core
 took the request just before its reset. The core reset itself then covers the request, because it
 clears the counters and stops the timebase until the next ``bc0_i``. Such a write of ``COMMIT``
-alone completes without ``PSLVERR``, and its commit starts and is then aborted with
-``STATUS.ABORT_CORE`` set.
+alone completes without ``PSLVERR``. Its commit is aborted with ``STATUS.ABORT_CORE`` set, unless
+the core finished its copy before the reset, when the commit has completed and ``ABORT_CORE`` stays
+clear. ``CONFIG_LOST`` is set either way.
 
 APB reset alone
 ---------------
@@ -109,11 +110,9 @@ core clocks after ``presetn_i`` asserts may also stand, with its flip and with `
 clear.
 
 A ``RESYNC`` or ``CLEAR`` write that completed before ``presetn_i`` asserts has already acted in
-the core. A ``CTRL`` write with a request bit that the reset cuts may already have reached the
-core, so its requests can act once before the reset and once more when the held write completes.
-Two ``RESYNC`` requests before one ``bc0_i`` pulse merge into one resynchronization, and a
-``CLEAR`` clears the counters twice. A commit that the core had taken is aborted with
-``ABORT_APB`` set as above, and the held write then starts it again.
+the core. A ``CTRL`` write with a request bit that the reset cuts acts once. A request that the core
+took before the reset is not raised again when the held write completes, and one that it had not
+taken is raised then. A commit so taken completes or is aborted with ``ABORT_APB`` set, as above.
 
 Ports
 =====
@@ -1086,7 +1085,6 @@ core register read during a core reset           ``PSLVERR``, data zero
 ``COMMIT`` and ``RESYNC`` during a core reset    ``PSLVERR``, neither takes effect
 two ``CTRL`` writes of one bit back to back      each acts, the second is held until the
                                                  handshake of the first is back at zero
-``CTRL`` request write cut by an APB reset       held, its requests may act twice (APB reset
-                                                 alone)
+``CTRL`` request write cut by an APB reset       held, each of its requests acts once
 core register read cut by an APB reset           held, completes with its register's data
 ================================================ ===============================================

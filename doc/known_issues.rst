@@ -352,11 +352,11 @@ Known weaknesses
   ``bpf_cfg_ctrl_cut`` asks instead that every copy not yet written when the APB reset asserts is
   aborted, and fails at step 16 (Verification, section Formal proofs). It runs in the default
   ``make formal`` and is listed in ``dv/formal/known_failures.txt``.
-* A ``CTRL`` write with a request bit that an APB reset cuts while it is held can act twice, once
-  when the core takes the request before the reset and once when the held write completes
-  (interface specification, APB reset alone). Two ``RESYNC`` requests before one ``bc0_i`` merge
-  into one resynchronization, but a ``CLEAR`` clears the counters twice, and a commit that the
-  core had taken is aborted with ``ABORT_APB`` set and then started again.
+* A master that gives up a ``CTRL`` request write cut by an APB reset, instead of keeping it as
+  the interface specification requires (APB reset alone), leaves the core's record of the
+  requests it took before the reset in place until the next completed write of those bits. If a
+  second APB reset holds a write of such a bit before that, the held write leaves the bit out,
+  so that request does not act. No test drives a master that gives up a transfer.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
   and ``bpf_region_member.sv`` and the slot map of ``bpf_region_engine.sv`` were therefore
