@@ -165,7 +165,7 @@ module tb_bpf_regs_cross;
       errors++;
       case_errors[case_name]++;
       kind_errors[{case_name, ": ", kind}]++;
-      if (errors <= 60) begin
+      if (kind_errors[{case_name, ": ", kind}] <= 8) begin
         $display("error: [%s] %s: %s at %0.3f ns", phase, kind, detail, $realtime);
       end
     end
@@ -220,7 +220,12 @@ module tb_bpf_regs_cross;
     end
   end
 
-  always @(negedge presetn_in) apb_resets++;
+  realtime reset_fall = -1.0;
+
+  always @(negedge presetn_in) begin
+    apb_resets++;
+    reset_fall = $realtime;
+  end
 
   // Core clock monitor: flips, bank writes, request pulses and the counter model
   longint unsigned clocks = 0;
@@ -228,15 +233,19 @@ module tb_bpf_regs_cross;
   longint unsigned last_bank_write = 0;
   int unsigned flips = 0;
   int unsigned bank_writes = 0;
+  int unsigned abort_rises = 0;
+  int unsigned abort_falls = 0;
   logic monitor_armed = 1'b0;
   bpf_cfg_t [1:0] cfg_prev;
   logic epoch_prev;
+  logic abort_prev;
 
   // Request pulses are counted against the CTRL write that opened a segment for their bit
   logic [2:0] segment_open = '0;
   logic [2:0] segment_cut = '0;
   logic [2:0] segment_error = '0;
   int unsigned segment_pulses[3] = '{0, 0, 0};
+  realtime segment_first[3] = '{0.0, 0.0, 0.0};
   int unsigned stray_pulses = 0;
   int unsigned request_pulses[3] = '{0, 0, 0};
 
@@ -255,6 +264,7 @@ module tb_bpf_regs_cross;
     request_pulses[index]++;
     last_pulse[index] = $realtime;
     if (segment_open[index]) begin
+      if (segment_pulses[index] == 0) segment_first[index] = $realtime;
       segment_pulses[index]++;
     end else begin
       stray_pulses++;
@@ -276,6 +286,8 @@ module tb_bpf_regs_cross;
         flips++;
         last_flip = clocks;
       end
+      if (abort_apb && !abort_prev) abort_rises++;
+      if (!abort_apb && abort_prev) abort_falls++;
       for (int b = 0; b < 2; b++) begin
         bpf_cfg_t now;
         bpf_cfg_t previous;
@@ -292,6 +304,7 @@ module tb_bpf_regs_cross;
     end
     cfg_prev <= cfg;
     epoch_prev <= epoch;
+    abort_prev <= abort_apb;
     monitor_armed <= rst_n;
   end
 
@@ -321,22 +334,27 @@ module tb_bpf_regs_cross;
     end
   end
 
-  // APB master. PREADY is taken at the falling edge before the rising edge it completes on,
-  // unless a reset asserts in between, which keeps the slave from completing on that edge.
+  // APB master. Its flop takes PREADY as it stood before the rising edge, so PREADY is sampled at
+  // the falling edge and a reset that asserts strictly between the two withdraws it. A reset on
+  // the rising edge itself comes too late for that edge, and the transfer completes. The time of
+  // the reset decides this, never the order of the two events within the time step.
   int unsigned transfers = 0;
   int unsigned completions = 0;
   realtime setup_edge = 0.0;
   realtime done_edge = 0.0;
   logic last_held = 1'b0;
   logic last_cut = 1'b0;
+  logic last_withdrawn = 1'b0;
 
   task automatic apb_transfer(input logic write, input bpf_addr_t addr, input bpf_data_t data,
                               input logic chained, output bpf_data_t rdata, output logic error);
     logic ready_seen;
+    logic reset_seen;
+    logic withdrawn;
     logic in_window;
-    int unsigned resets_before;
     int unsigned resets_at_start;
     int unsigned rises_before;
+    realtime sample_time;
     int waits = 0;
     if (chained) begin
       setup_edge = done_edge;
@@ -346,6 +364,7 @@ module tb_bpf_regs_cross;
     end
     in_window = !presetn_in || release_rises < 3;
     resets_at_start = apb_resets;
+    last_withdrawn = 1'b0;
     transfers++;
     #0.1;
     psel = 1'b1;
@@ -358,19 +377,25 @@ module tb_bpf_regs_cross;
     penable = 1'b1;
     forever begin
       @(negedge pclk);
+      sample_time = $realtime;
       ready_seen = pready;
+      reset_seen = !presetn_in;
       rdata = prdata;
       error = pslverr;
-      resets_before = apb_resets;
       rises_before = release_rises;
       @(posedge pclk);
-      if (ready_seen === 1'b1 && presetn_in && apb_resets == resets_before) break;
+      withdrawn = reset_fall >= sample_time && reset_fall < $realtime;
+      if (ready_seen === 1'b1 && reset_seen) begin
+        check("PREADY low in an APB reset", 1'b0, $sformatf("access to %h", addr));
+      end
+      if (ready_seen === 1'b1 && !reset_seen && !withdrawn) break;
+      if (ready_seen === 1'b1 && withdrawn) last_withdrawn = 1'b1;
       waits++;
       if (waits > 20000) $fatal(1, "APB access to %h never completes", addr);
     end
     done_edge = $realtime;
     completions++;
-    last_cut  = apb_resets != resets_at_start;
+    last_cut  = apb_resets - (reset_fall == done_edge ? 1 : 0) != resets_at_start;
     last_held = in_window || last_cut;
     check("APB reset window", rises_before >= 3, $sformatf(
           "access to %h completed on pclk rise %0d after the reset", addr, rises_before + 1));
@@ -451,8 +476,7 @@ module tb_bpf_regs_cross;
         check("request of a refused write", segment_pulses[index] == 0, $sformatf(
               "%s write with PSLVERR gave %0d requests", bit_name(index), segment_pulses[index]));
       end else if (segment_cut[index]) begin
-        check("request of a write held through a reset",
-              segment_pulses[index] >= 1 && segment_pulses[index] <= 2, $sformatf(
+        check("request of a write held through a reset", segment_pulses[index] == 1, $sformatf(
               "%s write gave %0d requests", bit_name(index), segment_pulses[index]));
       end else begin
         check("one request per write", segment_pulses[index] == 1, $sformatf(
@@ -499,7 +523,7 @@ module tb_bpf_regs_cross;
         // since the completion.
         early = segment_pulses[b];
         if (early > 0 && last_pulse[b] > done_edge + 0.0005) early--;
-        taken = early >= 1 && (early == 1 || last_cut);
+        taken = early == 1;
         if (!error) begin
           detail = $sformatf("done %0.3f ns, %0d taken by then, last %0.3f ns", done_edge, early,
                              last_pulse[b]);
@@ -910,18 +934,294 @@ module tb_bpf_regs_cross;
     for (int l = 0; l < NumLinks; l++) link_state[l] = LINK_ACTIVE;
   endtask
 
+  // Case 6: CTRL writes held through APB resets swept across the core's take of their requests
+  realtime held_phase = 0.0;
+  int unsigned held_seen[string];
+
+  function automatic logic clear_of_clk(input real t, input real margin);
+    return grid_distance(t, clk_rise, ClkPeriod / 2.0) > margin;
+  endfunction
+
+  function automatic real phase_error(input real t);
+    return grid_distance(t - held_phase, clk_rise, ClkPeriod);
+  endfunction
+
+  // Returns on the pclk rise before one that lies held_phase after a clk rise
+  task automatic align_phase();
+    int tries = 0;
+    forever begin
+      @(posedge pclk);
+      tries++;
+      if (phase_error($realtime + pclk_period) <= 0.05 || tries >= 5000) break;
+    end
+    check("write phase found", tries < 5000, $sformatf(
+          "no pclk rise %0.3f ns after a clk rise", held_phase));
+  endtask
+
+  task automatic pick_phase();
+    real since;
+    do @(posedge pclk); while (!clear_of_clk($realtime + pclk_period, 0.1));
+    since = $realtime + pclk_period - clk_rise;
+    held_phase = since - $floor(since / ClkPeriod) * ClkPeriod;
+  endtask
+
+  // A commit into a bank that holds neither the set under test nor the reset values, with no flip
+  // due and the guard after the last flip served. Two commits cross an orbit start here, so the
+  // inactive bank holds the previous round's set whatever the held write left.
+  task automatic held_setup_round();
+    m_vtx_sat = 32'($urandom_range(1000, 30000));
+    m_pu_zcut = 32'($urandom_range(100, 500));
+    write_local(REG_VTX_SAT, m_vtx_sat);
+    write_local(REG_PU_ZCUT, m_pu_zcut);
+    ctrl_write(32'h1 << CTRL_COMMIT, 1'b0, 1'b0);
+    wait_commit();
+    pulse_orbit_start();
+    while (clocks - last_flip < FlipGuard + 20) @(posedge clk);
+  endtask
+
+  task automatic held_shadows();
+    m_vtx_sat = 32'($urandom_range(30001, 65535));
+    m_pu_zcut = 32'($urandom_range(501, 1023));
+    write_local(REG_VTX_SAT, m_vtx_sat);
+    write_local(REG_PU_ZCUT, m_pu_zcut);
+  endtask
+
+  task automatic held_reference(input bpf_data_t op, output real done_offset, output real done_at);
+    string detail = "";
+    real   write_setup;
+    if (op[CTRL_COMMIT]) begin
+      held_setup_round();
+      held_shadows();
+    end else if (op[CTRL_CLEAR]) begin
+      add_counts();
+    end
+    align_phase();
+    ctrl_write(op, 1'b0, 1'b0);
+    write_setup = setup_edge;
+    done_at = done_edge;
+    done_offset = done_edge - setup_edge;
+    if (op[CTRL_COMMIT]) wait_commit();
+    settle(24);
+    if (op[CTRL_CLEAR]) read_counters();
+    for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+      real taken_at = segment_first[b] - write_setup;
+      if (op[b]) detail = {detail, $sformatf(", %s taken %0.3f ns", bit_name(b), taken_at)};
+    end
+    $display("reference CTRL %h at phase %0.3f ns: done %0.3f ns after setup%s", op, held_phase,
+             done_offset, detail);
+  endtask
+
+  // Cases that every sweep must reach
+  task automatic held_outcome(input bpf_data_t op, input real cut_at, input real write_done,
+                              input logic withdrawn);
+    string key = $sformatf("CTRL %h", op);
+    if (withdrawn) held_seen[{key, ": PREADY withdrawn by the reset"}]++;
+    if (cut_at >= write_done - 0.0005) begin
+      held_seen[{key, ": reset after the completing edge"}]++;
+      if (cut_at < write_done + 0.0005) held_seen[{key, ": reset on the completing edge"}]++;
+      return;
+    end
+    for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+      if (op[b] && segment_pulses[b] > 0) begin
+        string side = segment_first[b] < cut_at ? "taken before" : "raised after";
+        held_seen[{key, " ", bit_name(b), " ", side, " the reset"}]++;
+      end
+    end
+  endtask
+
+  task automatic held_commit(input bpf_data_t op, input bpf_data_t vtx, input bpf_data_t zcut,
+                             input real cut_at, input real write_done, input int unsigned writes,
+                             input int unsigned rises, input int unsigned falls);
+    string key = $sformatf("CTRL %h", op);
+    bpf_data_t status;
+    bpf_data_t data;
+    logic error;
+    logic copied;
+    logic fresh;
+    longint unsigned start = clocks;
+    int unsigned new_writes;
+    int unsigned new_rises;
+    int unsigned new_falls;
+
+    apb_transfer(1'b0, REG_STATUS, '0, 1'b0, status, error);
+    check("STATUS read", !error, "pslverr");
+    data = status;
+    while (data[STATUS_COMMIT_PENDING] && clocks - start < FlipGuard + 400) begin
+      apb_transfer(1'b0, REG_STATUS, '0, 1'b0, data, error);
+    end
+    check("commit completes", !data[STATUS_COMMIT_PENDING], $sformatf(
+          "commit still pending %0d clocks after the held write", clocks - start));
+
+    // A second commit from the held write would show within these clocks
+    repeat (40) @(posedge clk);
+    new_writes = bank_writes - writes;
+    new_rises = abort_rises - rises;
+    new_falls = abort_falls - falls;
+    copied = cfg[!m_epoch].vtx_pt_sat == vtx[15:0] && cfg[!m_epoch].pu_zcut == zcut[9:0];
+    fresh = cfg[!m_epoch].vtx_pt_sat == m_vtx_sat[15:0] && cfg[!m_epoch].pu_zcut == m_pu_zcut[9:0];
+    check("ABORT_APB cleared only by a commit", new_falls == 0, $sformatf(
+          "ABORT_APB raised %0d times and cleared %0d times", new_rises, new_falls));
+
+    // After a failed check the model follows the design, so that later trials stay meaningful
+    if (new_rises > 0) begin
+      held_seen[{key, ": commit taken and aborted"}]++;
+      check("no commit after an aborted one", new_writes == 0 && new_rises == 1 && abort_apb,
+            $sformatf("%0d bank writes, ABORT_APB raised %0d times", new_writes, new_rises));
+      check("commit taken before the reset not pending", !status[STATUS_COMMIT_PENDING], $sformatf(
+            "STATUS %h after the held write", status));
+      m_abort_apb = abort_apb;
+      m_flip_due  = new_writes > 0;
+    end else if (new_writes == 1 && copied) begin
+      held_seen[{key, ": commit taken and copied"}]++;
+      check("commit taken before the reset not pending", !status[STATUS_COMMIT_PENDING], $sformatf(
+            "STATUS %h after the held write", status));
+      m_abort_apb = 1'b0;
+      m_flip_due  = 1'b1;
+    end else if (new_writes == 1 && fresh) begin
+      held_seen[{key, ": commit raised after the reset"}]++;
+      check("commit raised only for a cut write", cut_at < write_done, $sformatf(
+            "reset %0.3f ns after the write completed", cut_at - write_done));
+      m_abort_apb = 1'b0;
+      m_flip_due  = 1'b1;
+    end else begin
+      bpf_cfg_t bank = cfg[!m_epoch];
+      check("one commit per held write", 1'b0, $sformatf(
+            "%0d bank writes, %0d aborts, VTX_SAT %0d", new_writes, new_rises, bank.vtx_pt_sat));
+      m_abort_apb = abort_apb;
+      m_flip_due  = new_writes > 0;
+    end
+    m_pending = 1'b0;
+    read_local(REG_STATUS, '0);
+    read_core(REG_CORE_STATUS, core_status());
+  endtask
+
+  task automatic held_trial(input bpf_data_t op, input real offset, input real width,
+                            input logic exact);
+    int unsigned start_transfers;
+    int unsigned start_writes;
+    int unsigned start_rises;
+    int unsigned start_falls;
+    bpf_data_t vtx;
+    bpf_data_t zcut;
+    real at;
+    real duration;
+    real cut_at;
+    real write_done;
+
+    phase = $sformatf("CTRL %h, %0.3f ns reset %0.3f ns after setup", op, width, offset);
+    if (op[CTRL_COMMIT]) begin
+      held_setup_round();
+      held_shadows();
+      vtx  = m_vtx_sat;
+      zcut = m_pu_zcut;
+    end else if (op[CTRL_CLEAR]) begin
+      add_counts();
+    end
+    align_phase();
+    start_transfers = transfers;
+    start_writes = bank_writes;
+    start_rises = abort_rises;
+    start_falls = abort_falls;
+    fork
+      ctrl_write(op, 1'b0, 1'b0);
+      begin
+        wait (transfers == start_transfers + 1);
+        at = setup_edge + offset;
+        duration = width;
+        // A reset meant for a pclk edge stays on it, and only its release moves
+        if (exact) while (!clear_of_edges(at + duration)) duration += 0.009;
+        else at = off_edges(at, width);
+        #(at - $realtime);
+        cut_at = $realtime;
+        apb_reset_pulse(duration);
+      end
+    join
+    write_done = done_edge;
+    held_outcome(op, cut_at, write_done, last_withdrawn);
+    if (op[CTRL_COMMIT]) begin
+      held_commit(op, vtx, zcut, cut_at, write_done, start_writes, start_rises, start_falls);
+    end
+    settle(24);
+    if (op[CTRL_CLEAR]) read_counters();
+  endtask
+
+  // Resets from the setup phase to just past the completing edge, then on and around that edge
+  // and the one before it
+  task automatic held_sweep(input bpf_data_t op, input real width);
+    real step = pclk_period / 8.0 < ClkPeriod / 4.0 ? pclk_period / 8.0 : ClkPeriod / 4.0;
+    real done_offset;
+    real done_at;
+    real near[5];
+    logic found = 1'b0;
+
+    // The completing edge must lie off the core clock's edges by more than the phase tolerance
+    for (int tries = 0; tries < 20 && !found; tries++) begin
+      phase = $sformatf("CTRL %h reference", op);
+      pick_phase();
+      held_reference(op, done_offset, done_at);
+      found = clear_of_clk(done_at, 0.1);
+    end
+    check("reference phase found", found, $sformatf("CTRL %h", op));
+
+    for (real offset = step / 2.0; offset <= done_offset + step / 2.0; offset += step) begin
+      held_trial(op, offset, width, 1'b0);
+    end
+    near = '{-0.003, -0.001, 0.0, 0.001, 0.003};
+    foreach (near[i]) held_trial(op, done_offset + near[i], width, 1'b1);
+    for (int i = 0; i < 5; i += 2) held_trial(op, done_offset - pclk_period + near[i], width, 1'b1);
+  endtask
+
+  task automatic case_held_cut();
+    bpf_data_t ops[5];
+    real widths[5];
+    ops = '{
+        32'h1 << CTRL_RESYNC,
+        32'h1 << CTRL_CLEAR,
+        32'h1 << CTRL_COMMIT,
+        32'h1 << CTRL_RESYNC | 32'h1 << CTRL_CLEAR,
+        32'h1 << CTRL_COMMIT | 32'h1 << CTRL_RESYNC
+    };
+    widths = '{0.3, 0.45 * pclk_period, 1.3 * pclk_period, 3.2 * pclk_period, 40.0 * ClkPeriod};
+    foreach (ops[i]) begin
+      foreach (widths[w]) held_sweep(ops[i], widths[w]);
+      if (ops[i][CTRL_COMMIT]) pulse_orbit_start();
+    end
+
+    // Each write must have been cut on both sides of every take and on its completing edge
+    foreach (ops[i]) begin
+      string key = $sformatf("CTRL %h", ops[i]);
+      string needed[$];
+      needed = '{": PREADY withdrawn by the reset", ": reset on the completing edge"};
+      for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+        if (ops[i][b]) begin
+          needed.push_back({" ", bit_name(b), " taken before the reset"});
+          needed.push_back({" ", bit_name(b), " raised after the reset"});
+        end
+      end
+      if (ops[i][CTRL_COMMIT]) begin
+        needed.push_back(": commit taken and aborted");
+        needed.push_back(": commit raised after the reset");
+      end
+      foreach (needed[n]) begin
+        check("held write coverage", held_seen.exists({key, needed[n]}), {key, needed[n]});
+      end
+    end
+    foreach (held_seen[name]) $display("%s: %0d", name, held_seen[name]);
+  endtask
+
   // Case selection: +case=name[,name...] or all
   string selection;
   string wanted[$];
 
-  string known[7] = '{
+  string known[8] = '{
       "commit_abort",
       "request_reset",
       "request_reset_sweep",
       "short_reset",
       "short_reset_sweep",
       "read_cut",
-      "back_to_back"
+      "back_to_back",
+      "held_cut"
   };
 
   function automatic logic enabled(input string name);
@@ -943,6 +1243,7 @@ module tb_bpf_regs_cross;
       "short_reset": case_short_reset();
       "short_reset_sweep": case_short_reset_sweep();
       "read_cut": case_read_cut();
+      "held_cut": case_held_cut();
       default: case_back_to_back();
     endcase
     settle(24);
