@@ -345,12 +345,16 @@ Known weaknesses
   selection and the full capacity of 32 of the region slots are not proved either (Verification,
   section Not proved). The proofs of the configuration control and the read bridge do not model
   metastability, and the units' own assertions are not part of any proof, because the units are
-  read with ``SYNTHESIS`` defined.
+  read with ``SYNTHESIS`` defined. The harness of the configuration control sees the record of
+  taken requests, its copy of the completions and ``apb_open`` without synchronizers. That the
+  APB side sees the record settle no later than ``apb_open``, which the held write relies on,
+  rests on the record settling at least a core clock before ``apb_open`` rises, and is not
+  proved.
 * A commit whose copy completes less than 3 core clocks after ``presetn_i`` asserts can stand,
   with its flip and with ``ABORT_APB`` clear, because the core sees the withdrawn request through a
   synchronizer. The interface specification allows this (APB reset alone). The proof
   ``bpf_cfg_ctrl_cut`` asks instead that every copy not yet written when the APB reset asserts is
-  aborted, and fails at step 16 (Verification, section Formal proofs). It runs in the default
+  aborted, and fails at step 17 (Verification, section Formal proofs). It runs in the default
   ``make formal`` and is listed in ``dv/formal/known_failures.txt``.
 * A master that gives up a ``CTRL`` request write cut by an APB reset, instead of keeping it as
   the interface specification requires (APB reset alone), leaves the core's record of the

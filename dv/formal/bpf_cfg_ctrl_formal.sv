@@ -1,10 +1,8 @@
-// Configuration control with the APB side reduced to a requester on the core clock. The requester
-// holds its shadow set while it requests a commit and raises RESYNC and CLEAR as four-phase
-// requests. An APB reset withdraws every request, returns the shadow set to its reset values and
-// keeps the requester waiting until the core opens the APB side again.
+// Configuration control with the APB side and its master reduced to a requester on the core clock
 
 module bpf_cfg_ctrl_formal
   import bpf_pkg::*;
+  import bpf_reg_pkg::*;
 #(
     parameter int unsigned FLIP_GUARD = 640
 ) (
@@ -33,27 +31,13 @@ module bpf_cfg_ctrl_formal
 
   assign apb_rst_n = rst_ni && !(stim_i[3] && stim_i[4] && stim_i[10] && stim_i[11] && stim_i[18]);
 
-  // Requester
-  typedef enum logic [1:0] {
-    COMMIT_IDLE,
-    COMMIT_WAIT,
-    COMMIT_RELEASE
-  } commit_state_e;
-
-  commit_state_e       commit_q;
-  logic                req_q;
-  tag_t                shadow_tag_q;
-  logic                notice_ack_q;
-  // RESYNC and CLEAR as bits 0 and 1
-  logic          [1:0] flag_req_q;
-  logic                commit_raise;
-  logic          [1:0] flag_raise;
-  logic          [1:0] flag_drop;
-
+  // Unit outputs
   logic                commit_busy;
   logic                ack;
   logic                resync_ack;
   logic                clear_ack;
+  bpf_ctrl_req_t       req_seen;
+  bpf_ctrl_req_t       req_took;
   logic                notice;
   logic                apb_ready;
   logic                apb_open;
@@ -64,55 +48,113 @@ module bpf_cfg_ctrl_formal
   logic                abort_apb;
   logic                orbit_start;
   logic                read_busy;
-  logic          [1:0] flag_ack;
-  logic          [1:0] flag_pulse;
 
   assign orbit_start = stim_i[5];
-  assign read_busy = stim_i[16] && stim_i[17];
-  assign flag_ack = {clear_ack, resync_ack};
-  assign flag_pulse = {clear, resync_pulse};
+  assign read_busy   = stim_i[16] && stim_i[17];
 
-  assign commit_raise = commit_q == COMMIT_IDLE && stim_i[2] && !commit_busy && !ack && !notice &&
-      apb_open;
+  // Master. It keeps one CTRL request write in its access phase until the write completes, also
+  // through an APB reset. Writes that would end with PSLVERR are left out, because they never
+  // reach the core.
+  logic          write_q;
+  bpf_ctrl_req_t bits_q;
+  bpf_ctrl_req_t stim_bits;
+  logic          write_start;
 
-  for (genvar flag = 0; flag < 2; flag++) begin : g_flag
-    assign flag_raise[flag] = !flag_req_q[flag] && !flag_ack[flag] && stim_i[12+flag] &&
-        !notice && apb_open;
-    assign flag_drop[flag] = flag_req_q[flag] && flag_ack[flag] && stim_i[14+flag];
+  // APB side. It sees the outputs of the unit without the synchronizers of the register block,
+  // so it acts on them as early as it can.
+  logic          ctrl_wait_q;
+  bpf_ctrl_req_t raised_q;
+  logic          setup_seen_q;
+  logic          commit_req_q;
+  logic          commit_pending_q;
+  tag_t          shadow_tag_q;
+  logic          notice_ack_q;
+  bpf_ctrl_req_t req_done_q;
+  bpf_ctrl_req_t skip;
+  bpf_ctrl_req_t raise_bits;
+  logic          free;
+  logic          raise;
+  logic          taken;
+  logic          complete;
+  logic          commit_raise;
+  logic          commit_done;
+
+  assign stim_bits = bpf_ctrl_req_t'(stim_i[21:19]);
+  assign write_start = !write_q && stim_i[2] && stim_bits != '0 && !notice &&
+      !(stim_bits.commit && commit_pending_q);
+
+  // A held write is one whose setup phase came before the last APB reset
+  assign skip = setup_seen_q ? '0 : bits_q & req_took;
+  assign raise_bits = bits_q & ~skip;
+  assign free = apb_open && !notice && ((req_seen ^ req_done_q) & bits_q) == '0 &&
+      !(raise_bits.resync && resync_ack) && !(raise_bits.clear && clear_ack) &&
+      !(raise_bits.commit && (commit_busy || ack));
+  assign raise = write_q && !ctrl_wait_q && free && stim_i[12];
+  assign taken = ctrl_wait_q && (!raised_q.resync || resync_ack) &&
+      (!raised_q.clear || clear_ack) && (!raised_q.commit || commit_busy);
+  assign complete = taken && stim_i[13];
+  assign commit_raise = raise && raise_bits.commit;
+  assign commit_done = commit_pending_q && ack;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+      bits_q  <= '0;
+    end else if (write_start) begin
+      write_q <= 1'b1;
+      bits_q  <= stim_bits;
+    end else if (complete) begin
+      write_q <= 1'b0;
+      bits_q  <= '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
-      commit_q     <= COMMIT_IDLE;
-      req_q        <= 1'b0;
-      shadow_tag_q <= '0;
-      notice_ack_q <= 1'b0;
-      flag_req_q   <= '0;
+      ctrl_wait_q      <= 1'b0;
+      raised_q         <= '0;
+      setup_seen_q     <= 1'b0;
+      commit_req_q     <= 1'b0;
+      commit_pending_q <= 1'b0;
+      shadow_tag_q     <= '0;
+      notice_ack_q     <= 1'b0;
     end else begin
-      notice_ack_q <= notice && !req_q && flag_req_q == '0;
-      flag_req_q   <= (flag_req_q | flag_raise) & ~flag_drop;
-      case (commit_q)
-        COMMIT_IDLE: begin
-          if (commit_raise) begin
-            commit_q     <= COMMIT_WAIT;
-            req_q        <= 1'b1;
-            shadow_tag_q <= stim_i[7:6];
-          end else begin
-            shadow_tag_q <= stim_i[9:8];
-          end
+      notice_ack_q <= notice && !commit_req_q && !raised_q.resync && !raised_q.clear;
+      if (write_start) begin
+        setup_seen_q <= 1'b1;
+      end
+
+      if (raise) begin
+        ctrl_wait_q <= 1'b1;
+        raised_q    <= raise_bits;
+      end else if (complete) begin
+        ctrl_wait_q <= 1'b0;
+        raised_q    <= '0;
+      end
+
+      if (commit_raise) begin
+        commit_req_q <= 1'b1;
+        shadow_tag_q <= stim_i[7:6];
+      end else begin
+        if (complete && raised_q.commit) begin
+          commit_pending_q <= 1'b1;
+        end else if (commit_done) begin
+          commit_pending_q <= 1'b0;
+          commit_req_q     <= 1'b0;
         end
-        COMMIT_WAIT: begin
-          if (ack) begin
-            commit_q <= COMMIT_RELEASE;
-            req_q    <= 1'b0;
-          end
+        if (!commit_req_q) begin
+          shadow_tag_q <= stim_i[9:8];
         end
-        default: begin
-          if (!ack) begin
-            commit_q <= COMMIT_IDLE;
-          end
-        end
-      endcase
+      end
+    end
+  end
+
+  // Completions toggle on the core reset alone, so an APB reset keeps them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_done_q <= '0;
+    end else if (complete) begin
+      req_done_q <= req_done_q ^ bits_q;
     end
   end
 
@@ -122,14 +164,17 @@ module bpf_cfg_ctrl_formal
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .apb_rst_ni   (apb_rst_n),
-      .commit_req_i (req_q),
+      .commit_req_i (commit_req_q),
       .commit_busy_o(commit_busy),
       .commit_ack_o (ack),
       .shadow_i     (with_tag(shadow_tag_q)),
-      .resync_req_i (flag_req_q[0]),
+      .resync_req_i (raised_q.resync),
       .resync_ack_o (resync_ack),
-      .clear_req_i  (flag_req_q[1]),
+      .clear_req_i  (raised_q.clear),
       .clear_ack_o  (clear_ack),
+      .req_done_i   (req_done_q),
+      .req_seen_o   (req_seen),
+      .req_took_o   (req_took),
       .notice_o     (notice),
       .notice_ack_i (notice_ack_q),
       .read_busy_i  (read_busy),
@@ -143,6 +188,17 @@ module bpf_cfg_ctrl_formal
       .abort_apb_o  (abort_apb)
   );
 
+  // RESYNC and CLEAR as bits 0 and 1
+  logic [1:0] flag_req;
+  logic [1:0] flag_raise;
+  logic [1:0] flag_ack;
+  logic [1:0] flag_pulse;
+
+  assign flag_req   = {raised_q.clear, raised_q.resync};
+  assign flag_raise = raise ? {raise_bits.clear, raise_bits.resync} : 2'b00;
+  assign flag_ack   = {clear_ack, resync_ack};
+  assign flag_pulse = {clear, resync_pulse};
+
   // Copy states by their encoding in the unit, COPY_IDLE to COPY_ACK as 0 to 3
   logic copy_idle;
   logic copy_busy;
@@ -153,8 +209,13 @@ module bpf_cfg_ctrl_formal
   assign copy_idle = u_ctrl.state_q == 2'd0;
   assign copy_busy = u_ctrl.state_q == 2'd1 || u_ctrl.state_q == 2'd2;
   assign copy_wait = u_ctrl.state_q == 2'd2;
-  assign staged = u_ctrl.state_q[1];
+  assign staged    = u_ctrl.state_q[1];
   assign copy_done = u_ctrl.state_q == 2'd3;
+
+  // Requests the core takes, COMMIT as the start of a copy
+  bpf_ctrl_req_t take;
+
+  assign take = '{clear: clear, resync: resync_pulse, commit: u_ctrl.start};
 
   // Bank writes of the current commit, flips, the clocks between them and copies held by the
   // guard. These and the records below survive an APB reset.
@@ -180,16 +241,31 @@ module bpf_cfg_ctrl_formal
 
   assign seen = line_q[1];
 
+  // Completions of the last three clocks, seen by the core the same way
+  bpf_ctrl_req_t [2:0] done_line_q;
+  bpf_ctrl_req_t in_flight;
+  logic completion_seen;
+
+  assign in_flight = req_done_q ^ req_seen;
+  assign completion_seen = done_line_q[1] != done_line_q[2];
+
   // RESYNC and CLEAR requests raised and not yet taken
   logic [1:0] owed_q;
   logic [1:0] flag_ack_q;
+
+  // Requests taken in the write in progress, those raised in it, and whether an APB reset has
+  // cut it
+  bpf_ctrl_req_t took_q;
+  bpf_ctrl_req_t write_raised_q;
+  logic write_cut_q;
 
   // APB side open on the last clock, and a last clock on which the core could have opened it
   logic apb_open_q;
   logic drained;
   logic drained_q;
 
-  assign drained = apb_rst_n && !commit_busy && !ack && flag_ack == '0 && !read_busy && seen == '0;
+  assign drained = apb_rst_n && !commit_busy && !ack && flag_ack == '0 && !read_busy &&
+      seen == '0 && !completion_seen;
 
   // A commit that an APB reset withdrew before its bank write, and the clocks since, up to 3
   logic       commit_cut;
@@ -200,24 +276,28 @@ module bpf_cfg_ctrl_formal
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q         <= '0;
-      writes_q      <= '0;
-      ack_q         <= 1'b0;
-      epoch_q       <= 1'b0;
-      pending_q     <= 1'b0;
-      since_flip_q  <= guard_t'(FlipGuard);
-      cfg_q         <= {CFG_RESET, CFG_RESET};
-      past_valid_q  <= 1'b0;
-      held_q        <= 1'b0;
-      guard_open_q  <= 1'b1;
-      early_write_q <= 1'b0;
-      line_q        <= '0;
-      owed_q        <= '0;
-      flag_ack_q    <= '0;
-      apb_open_q    <= 1'b0;
-      drained_q     <= 1'b0;
-      cut_q         <= 1'b0;
-      cut_age_q     <= '0;
+      tag_q          <= '0;
+      writes_q       <= '0;
+      ack_q          <= 1'b0;
+      epoch_q        <= 1'b0;
+      pending_q      <= 1'b0;
+      since_flip_q   <= guard_t'(FlipGuard);
+      cfg_q          <= {CFG_RESET, CFG_RESET};
+      past_valid_q   <= 1'b0;
+      held_q         <= 1'b0;
+      guard_open_q   <= 1'b1;
+      early_write_q  <= 1'b0;
+      line_q         <= '0;
+      done_line_q    <= '0;
+      owed_q         <= '0;
+      flag_ack_q     <= '0;
+      took_q         <= '0;
+      write_raised_q <= '0;
+      write_cut_q    <= 1'b0;
+      apb_open_q     <= 1'b0;
+      drained_q      <= 1'b0;
+      cut_q          <= 1'b0;
+      cut_age_q      <= '0;
     end else begin
       past_valid_q <= 1'b1;
       ack_q        <= ack;
@@ -252,11 +332,26 @@ module bpf_cfg_ctrl_formal
         early_write_q <= 1'b0;
       end
 
-      line_q     <= {line_q[1], line_q[0], {flag_req_q, req_q}};
-      owed_q     <= flag_raise | (owed_q & ~flag_pulse);
-      flag_ack_q <= flag_ack;
-      apb_open_q <= apb_open;
-      drained_q  <= drained;
+      line_q      <= {line_q[1], line_q[0], {flag_req, commit_req_q}};
+      done_line_q <= {done_line_q[1], done_line_q[0], req_done_q};
+      owed_q      <= flag_raise | (owed_q & ~flag_pulse);
+      flag_ack_q  <= flag_ack;
+      apb_open_q  <= apb_open;
+      drained_q   <= drained;
+
+      if (complete) begin
+        took_q         <= '0;
+        write_raised_q <= '0;
+        write_cut_q    <= 1'b0;
+      end else begin
+        took_q <= took_q | take;
+        if (raise) begin
+          write_raised_q <= write_raised_q | raise_bits;
+        end
+        if (!apb_rst_n && write_q) begin
+          write_cut_q <= 1'b1;
+        end
+      end
 
       if (commit_raise) begin
         cut_q <= 1'b0;
@@ -275,22 +370,33 @@ module bpf_cfg_ctrl_formal
   logic [1:0] flag_ack_rise;
   logic active_kept;
   logic written_bank_ok;
+  logic held_raise;
+  logic copy_settled;
+  logic raised_taken;
 
   assign ack_rise = ack && !ack_q;
   assign flag_ack_rise = flag_ack & ~flag_ack_q;
   assign active_kept = cfg[u_ctrl.epoch_q] == cfg_q[u_ctrl.epoch_q] || !past_valid_q;
   assign written_bank_ok = cfg[!u_ctrl.epoch_q] == with_tag(tag_q);
+  assign held_raise = raise && !setup_seen_q;
+  // In a write that has raised its bits, those left out and those acknowledged have been taken
+  assign raised_taken = (bits_q & ~raised_q & ~took_q) == '0 &&
+      (!raised_q.resync || !resync_ack || took_q.resync) &&
+      (!raised_q.clear || !clear_ack || took_q.clear) &&
+      (!raised_q.commit || !commit_busy || took_q.commit);
+  // Exactly one of a bank write and ABORT_APB, for a copy that has ended
+  assign copy_settled = copy_idle && ((writes_q == 2'd1) != abort_apb);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       checks_o <= '0;
-    end else if (ack_rise || flag_ack_rise != '0) begin
+    end else if (ack_rise || flag_ack_rise != '0 || complete) begin
       checks_o <= checks_o + 1'b1;
     end
   end
 
   logic unused;
-  assign unused = ^{apb_ready, stim_i[1:0], stim_i[31:19]};
+  assign unused = ^{apb_ready, stim_i[1:0], stim_i[15:14], stim_i[31:22]};
 
 `ifdef FORMAL
   logic started = 1'b0;
@@ -340,15 +446,34 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) !rst_ni || !clear || owed_q[1]);
   ResyncPulseBeforeAck :
   assert property (@(posedge clk_i)
-      !rst_ni || !flag_req_q[0] || !resync_ack || !owed_q[0] || resync_pulse);
+      !rst_ni || !flag_req[0] || !resync_ack || !owed_q[0] || resync_pulse);
   ClearPulseBeforeAck :
-  assert property (@(posedge clk_i) !rst_ni || !flag_req_q[1] || !clear_ack || !owed_q[1] || clear);
+  assert property (@(posedge clk_i) !rst_ni || !flag_req[1] || !clear_ack || !owed_q[1] || clear);
   NoPulseDuringNotice :
   assert property (@(posedge clk_i) !rst_ni || !notice || flag_pulse == '0);
   ResyncAckWhileRequested :
   assert property (@(posedge clk_i) !rst_ni || !resync_ack || line_q[2][1]);
   ClearAckWhileRequested :
   assert property (@(posedge clk_i) !rst_ni || !clear_ack || line_q[2][2]);
+
+  // Each request of a CTRL write acts exactly once, across APB resets
+  ResyncTakenOnce :
+  assert property (@(posedge clk_i)
+      !rst_ni || !resync_pulse || (write_q && bits_q.resync && !took_q.resync));
+  ClearTakenOnce :
+  assert property (@(posedge clk_i)
+      !rst_ni || !clear || (write_q && bits_q.clear && !took_q.clear));
+  CommitStartedOnce :
+  assert property (@(posedge clk_i)
+      !rst_ni || !u_ctrl.start || (write_q && bits_q.commit && !took_q.commit));
+  TakenByCompletion :
+  assert property (@(posedge clk_i) !rst_ni || !complete || (bits_q & ~took_q) == '0);
+  HeldWriteSkipsTaken :
+  assert property (@(posedge clk_i) !rst_ni || !held_raise || skip == (bits_q & took_q));
+  HeldCommitSettled :
+  assert property (@(posedge clk_i) !rst_ni || !held_raise || !skip.commit || copy_settled);
+  TakeNotOnCompletion :
+  assert property (@(posedge clk_i) !rst_ni || (u_ctrl.take & u_ctrl.completed) == '0);
 
   // APB side open
   ClosedInApbReset :
@@ -372,25 +497,47 @@ module bpf_cfg_ctrl_formal
       !rst_ni || (since_flip_q != '0 && since_flip_q <= guard_t'(FlipGuard)));
   RequestWhileWaiting :
   assert property (@(posedge clk_i)
-      !rst_ni || (commit_q <= COMMIT_RELEASE && req_q == (commit_q == COMMIT_WAIT)));
+      !rst_ni || commit_req_q == (commit_pending_q || (ctrl_wait_q && raised_q.commit)));
   ShadowHeld :
-  assert property (@(posedge clk_i) !rst_ni || commit_q != COMMIT_WAIT || shadow_tag_q == tag_q);
+  assert property (@(posedge clk_i) !rst_ni || !commit_req_q || shadow_tag_q == tag_q);
   AckWhenDone :
   assert property (@(posedge clk_i) !rst_ni || ack == copy_done);
   IdleDuringNotice :
   assert property (@(posedge clk_i)
-      !rst_ni || !notice || (copy_idle && commit_q == COMMIT_IDLE && writes_q == '0 &&
-      flag_req_q == '0 && line_q == '0));
+      !rst_ni || !notice || (copy_idle && !commit_req_q && !write_q && writes_q == '0 &&
+      flag_req == '0 && line_q == '0 && req_done_q == '0 && u_ctrl.req_took_q == '0));
   ResyncAckHeld :
   assert property (@(posedge clk_i)
-      !rst_ni || !flag_req_q[0] || !resync_ack || (line_q[0][1] && line_q[1][1] && line_q[2][1]));
+      !rst_ni || !flag_req[0] || !resync_ack || (line_q[0][1] && line_q[1][1] && line_q[2][1]));
   ClearAckHeld :
   assert property (@(posedge clk_i)
-      !rst_ni || !flag_req_q[1] || !clear_ack || (line_q[0][2] && line_q[1][2] && line_q[2][2]));
+      !rst_ni || !flag_req[1] || !clear_ack || (line_q[0][2] && line_q[1][2] && line_q[2][2]));
   BusyBeforeWrite :
   assert property (@(posedge clk_i) !rst_ni || !copy_busy || writes_q == '0);
   DoneAfterWrite :
   assert property (@(posedge clk_i) !rst_ni || !copy_done || writes_q == 2'd1);
+  WriteHeld :
+  assert property (@(posedge clk_i)
+      !rst_ni || (write_q == (bits_q != '0) && (raised_q & ~bits_q) == '0 &&
+      (!ctrl_wait_q || write_q) && (ctrl_wait_q || raised_q == '0)));
+  CommitPendingAlone :
+  assert property (@(posedge clk_i) !rst_ni || !commit_pending_q || !bits_q.commit);
+  TookInWrite :
+  assert property (@(posedge clk_i) !rst_ni || (took_q & ~bits_q) == '0);
+  TookRecorded :
+  assert property (@(posedge clk_i)
+      !rst_ni || (((u_ctrl.req_took_q ^ took_q) & ~in_flight) == '0 && (took_q & in_flight) == '0));
+  RaisedAfterSeen :
+  assert property (@(posedge clk_i) !rst_ni || !ctrl_wait_q || (in_flight & bits_q) == '0);
+  RaisedTaken :
+  assert property (@(posedge clk_i) !rst_ni || !ctrl_wait_q || raised_taken);
+  NothingTakenBeforeRaise :
+  assert property (@(posedge clk_i)
+      !rst_ni || !write_q || ctrl_wait_q || !setup_seen_q || took_q == '0);
+  CommitTakenSettles :
+  assert property (@(posedge clk_i) !rst_ni || !took_q.commit || !copy_idle || copy_settled);
+  WrittenNotAborted :
+  assert property (@(posedge clk_i) !rst_ni || writes_q != 2'd1 || !abort_apb);
 
   // Events that the proof relies on being reachable
   AckSeen :
@@ -401,9 +548,9 @@ module bpf_cfg_ctrl_formal
   GuardedFlipSeen :
   cover property (@(posedge clk_i) rst_ni && flip && early_write_q);
   ResyncSeen :
-  cover property (@(posedge clk_i) rst_ni && flag_req_q[0] && flag_ack_rise[0]);
+  cover property (@(posedge clk_i) rst_ni && flag_req[0] && flag_ack_rise[0]);
   ClearSeen :
-  cover property (@(posedge clk_i) rst_ni && flag_req_q[1] && flag_ack_rise[1]);
+  cover property (@(posedge clk_i) rst_ni && flag_req[1] && flag_ack_rise[1]);
   // A pulse of a request that an APB reset withdrew after the core had sampled it
   CutPulseSeen :
   cover property (@(posedge clk_i) rst_ni && flag_pulse != '0 && !apb_open);
@@ -411,6 +558,22 @@ module bpf_cfg_ctrl_formal
   cover property (@(posedge clk_i) rst_ni && cut_q && cut_age_q == 2'd3 && abort_apb);
   ReopenSeen :
   cover property (@(posedge clk_i) rst_ni && cut_q && apb_open && !apb_open_q);
+
+  // Writes held over an APB reset
+  HeldSkipSeen :
+  cover property (@(posedge clk_i) rst_ni && held_raise && write_cut_q && skip != '0);
+  HeldRaiseSeen :
+  cover property (@(posedge clk_i)
+      rst_ni && held_raise && write_cut_q && (raise_bits & write_raised_q) != '0);
+  HeldFlagSkipSeen :
+  cover property (@(posedge clk_i)
+      rst_ni && held_raise && write_cut_q && (skip.resync || skip.clear));
+  HeldCommitWrittenSeen :
+  cover property (@(posedge clk_i) rst_ni && held_raise && skip.commit && writes_q == 2'd1);
+  HeldCommitAbortedSeen :
+  cover property (@(posedge clk_i) rst_ni && held_raise && skip.commit && abort_apb);
+  HeldCompleteSeen :
+  cover property (@(posedge clk_i) rst_ni && complete && write_cut_q && write_raised_q != '0);
 `else
   // Commit copy
   OneWritePerCommit :
@@ -428,7 +591,8 @@ module bpf_cfg_ctrl_formal
   NoWriteDuringNotice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) u_ctrl.write |-> !notice);
   WriteOnlyRequested :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) u_ctrl.write |-> u_ctrl.stage_q == with_tag(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ctrl.write |-> u_ctrl.stage_q == with_tag(
       tag_q
   ));
 
@@ -450,16 +614,36 @@ module bpf_cfg_ctrl_formal
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear |-> owed_q[1]);
   ResyncPulseBeforeAck :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flag_req_q[0] && resync_ack && owed_q[0] |-> resync_pulse);
+      flag_req[0] && resync_ack && owed_q[0] |-> resync_pulse);
   ClearPulseBeforeAck :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flag_req_q[1] && clear_ack && owed_q[1] |-> clear);
+      flag_req[1] && clear_ack && owed_q[1] |-> clear);
   NoPulseDuringNotice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) notice |-> flag_pulse == '0);
   ResyncAckWhileRequested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resync_ack |-> line_q[2][1]);
   ClearAckWhileRequested :
   assert property (@(posedge clk_i) disable iff (!rst_ni) clear_ack |-> line_q[2][2]);
+
+  // Each request of a CTRL write acts exactly once, across APB resets
+  ResyncTakenOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      resync_pulse |-> write_q && bits_q.resync && !took_q.resync);
+  ClearTakenOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear |-> write_q && bits_q.clear && !took_q.clear);
+  CommitStartedOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      u_ctrl.start |-> write_q && bits_q.commit && !took_q.commit);
+  TakenByCompletion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) complete |-> (bits_q & ~took_q) == '0);
+  HeldWriteSkipsTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) held_raise |-> skip == (bits_q & took_q));
+  HeldCommitSettled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_raise && skip.commit |-> copy_settled);
+  TakeNotOnCompletion :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (u_ctrl.take & u_ctrl.completed) == '0);
 
   // APB side open
   ClosedInApbReset :
@@ -485,26 +669,49 @@ module bpf_cfg_ctrl_formal
       since_flip_q != '0 && since_flip_q <= guard_t'(FlipGuard));
   RequestWhileWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_q <= COMMIT_RELEASE && req_q == (commit_q == COMMIT_WAIT));
+      commit_req_q == (commit_pending_q || (ctrl_wait_q && raised_q.commit)));
   ShadowHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_q == COMMIT_WAIT |-> shadow_tag_q == tag_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_req_q |-> shadow_tag_q == tag_q);
   AckWhenDone :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ack == copy_done);
   IdleDuringNotice :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      notice |-> copy_idle && commit_q == COMMIT_IDLE && writes_q == '0 && flag_req_q == '0 &&
-      line_q == '0);
+      notice |-> copy_idle && !commit_req_q && !write_q && writes_q == '0 && flag_req == '0 &&
+      line_q == '0 && req_done_q == '0 && u_ctrl.req_took_q == '0);
   ResyncAckHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flag_req_q[0] && resync_ack |-> line_q[0][1] && line_q[1][1] && line_q[2][1]);
+      flag_req[0] && resync_ack |-> line_q[0][1] && line_q[1][1] && line_q[2][1]);
   ClearAckHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flag_req_q[1] && clear_ack |-> line_q[0][2] && line_q[1][2] && line_q[2][2]);
+      flag_req[1] && clear_ack |-> line_q[0][2] && line_q[1][2] && line_q[2][2]);
   BusyBeforeWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_busy |-> writes_q == '0);
   DoneAfterWrite :
   assert property (@(posedge clk_i) disable iff (!rst_ni) copy_done |-> writes_q == 2'd1);
+  WriteHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_q == (bits_q != '0) && (raised_q & ~bits_q) == '0 && (!ctrl_wait_q || write_q) &&
+      (ctrl_wait_q || raised_q == '0));
+  CommitPendingAlone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_pending_q |-> !bits_q.commit);
+  TookInWrite :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (took_q & ~bits_q) == '0);
+  TookRecorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ((u_ctrl.req_took_q ^ took_q) & ~in_flight) == '0 && (took_q & in_flight) == '0);
+  RaisedAfterSeen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ctrl_wait_q |-> (in_flight & bits_q) == '0);
+  RaisedTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_wait_q |-> raised_taken);
+  NothingTakenBeforeRaise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_q && !ctrl_wait_q && setup_seen_q |-> took_q == '0);
+  CommitTakenSettles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      took_q.commit && copy_idle |-> copy_settled);
+  WrittenNotAborted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writes_q == 2'd1 |-> !abort_apb);
 
 `endif
 
