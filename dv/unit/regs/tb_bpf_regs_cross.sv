@@ -1,4 +1,5 @@
-// Register block crossings under APB resets at fractions of a clock, with the error controller
+// Register block crossings under APB and core resets at fractions of a clock, with the error
+// controller
 
 module tb_bpf_regs_cross;
   import bpf_pkg::*;
@@ -232,6 +233,7 @@ module tb_bpf_regs_cross;
   longint unsigned last_flip = 0;
   longint unsigned last_bank_write = 0;
   int unsigned flips = 0;
+  logic guard_armed = 1'b0;
   int unsigned bank_writes = 0;
   int unsigned abort_rises = 0;
   int unsigned abort_falls = 0;
@@ -249,6 +251,19 @@ module tb_bpf_regs_cross;
   int unsigned stray_pulses = 0;
   int unsigned request_pulses[3] = '{0, 0, 0};
 
+  // Rises of the request outputs, which also catch a pulse that a core reset cuts before it is
+  // counted
+  logic [2:0] segment_core_cut = '0;
+  logic [2:0] segment_dropped = '0;
+  int unsigned segment_takes[3] = '{0, 0, 0};
+  realtime segment_take[3] = '{0.0, 0.0, 0.0};
+  logic take_watch = 1'b0;
+
+  // Core reset record
+  realtime core_fall = -1.0;
+  logic m_config_lost = 1'b0;
+  logic m_abort_core = 1'b0;
+
   // Counter model: increments from the driven pulses, cleared by a completed CLEAR write
   longint unsigned m_events = 0;
   longint unsigned m_skipped = 0;
@@ -259,6 +274,20 @@ module tb_bpf_regs_cross;
   endfunction
 
   realtime last_pulse[3] = '{0.0, 0.0, 0.0};
+
+  function automatic void note_take(input int index);
+    if (!take_watch) return;
+    if (segment_open[index]) begin
+      if (segment_takes[index] == 0) segment_take[index] = $realtime;
+      segment_takes[index]++;
+    end else begin
+      check("request at the core without a write", 1'b0, $sformatf(
+            "%s raised at %0.3f ns", bit_name(index), $realtime));
+    end
+  endfunction
+
+  always @(posedge resync_req) note_take(CTRL_RESYNC);
+  always @(posedge clear) note_take(CTRL_CLEAR);
 
   function automatic void count_request(input int index);
     request_pulses[index]++;
@@ -276,15 +305,18 @@ module tb_bpf_regs_cross;
   always @(posedge clk) begin
     clocks <= clocks + 1;
     if (clocks > MaxClocks) $fatal(1, "watchdog: no end after %0d core clocks", MaxClocks);
-    if (rst_n && monitor_armed) begin
+    if (rst_n) begin
       if (resync_req) count_request(CTRL_RESYNC);
       if (clear) count_request(CTRL_CLEAR);
+    end
+    if (rst_n && monitor_armed) begin
       if (event_sent) m_events++;
       if (skip_pulse) m_skipped++;
       if (resync_pulse) m_resyncs++;
       if (epoch != epoch_prev) begin
         flips++;
-        last_flip = clocks;
+        guard_armed = 1'b1;
+        last_flip   = clocks;
       end
       if (abort_apb && !abort_prev) abort_rises++;
       if (!abort_apb && abort_prev) abort_falls++;
@@ -297,7 +329,7 @@ module tb_bpf_regs_cross;
           bank_writes++;
           last_bank_write = clocks;
           check("bank write", b != int'(epoch_prev), $sformatf("bank %0d written while active", b));
-          check("bank write", flips == 0 || clocks - last_flip >= FlipGuard, $sformatf(
+          check("bank write", !guard_armed || clocks - last_flip >= FlipGuard, $sformatf(
                 "bank written %0d clocks after a flip", clocks - last_flip));
         end
       end
@@ -470,9 +502,30 @@ module tb_bpf_regs_cross;
   endfunction
 
   task automatic close_segment(input int index);
+    string name = bit_name(index);
+    string counts;
     if (segment_open[index]) begin
       segment_open[index] = 1'b0;
-      if (segment_error[index]) begin
+      counts = $sformatf(
+          "%s write gave %0d requests, %0d raised",
+          name,
+          segment_pulses[index],
+          segment_takes[index]
+      );
+      if (segment_dropped[index]) begin
+        check("request of a write given up in an APB reset",
+              segment_pulses[index] <= 1 && segment_takes[index] <= 1, counts);
+      end else if (segment_core_cut[index]) begin
+        check("request of a write cut by a core reset",
+              segment_takes[index] <= 1 && segment_pulses[index] <= segment_takes[index], counts);
+        check("request after the core reset",
+              segment_takes[index] == 0 || segment_take[index] < core_fall, $sformatf(
+              "%s raised %0.3f ns after the core reset", name, segment_take[index] - core_fall));
+        if (!segment_error[index]) begin
+          check("write without PSLVERR taken before the core reset", segment_takes[index] == 1,
+                counts);
+        end
+      end else if (segment_error[index]) begin
         check("request of a refused write", segment_pulses[index] == 0, $sformatf(
               "%s write with PSLVERR gave %0d requests", bit_name(index), segment_pulses[index]));
       end else if (segment_cut[index]) begin
@@ -492,6 +545,8 @@ module tb_bpf_regs_cross;
   endtask
 
   logic m_pending = 1'b0;
+  logic last_ctrl_error = 1'b0;
+  logic last_core_cut = 1'b0;
 
   task automatic ctrl_write(input bpf_data_t data, input logic chained, input logic expect_error);
     bpf_data_t unused;
@@ -508,12 +563,21 @@ module tb_bpf_regs_cross;
         segment_pulses[b] = 0;
         segment_cut[b]    = 1'b0;
         segment_error[b]  = 1'b0;
+        segment_core_cut[b] = 1'b0;
+        segment_dropped[b] = 1'b0;
+        segment_takes[b]  = 0;
       end
     end
     if (data[CTRL_CLEAR]) traffic_pause++;
     apb_transfer(1'b1, REG_CTRL, data, chained, unused, error);
-    check("CTRL write response", error == expect_error, $sformatf(
-          "CTRL %h pslverr %0d, expected %0d", data, error, expect_error));
+    last_ctrl_error = error;
+
+    // A write that a core reset cuts is checked by its case
+    last_core_cut   = core_fall >= setup_edge && core_fall < done_edge;
+    if (!last_core_cut) begin
+      check("CTRL write response", error == expect_error, $sformatf(
+            "CTRL %h pslverr %0d, expected %0d", data, error, expect_error));
+    end
     for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
       if (data[b]) begin
         segment_cut[b] = last_cut;
@@ -524,14 +588,14 @@ module tb_bpf_regs_cross;
         early = segment_pulses[b];
         if (early > 0 && last_pulse[b] > done_edge + 0.0005) early--;
         taken = early == 1;
-        if (!error) begin
+        if (!error && !last_core_cut) begin
           detail = $sformatf("done %0.3f ns, %0d taken by then, last %0.3f ns", done_edge, early,
                              last_pulse[b]);
           check("request taken before the write completes", taken, {bit_name(b), " ", detail});
         end
       end
     end
-    if (data[2:0] != '0 && !error) begin
+    if (data[2:0] != '0 && !error && !last_core_cut) begin
       check("CTRL write time", done_edge - bound_start() <= ctrl_limit() + Slack, $sformatf(
             "CTRL %h took %0.3f ns from its setup phase", data, done_edge - setup_edge));
       start   = last_held && open_time > setup_edge ? open_time : setup_edge;
@@ -543,7 +607,7 @@ module tb_bpf_regs_cross;
         ctrl_writes++;
         if (elapsed > max_ctrl_time) max_ctrl_time = elapsed;
       end
-    end else if (!error) begin
+    end else if (data[2:0] == '0 && !error) begin
       local_timing(REG_CTRL);
     end
     if (data[CTRL_CLEAR]) begin
@@ -570,6 +634,8 @@ module tb_bpf_regs_cross;
   task automatic model_apb_reset();
     if (m_pending) m_abort_apb = 1'b1;
     m_pending = 1'b0;
+    m_config_lost = 1'b0;
+    m_abort_core = 1'b0;
     m_vtx_sat = 32'd400;
     m_pu_zcut = 32'd20;
     m_seed = 32'd8;
@@ -1209,11 +1275,476 @@ module tb_bpf_regs_cross;
     foreach (held_seen[name]) $display("%s: %0d", name, held_seen[name]);
   endtask
 
+  // Case 7: CTRL request writes held with wait states and cut by a core reset
+  int unsigned cut_seen[string];
+
+  function automatic bpf_data_t status_word();
+    return {29'd0, m_config_lost, m_abort_core, m_pending};
+  endfunction
+
+  // The caller settles the commit, because only it knows whether the copy landed
+  task automatic core_reset_pulse(input real width);
+    core_fall = $realtime;
+    segment_core_cut |= segment_open;
+    rst_n_in = 1'b0;
+    m_events = 0;
+    m_skipped = 0;
+    m_resyncs = 0;
+    m_epoch = 1'b0;
+    m_flip_due = 1'b0;
+    m_abort_apb = 1'b0;
+    m_config_lost = 1'b1;
+    guard_armed = 1'b0;
+    #(width);
+    rst_n_in = 1'b1;
+  endtask
+
+  // Last bank change on a clock edge, kept also when a core reset hides it from the monitor
+  realtime bank_change_at = 0.0;
+  bpf_cfg_t [1:0] cfg_sampled;
+
+  always @(posedge clk) begin
+    #0.001;
+    if (cfg != cfg_sampled) bank_change_at = $realtime - 0.001;
+    cfg_sampled = cfg;
+  end
+
+  // How long before the reset the copy landed, split by what STATUS showed
+  real lead_aborted_max = -1.0;
+  real lead_clear_min = 1.0e9;
+  int  rises_aborted_max = -1;
+  int  rises_clear_min = 1000;
+
+  function automatic int pclk_rises_between(input real from, input real to);
+    return int'($floor((to - pclk_rise) / pclk_period)) -
+        int'($floor((from - pclk_rise) / pclk_period));
+  endfunction
+
+  function automatic void note_copy_lead(input logic aborted, input real lead, input int rises);
+    if (aborted) begin
+      if (lead > lead_aborted_max) lead_aborted_max = lead;
+      if (rises > rises_aborted_max) rises_aborted_max = rises;
+    end else begin
+      if (lead < lead_clear_min) lead_clear_min = lead;
+      if (rises < rises_clear_min) rises_clear_min = rises;
+    end
+  endfunction
+
+  // Returns once the APB side must see the core out of reset, 8 core clocks plus 4 pclk cycles
+  // after rst_ni of the block rises
+  task automatic wait_core_window();
+    real window_end;
+    wait (rst_n_in === 1'b1 && rst_n === 1'b1);
+    window_end = $realtime + 8.0 * ClkPeriod + 4.0 * pclk_period;
+    #(window_end - $realtime);
+  endtask
+
+  // Shadow values that neither the inactive bank nor the reset values hold
+  task automatic core_shadows();
+    bpf_cfg_t bank = cfg[!epoch];
+    do m_vtx_sat = 32'($urandom_range(1000, 65535)); while (m_vtx_sat[15:0] == bank.vtx_pt_sat);
+    do m_pu_zcut = 32'($urandom_range(100, 1023)); while (m_pu_zcut[9:0] == bank.pu_zcut);
+    write_local(REG_VTX_SAT, m_vtx_sat);
+    write_local(REG_PU_ZCUT, m_pu_zcut);
+  endtask
+
+  function automatic logic commit_only(input bpf_data_t op);
+    return op[CTRL_COMMIT] && !op[CTRL_RESYNC] && !op[CTRL_CLEAR];
+  endfunction
+
+  task automatic core_cut_trial(input bpf_data_t op, input real offset, input real width);
+    string key = $sformatf("CTRL %h", op);
+    int unsigned start_transfers;
+    int unsigned writes_at_reset;
+    int unsigned writes_before;
+    bpf_data_t vtx;
+    bpf_data_t zcut;
+    bpf_cfg_t bank;
+    string banks;
+    string outcome;
+    bpf_data_t status;
+    real copy_lead;
+    int rises;
+    logic copied;
+    logic cut;
+    logic error;
+    real at;
+
+    phase = $sformatf("CTRL %h, %0.3f ns core reset %0.3f ns after setup", op, width, offset);
+    if (op[CTRL_COMMIT]) begin
+      core_shadows();
+      vtx  = m_vtx_sat;
+      zcut = m_pu_zcut;
+    end
+    if (op[CTRL_CLEAR]) add_counts();
+    traffic_pause++;
+    align_phase();
+    start_transfers = transfers;
+    copied = 1'b0;
+    fork
+      ctrl_write(op, 1'b0, 1'b0);
+      begin
+        wait (transfers == start_transfers + 1);
+        at = off_edges(setup_edge + offset, width);
+        #(at - $realtime);
+        bank = cfg[!epoch];
+        copied = bank.vtx_pt_sat == vtx[15:0] && bank.pu_zcut == zcut[9:0];
+        copy_lead = $realtime - bank_change_at;
+        writes_at_reset = bank_writes;
+        core_reset_pulse(width);
+      end
+    join
+    cut   = last_core_cut;
+    error = last_ctrl_error;
+    wait_core_window();
+
+    // Core state after the reset
+    check("no copy after the core reset", bank_writes == writes_at_reset, $sformatf(
+          "%0d bank writes since the reset", bank_writes - writes_at_reset));
+    banks = $sformatf(
+        "epoch %0d, VTX_SAT %0d and %0d, PU_ZCUT %0d and %0d",
+        epoch,
+        cfg[0].vtx_pt_sat,
+        cfg[1].vtx_pt_sat,
+        cfg[0].pu_zcut,
+        cfg[1].pu_zcut
+    );
+    check("banks reset by the core reset",
+          cfg[0] == cfg[1] && cfg[0].vtx_pt_sat == 16'd400 && cfg[0].pu_zcut == 10'd20 &&
+          cfg[0].link_mask == '0 && epoch == 1'b0,
+          banks);
+
+    // Outcome of the cut write
+    if (!cut) cut_seen[{key, ": reset after the completing edge"}]++;
+    else if (error) cut_seen[{key, ": PSLVERR"}]++;
+    else cut_seen[{key, ": no PSLVERR, reset before the completing edge"}]++;
+    for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+      if (op[b] && segment_takes[b] > 0 && cut) begin
+        outcome = error ? " taken, PSLVERR" : " taken, no PSLVERR";
+        cut_seen[{key, " ", bit_name(b), outcome}]++;
+      end
+    end
+    if (commit_only(op)) begin
+      check("COMMIT cut by a core reset", !error, "completed with PSLVERR");
+      outcome = copied ? ": commit copied before the reset" : ": commit aborted";
+      cut_seen[{key, outcome}]++;
+      m_pending = 1'b0;
+      m_abort_core = !copied;
+      apb_transfer(1'b0, REG_STATUS, '0, 1'b0, status, error);
+      rises = pclk_rises_between(core_fall - copy_lead, core_fall);
+      outcome = copied ? $sformatf("copied %0.3f ns and %0d pclk rises before the reset", copy_lead,
+                                   rises) : "not copied";
+      check("STATUS after a commit cut by a core reset", status == status_word() && !error,
+            $sformatf("STATUS %h, expected %h, %s", status, status_word(), outcome));
+      local_timing(REG_STATUS);
+      if (copied) note_copy_lead(status[STATUS_ABORT_CORE], copy_lead, rises);
+    end else begin
+      read_local(REG_STATUS, status_word());
+    end
+    read_core(REG_CORE_STATUS, core_status());
+    if (op[CTRL_CLEAR]) read_counters();
+    traffic_pause--;
+
+    // The same bits again, once the window has passed
+    phase =
+        $sformatf("CTRL %h after a %0.3f ns core reset %0.3f ns after setup", op, width, offset);
+    if (op[CTRL_CLEAR]) add_counts();
+    writes_before = bank_writes;
+    ctrl_write(op, 1'b0, 1'b0);
+    if (op[CTRL_COMMIT]) begin
+      wait_commit();
+      m_config_lost = 1'b0;
+      m_abort_core  = 1'b0;
+      repeat (40) @(posedge clk);
+      check("one copy per commit after the core reset", bank_writes - writes_before == 1, $sformatf(
+            "%0d bank writes", bank_writes - writes_before));
+    end
+    settle(24);
+    if (op[CTRL_CLEAR]) read_counters();
+    read_local(REG_STATUS, status_word());
+  endtask
+
+  task automatic core_cut_reference(input bpf_data_t op, output real done_offset,
+                                    output real copy_offset, output real done_at);
+    real write_setup;
+    if (op[CTRL_COMMIT]) core_shadows();
+    if (op[CTRL_CLEAR]) add_counts();
+    align_phase();
+    ctrl_write(op, 1'b0, 1'b0);
+    write_setup = setup_edge;
+    done_at = done_edge;
+    done_offset = done_edge - setup_edge;
+    copy_offset = 0.0;
+    if (op[CTRL_COMMIT]) begin
+      wait_commit();
+      m_config_lost = 1'b0;
+      m_abort_core  = 1'b0;
+      copy_offset   = bank_change_at - write_setup;
+    end
+    settle(24);
+    if (op[CTRL_CLEAR]) read_counters();
+    read_local(REG_STATUS, status_word());
+    $display("reference CTRL %h at phase %0.3f ns: done %0.3f ns after setup, copy %0.3f ns", op,
+             held_phase, done_offset, copy_offset);
+  endtask
+
+  // Resets from the setup phase to past the completing edge, and for a commit on past its copy
+  task automatic core_cut_sweep(input bpf_data_t op, input real width);
+    real step = pclk_period / 8.0 < ClkPeriod / 4.0 ? pclk_period / 8.0 : ClkPeriod / 4.0;
+    real done_offset;
+    real copy_offset;
+    real done_at;
+    real last;
+    real near[6];
+    logic found = 1'b0;
+
+    for (int tries = 0; tries < 20 && !found; tries++) begin
+      phase = $sformatf("CTRL %h reference", op);
+      pick_phase();
+      core_cut_reference(op, done_offset, copy_offset, done_at);
+      found = clear_of_clk(done_at, 0.1);
+    end
+    check("reference phase found", found, $sformatf("CTRL %h", op));
+
+    for (real offset = step / 2.0; offset <= done_offset + step / 2.0; offset += step) begin
+      core_cut_trial(op, offset, width);
+    end
+    near = '{-0.02, -0.005, 0.005, 0.02, 0.5 * pclk_period, pclk_period + ClkPeriod};
+    foreach (near[i]) core_cut_trial(op, done_offset + near[i], width);
+    core_cut_trial(op, done_offset - pclk_period + 0.005, width);
+    core_cut_trial(op, done_offset - pclk_period - 0.005, width);
+    if (op[CTRL_COMMIT]) begin
+      last = copy_offset > done_offset ? copy_offset : done_offset;
+      if (last > done_offset + 20.0 * ClkPeriod) last = done_offset + 20.0 * ClkPeriod;
+      for (
+          real offset = done_offset + ClkPeriod / 2.0;
+          offset <= last + 3.0 * ClkPeriod;
+          offset += ClkPeriod / 2.0
+      ) begin
+        core_cut_trial(op, offset, width);
+      end
+    end
+  endtask
+
+  task automatic case_core_cut();
+    bpf_data_t ops[$];
+    real widths[4];
+    ops = '{
+        32'h1 << CTRL_RESYNC,
+        32'h1 << CTRL_CLEAR,
+        32'h1 << CTRL_COMMIT,
+        32'h1 << CTRL_RESYNC | 32'h1 << CTRL_CLEAR
+    };
+    // +no_commit leaves out the commit, whose outcome next to the reset is a known issue
+    if ($test$plusargs("no_commit")) begin
+      ops = '{
+          32'h1 << CTRL_RESYNC,
+          32'h1 << CTRL_CLEAR,
+          32'h1 << CTRL_RESYNC | 32'h1 << CTRL_CLEAR
+      };
+    end
+    widths = '{0.4, 0.45 * pclk_period, 3.3 * ClkPeriod, 17.5 * ClkPeriod};
+    while (guard_armed && clocks - last_flip < FlipGuard + 20) @(posedge clk);
+    foreach (ops[i]) foreach (widths[w]) core_cut_sweep(ops[i], widths[w]);
+
+    // A completed commit clears CONFIG_LOST for the cases that follow
+    phase = "commit after the core resets";
+    commit_and_wait();
+    m_config_lost = 1'b0;
+    m_abort_core  = 1'b0;
+    read_local(REG_STATUS, status_word());
+    pulse_orbit_start();
+
+    foreach (ops[i]) begin
+      string key = $sformatf("CTRL %h", ops[i]);
+      string needed[$];
+      needed = '{": reset after the completing edge"};
+      if (commit_only(ops[i])) begin
+        needed.push_back(": commit aborted");
+        needed.push_back(": commit copied before the reset");
+      end else begin
+        needed.push_back(": PSLVERR");
+      end
+      foreach (needed[n]) begin
+        check("core reset coverage", cut_seen.exists({key, needed[n]}), {key, needed[n]});
+      end
+    end
+    foreach (cut_seen[name]) $display("%s: %0d", name, cut_seen[name]);
+    $display("copy before the core reset with ABORT_CORE set: up to %0.3f ns, %0d pclk rises",
+             lead_aborted_max, rises_aborted_max);
+    $display("copy before the core reset with ABORT_CORE clear: from %0.3f ns, %0d pclk rises",
+             lead_clear_min, rises_clear_min);
+  endtask
+
+  // Case 8: a master that gives up a CTRL request write when an APB reset cuts it
+  int unsigned dropped_seen[string];
+
+  // The reset follows the take by the given delay, so that a phase error of the write cannot put
+  // it ahead of the take
+  task automatic dropped_write(input bpf_data_t op, input real delay, input real width,
+                               output logic completed, output real cut_at);
+    logic ready_seen;
+    logic error_seen;
+    logic given_up;
+    int   waits;
+    for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+      if (op[b]) begin
+        close_segment(b);
+        segment_open[b] = 1'b1;
+        segment_pulses[b] = 0;
+        segment_takes[b] = 0;
+        segment_cut[b] = 1'b1;
+        segment_error[b] = 1'b0;
+        segment_core_cut[b] = 1'b0;
+        segment_dropped[b] = 1'b1;
+      end
+    end
+    completed = 1'b0;
+    given_up = 1'b0;
+    waits = 0;
+    @(posedge pclk);
+    setup_edge = $realtime;
+    transfers++;
+    #0.1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = REG_CTRL;
+    pwdata = op;
+    fork
+      begin
+        @(posedge pclk);
+        #0.1;
+        penable = 1'b1;
+        forever begin
+          @(negedge pclk);
+          ready_seen = pready;
+          error_seen = pslverr;
+          @(posedge pclk);
+          if (given_up) break;
+          if (ready_seen === 1'b1) begin
+            completed = 1'b1;
+            done_edge = $realtime;
+            completions++;
+            check("CTRL write response", !error_seen, $sformatf("CTRL %h pslverr", op));
+            #0.1;
+            psel = 1'b0;
+            penable = 1'b0;
+            pwrite = 1'b0;
+            break;
+          end
+          waits++;
+          if (waits > 20000) $fatal(1, "CTRL write %h never completes", op);
+        end
+      end
+      begin
+        real at;
+        wait ((!op[CTRL_RESYNC] || segment_takes[CTRL_RESYNC] > 0) &&
+              (!op[CTRL_CLEAR] || segment_takes[CTRL_CLEAR] > 0));
+        at = off_edges($realtime + delay, width);
+        #(at - $realtime);
+        cut_at = $realtime;
+        presetn_in = 1'b0;
+        given_up = 1'b1;
+        model_apb_reset();
+        #(width / 2.0);
+        psel = 1'b0;
+        penable = 1'b0;
+        pwrite = 1'b0;
+        #(width / 2.0);
+        presetn_in = 1'b1;
+      end
+    join
+    if (completed) segment_dropped &= ~op[2:0];
+  endtask
+
+  task automatic dropped_trial(input bpf_data_t op, input real delay, input real width);
+    string key = $sformatf("CTRL %h", op);
+    string outcome;
+    logic  completed;
+    real   cut_at;
+
+    phase = $sformatf("CTRL %h given up, %0.3f ns reset %0.3f ns after the take", op, width, delay);
+    align_phase();
+    dropped_write(op, delay, width, completed, cut_at);
+    wait (presetn_in === 1'b1 && release_rises >= 3);
+    outcome = completed ? ": completed before the reset" : ": given up";
+    dropped_seen[{key, outcome}]++;
+    for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+      if (op[b] && !completed && segment_takes[b] > 0 && segment_take[b] < cut_at) begin
+        dropped_seen[{key, " ", bit_name(b), " taken before the reset"}]++;
+      end
+    end
+
+    // A new write after the window, then one more
+    phase = $sformatf("CTRL %h after one given up, %0.3f ns reset %0.3f ns after the take", op,
+                      width, delay);
+    for (int n = 0; n < 2; n++) begin
+      if (op[CTRL_CLEAR]) add_counts();
+      ctrl_write(op, 1'b0, 1'b0);
+      settle(24);
+      if (op[CTRL_CLEAR]) read_counters();
+    end
+    read_local(REG_STATUS, status_word());
+  endtask
+
+  task automatic dropped_sweep(input bpf_data_t op);
+    real widths[4];
+    real fractions[5];
+    real take_offset;
+    real done_offset;
+    widths = '{0.3, 0.45 * pclk_period, 3.2 * pclk_period, 40.0 * ClkPeriod};
+    fractions = '{0.0, 0.25, 0.5, 0.75, 1.0};
+    for (int round = 0; round < 3; round++) begin
+      phase = $sformatf("CTRL %h reference", op);
+      pick_phase();
+      if (op[CTRL_CLEAR]) add_counts();
+      align_phase();
+      ctrl_write(op, 1'b0, 1'b0);
+      done_offset = done_edge - setup_edge;
+      take_offset = 0.0;
+      for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+        if (op[b] && segment_take[b] - setup_edge > take_offset) begin
+          take_offset = segment_take[b] - setup_edge;
+        end
+      end
+      settle(24);
+      if (op[CTRL_CLEAR]) read_counters();
+      $display("reference CTRL %h at phase %0.3f ns: taken %0.3f ns and done %0.3f ns after setup",
+               op, held_phase, take_offset, done_offset);
+
+      // From just after the take to just before the completing edge
+      foreach (widths[w]) begin
+        foreach (fractions[f]) begin
+          dropped_trial(op, 0.05 + fractions[f] * (done_offset - take_offset - 0.5), widths[w]);
+        end
+      end
+    end
+  endtask
+
+  task automatic case_dropped_held();
+    bpf_data_t ops[3];
+    ops = '{32'h1 << CTRL_RESYNC, 32'h1 << CTRL_CLEAR, 32'h1 << CTRL_RESYNC | 32'h1 << CTRL_CLEAR};
+    foreach (ops[i]) dropped_sweep(ops[i]);
+    foreach (ops[i]) begin
+      string key = $sformatf("CTRL %h", ops[i]);
+      string given_up = {key, ": given up"};
+      check("dropped write coverage", dropped_seen.exists(given_up), given_up);
+      for (int b = CTRL_RESYNC; b <= CTRL_CLEAR; b++) begin
+        if (ops[i][b]) begin
+          string name = {key, " ", bit_name(b), " taken before the reset"};
+          check("dropped write coverage", dropped_seen.exists(name), name);
+        end
+      end
+    end
+    foreach (dropped_seen[name]) $display("%s: %0d", name, dropped_seen[name]);
+  endtask
+
   // Case selection: +case=name[,name...] or all
   string selection;
   string wanted[$];
 
-  string known[8] = '{
+  string known[10] = '{
       "commit_abort",
       "request_reset",
       "request_reset_sweep",
@@ -1221,11 +1752,15 @@ module tb_bpf_regs_cross;
       "short_reset_sweep",
       "read_cut",
       "back_to_back",
-      "held_cut"
+      "held_cut",
+      "core_cut",
+      "dropped_held"
   };
 
+  // The last two run only when named, because the cases of all already take most of a minute
   function automatic logic enabled(input string name);
-    foreach (wanted[i]) if (wanted[i] == name || wanted[i] == "all") return 1'b1;
+    logic by_all = name != "core_cut" && name != "dropped_held";
+    foreach (wanted[i]) if (wanted[i] == name || (wanted[i] == "all" && by_all)) return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1244,6 +1779,8 @@ module tb_bpf_regs_cross;
       "short_reset_sweep": case_short_reset_sweep();
       "read_cut": case_read_cut();
       "held_cut": case_held_cut();
+      "core_cut": case_core_cut();
+      "dropped_held": case_dropped_held();
       default: case_back_to_back();
     endcase
     settle(24);
@@ -1285,6 +1822,7 @@ module tb_bpf_regs_cross;
     read_core(REG_CORE_STATUS, core_status());
     read_core(REG_LINK_STATE, link_state_word());
     traffic_on = 1'b1;
+    take_watch = 1'b1;
 
     foreach (known[k]) run_case(known[k]);
 
