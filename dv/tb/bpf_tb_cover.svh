@@ -52,6 +52,7 @@ typedef enum int {
   CP_APB_RESET_AFTER_REQUEST,
   CP_APB_RESET_SHORT,
   CP_CORE_READ_OVER_APB_RESET,
+  CP_CTRL_HELD_OVER_APB_RESET,
   APB_POINTS
 } apb_point_e;
 
@@ -153,6 +154,7 @@ function automatic void cover_apb_points(bit [APB_POINTS-1:0] hits, bit [3:0][3:
   cp_apb_reset_after_request : cover (hits[CP_APB_RESET_AFTER_REQUEST]);
   cp_apb_reset_short : cover (hits[CP_APB_RESET_SHORT]);
   cp_core_read_over_apb_reset : cover (hits[CP_CORE_READ_OVER_APB_RESET]);
+  cp_ctrl_held_over_apb_reset : cover (hits[CP_CTRL_HELD_OVER_APB_RESET]);
 
   // Link states by kind, from LINK_STATE reads
   cp_link_track_down : cover (states[0][0]);
@@ -549,6 +551,9 @@ function automatic void apb_completed_transfer(
   end
   if (!apb_is_write && core_side && model_match && presetn_fall_time > apb_setup_time) begin
     hits[CP_CORE_READ_OVER_APB_RESET] = 1;
+  end
+  if (apb_is_write && ctrl_request(apb_addr, apb_wdata) && presetn_fall_time > apb_setup_time) begin
+    hits[CP_CTRL_HELD_OVER_APB_RESET] = 1;
   end
 
   // CTRL requests, and one set up on the edge after another of the same bit

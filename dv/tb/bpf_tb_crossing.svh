@@ -546,6 +546,259 @@ task automatic test_core_read_apb_reset();
   cross_expect_point(CP_CORE_READ_OVER_APB_RESET, "cp_core_read_over_apb_reset");
 endtask
 
+// Case: a RESYNC write held through an APB reset after the core took it
+
+// Distance from t to the nearest rising edge of either clock
+function automatic realtime cross_edge_distance(realtime t);
+  realtime distance;
+  realtime phase;
+  phase = t - cross_last_clk;
+  while (phase >= 2 * CLK_HALF) phase -= 2 * CLK_HALF;
+  distance = phase < 2 * CLK_HALF - phase ? phase : 2 * CLK_HALF - phase;
+  phase = t - cross_last_pclk;
+  while (phase >= 2 * pclk_half) phase -= 2 * pclk_half;
+  if (phase < distance) distance = phase;
+  if (2 * pclk_half - phase < distance) distance = 2 * pclk_half - phase;
+  return distance;
+endfunction
+
+// Time nearest to `target` that lies at least 150 ps from every rising clock edge
+function automatic realtime cross_quiet_time(realtime target);
+  for (int step = 0; step < 100; step++) begin
+    realtime t;
+    t = target + (step % 2 ? -1 : 1) * ((step + 1) / 2) * 10ps;
+    if (t > $realtime && cross_edge_distance(t) >= 150ps) return t;
+  end
+  return target;
+endfunction
+
+// First rising clk_i edge after time t
+function automatic realtime cross_next_clk(realtime t);
+  realtime next_rise;
+  next_rise = cross_last_clk;
+  while (next_rise <= t) next_rise += 2 * CLK_HALF;
+  return next_rise;
+endfunction
+
+// Window for an APB reset after the core took the request of a write set up at `setup` and before
+// the write completes. The request rises on the first or the second pclk_i edge of the access
+// phase, depending on the revision of the APB side, and the core takes it on the third clk_i edge
+// after that. The write completes two pclk_i cycles after the first pclk_i edge that follows the
+// take.
+function automatic void cross_held_window(input realtime setup, output realtime latest_take,
+                                          output realtime earliest_done);
+  latest_take   = setup;
+  earliest_done = setup + 1000 * 2 * pclk_half;
+  for (int rise = 1; rise <= 2; rise++) begin
+    realtime take;
+    realtime done;
+    take = cross_next_clk(setup + rise * 2 * pclk_half) + 4 * CLK_HALF;
+    done = cross_next_pclk(take) + 4 * pclk_half;
+    if (take > latest_take) latest_take = take;
+    if (done < earliest_done) earliest_done = done;
+  end
+endfunction
+
+// Number of pclk_i edges from the current one to the setup edge, among the next 40, with the
+// widest window
+function automatic int cross_held_setup_edges();
+  int best;
+  realtime widest;
+  best   = 1;
+  widest = -1;
+  for (int edges = 1; edges <= 40; edges++) begin
+    realtime take;
+    realtime done;
+    cross_held_window($realtime + edges * 2 * pclk_half, take, done);
+    if (done - take > widest) begin
+      widest = done - take;
+      best   = edges;
+    end
+  end
+  return best;
+endfunction
+
+// The timebase follower of the cover monitor takes the request when the core does
+function automatic void cross_follower_request();
+  resync_requested = 1;
+  pending_causes[CAUSE_CTRL] = 1;
+endfunction
+
+// RESYNC write held by the master through an APB reset that falls after the core took the
+// request. A bc0 pulse off the orbit phase inside the reset performs it, and the write completes
+// after the reset. The next regular bc0, one orbit later, must find no request.
+task automatic cross_held_resync(input tb_config cfg);
+  string what;
+  int unsigned resyncs;
+  int unsigned bc0_errors;
+  bit error;
+  int expected_error;
+  realtime setup;
+  realtime latest_take;
+  realtime earliest_done;
+  realtime reset_at;
+  realtime done_time;
+  bit done_error;
+  int after_release;
+  longint reset_clock;
+  longint start;
+  longint regular;
+  bit saved_request;
+  bit saved_cause;
+  what = "RESYNC held through an APB reset";
+  read_expect(REG_LINK_STATE, cross_all_active(), {what, ", links before"});
+  read_expect(REG_RESYNCS, 1, {what, ", RESYNCS before"});
+  apb_read(REG_RESYNCS, resyncs, error);
+  apb_read(REG_BC0_ERRORS, bc0_errors, error);
+
+  // Setup on edge 0, access from edge 1, completion watched edge by edge
+  wait_slot_phase(20);
+  @(posedge pclk);
+  repeat (cross_held_setup_edges() - 1) @(posedge pclk);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b1;
+  paddr <= 12'(REG_CTRL);
+  pwdata <= CTRL_RESYNC;
+  @(posedge pclk);
+  setup = $realtime;
+  penable <= 1'b1;
+  done_time = -1;
+  after_release = 0;
+  fork
+    begin
+      forever begin
+        @(posedge pclk);
+        if (presetn && presetn_rise_time > setup) after_release++;
+        if (pready) break;
+      end
+      done_time  = $realtime;
+      done_error = pslverr;
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      pwrite  <= 1'b0;
+    end
+  join_none
+
+  // The core has taken the request when the reset asserts, so the model and the follower take
+  // the write there and not at its completion
+  cross_held_window(setup, latest_take, earliest_done);
+  reset_at = cross_quiet_time((latest_take + earliest_done) / 2);
+  #(reset_at - $realtime);
+  $display("RESYNC write set up at %0.3f ns, APB reset %0.3f ns after it, window %0.3f to %0.3f ns",
+           setup / 1ns, (reset_at - setup) / 1ns, (latest_take - setup) / 1ns,
+           (earliest_done - setup) / 1ns);
+  if (done_time >= 0) begin
+    fail($sformatf(
+         "%s: completes %0.3f ns after setup, before the reset", what, (done_time - setup) / 1ns));
+  end
+  expected_error = bpf_model_apb_write(REG_CTRL, CTRL_RESYNC);
+  cross_follower_request();
+  presetn = 1'b0;
+  bpf_model_apb_reset();
+  shadow_now = new();
+  reset_clock = cycle;
+
+  // bc0 pulse off the orbit phase inside the reset, release 100 clocks after it
+  start = cross_boundary(reset_clock + 60);
+  cross_new_orbit(start);
+  regular = start + ORBIT_CLOCKS;
+  cross_new_orbit(regular);
+  wait_clock(start + 100);
+  #(cross_quiet_time($realtime + CLK_HALF) - $realtime);
+  saved_request = resync_requested;
+  saved_cause = pending_causes[CAUSE_CTRL];
+  presetn = 1'b1;
+
+  for (int edges = 0; edges < 2000 && done_time < 0; edges++) @(posedge pclk);
+  if (done_time < 0) begin
+    fail($sformatf("%s: no completion 2000 pclk_i cycles after the reset", what));
+    $fatal(1, "APB hang");
+  end
+  if (done_error || int'(done_error) != expected_error) begin
+    fail($sformatf("%s: PSLVERR %0d, expected %0d", what, done_error, expected_error));
+  end
+  if (after_release <= 3) begin
+    fail($sformatf("%s: completes on edge %0d after the release", what, after_release));
+  end
+
+  // The completion itself raises nothing, so the follower drops what its bus monitor added
+  #(pclk_half);
+  resync_requested = saved_request;
+  pending_causes[CAUSE_CTRL] = saved_cause;
+
+  // Performed by the pulse inside the reset
+  cross_expect_hunting({what, ", after the bc0 pulse"});
+  read_expect(REG_RESYNCS, resyncs + 1, {what, ", after the bc0 pulse"});
+  read_expect(REG_BC0_ERRORS, bc0_errors, {what, ", after the bc0 pulse"});
+  wait_clock(start + (cfg.qual_count + 3) * SLOT_CLOCKS);
+  read_expect(REG_LINK_STATE, cross_all_active(), {what, ", links requalified"});
+
+  // Physics events around the regular bc0
+  wait_clock(regular - 4 * SLOT_CLOCKS);
+  for (int i = 0; i < 12; i++) mode_plan[src_count+i] = GEN_PHYSICS;
+  read_expect(REG_RESYNCS, resyncs + 1, {what, ", before the regular bc0"});
+
+  wait_clock(regular + 12);
+  read_expect(REG_LINK_STATE, cross_all_active(), {what, ", links after the regular bc0"});
+  read_expect(REG_RESYNCS, resyncs + 1, {what, ", after the regular bc0"});
+  read_expect(REG_BC0_ERRORS, bc0_errors, {what, ", after the regular bc0"});
+  wait_clock(regular + (cfg.qual_count + 3) * SLOT_CLOCKS);
+  read_expect(REG_LINK_STATE, cross_all_active(), {what, ", links later"});
+  wait_clock(regular + LATENCY + 12 * SLOT_CLOCKS);
+  cross_expect_whole_events(regular, 8, {what, ", after the regular bc0"});
+endtask
+
+// The first `count` events with their verdicts after clock `from` left the block as the model
+// has them, with every link delivered and no resync bit
+function automatic void cross_expect_whole_events(longint from, int count, string what);
+  int checked;
+  checked = 0;
+  foreach (sb.seen[i]) begin
+    seen_event e;
+    word_t error;
+    e = sb.seen[i];
+    if (!e.matched || e.deadline <= from) continue;
+    if (checked == count) break;
+    checked++;
+    error = e.error_word();
+    if (e.bad_words != 0 || error[ERR_MISSING+:NL] != 0 || error[ERR_RESYNC]) begin
+      fail($sformatf(
+           "%s: slot %0d, %0d words off the model, missing links %04h, resync %0d",
+           what,
+           e.slot,
+           e.bad_words,
+           error[ERR_MISSING+:16],
+           error[ERR_RESYNC]
+           ));
+    end
+  end
+  if (checked < count) begin
+    fail($sformatf(
+         "%s: %0d events with their verdicts after clock %0d, expected %0d",
+         what,
+         checked,
+         from,
+         count
+         ));
+  end
+endfunction
+
+// QUAL_COUNT 8 keeps every link from qualifying again before the first read after the reset
+task automatic test_apb_reset_held_resync();
+  tb_config cfg;
+  cfg = new();
+  cfg.qual_count = 8;
+  default_mode = GEN_EMPTY;
+  for (int i = 0; i < 8; i++) mode_plan[i] = GEN_PHYSICS;
+  standard_start(cfg, 1);
+  min_events = 500;
+  wait_clock(planned_start(16));
+  cross_held_resync(cfg);
+  finish_checks_at(cycle + 4 * SLOT_CLOCKS);
+  cross_expect_point(CP_CTRL_HELD_OVER_APB_RESET, "cp_ctrl_held_over_apb_reset");
+endtask
+
 // Both builds, the large one under the name with tb_large_
 task automatic cross_run_test(input string name, output bit known);
   string base;
@@ -561,6 +814,7 @@ task automatic cross_run_test(input string name, output bit known);
     "tb_apb_reset_short": test_apb_reset_short();
     "tb_ctrl_back_to_back": test_ctrl_back_to_back();
     "tb_core_read_apb_reset": test_core_read_apb_reset();
+    "tb_apb_reset_held_resync": test_apb_reset_held_resync();
     default: known = 0;
   endcase
 endtask
