@@ -51,7 +51,9 @@ R11 An APB-only reset between commit and orbit   medium   The copy runs under a 
     boundary let the core flip to a reset or              flip waits for a complete copy, and   tb_commit_traffic,
     half-copied bank.                                     an APB reset aborts the copy.         tb_large_commit_traffic,
                                                                                                 tb_apb_reset_commit_*,
-                                                                                                tb_large_apb_reset_commit_*
+                                                                                                tb_large_apb_reset_commit_*,
+                                                                                                tb_apb_reset_held_*,
+                                                                                                tb_large_apb_reset_held_*
 R12 Latency measured from the actual last word   low      Latency is defined from the deadline  tb_skew_sweep, tb_skew_high, tb_link_down,
     varies with skew.                                     W(k) - 1, with L = 400.               tb_large_skew_sweep
 === ============================================ ======== ===================================== ================================================

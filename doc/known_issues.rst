@@ -57,6 +57,11 @@ Known weaknesses
   the zero vector.
 * The small build fills at most 96 ranks, so ``tb_obj_directed`` reaches the 128 candidates at
   maximum pT only in its large-build twin.
+* The timebase follower of the top-level cover monitor takes a ``RESYNC`` request when its write
+  completes. For a write held over an APB reset whose request the core took before the reset, it
+  would see one request too many, so ``tb_apb_reset_held_resync`` records the request when the
+  reset asserts and removes the extra one itself. A random test with such a write would need the
+  same.
 * ``tb_register_map`` and ``tb_unused_bits`` write the six jet and tau registers with values of
   their own, and with ones in bits 31 to 16, and read them back against the model. The write sweep
   of ``tb_register_map`` skips every shadow register, these included, as it always has. The
@@ -360,7 +365,16 @@ Known weaknesses
   the interface specification requires (APB reset alone), leaves the core's record of the
   requests it took before the reset in place until the next completed write of those bits. If a
   second APB reset holds a write of such a bit before that, the held write leaves the bit out,
-  so that request does not act. No test drives a master that gives up a transfer.
+  so that request does not act. The case ``dropped_held`` of the crossing testbench checks that
+  new writes after a given-up one act once, and no test drives the second reset.
+* A ``COMMIT`` write held over a core reset whose copy completes less than about one ``pclk_i``
+  cycle before ``rst_ni`` asserts is reported as aborted, with ``ABORT_CORE`` set, because the APB
+  side has not yet seen the copy's acknowledge when it learns of the reset. The interface
+  specification (Core reset alone) says ``ABORT_CORE`` stays clear once the core has finished its
+  copy. ``CONFIG_LOST`` is set either way, and the core reset clears both banks, so software must
+  commit again in both cases. The four ``regs_cross_*_core_cut_*`` tests without ``requests`` in
+  their name fail on this alone, with copies up to 3.95 ns before the reset reported as aborted at
+  a 10 ns ``pclk_i`` and up to 0.79 ns at 1.37 ns, and are listed in ``dv/known_failures.txt``.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
   and ``bpf_region_member.sv`` and the slot map of ``bpf_region_engine.sv`` were therefore

@@ -332,7 +332,8 @@ dv/unit/object_stage  the whole objects stage against the model's objects of the
                       jet and tau thresholds and random epochs, back-to-back events, idle
                       clocks between pairs, a scene rich in taus, and a core reset in mid-event
 dv/unit/regs          register map (the jet and tau registers and ``TAU_OVERFLOW`` included),
-                      PSLVERR, commit and epoch, each reset alone, first access,
+                      PSLVERR, commit and epoch, RESYNC and CLEAR while a commit waits out
+                      the guard, each reset alone, first access,
                       and the read bridge's request two core clocks behind the APB side's,
                       and the clock crossings against APB resets at fractions of a clock
                       (``regs_cross_*``, below)
@@ -369,11 +370,14 @@ The crossing testbench of the register block (``dv/unit/regs/tb_bpf_regs_cross.s
 register block with the error controller and slot traffic against a register model and a counter
 model of its own, with ``pclk_i`` periods from 1.0 ns to 10 ns against the 2.268 ns core clock.
 It keeps both ends of every reset pulse a few ps off every clock edge, so that no result depends
-on the simulator's order within a time step. Every ``CTRL`` write with a request bit is checked
-in three ways. The core must have taken each request, as the pulse to the timebase or the error
-controller, no later than the ``pclk_i`` edge that completes the write. Each request must reach
-the core exactly once, once or twice for a write held through an APB reset and never for a write
-refused with ``PSLVERR``, and no request may reach the core without a write. The write must
+on the simulator's order within a time step, except in ``held_cut``, which places resets on the
+completing edge on purpose. The master takes ``PREADY`` as a flop does, at its value before the
+rising edge, so a reset that asserts on that edge comes too late to withdraw it and the write
+completes. Every ``CTRL`` write with a request bit is checked in three ways. The core must have
+taken each request, as the pulse to the timebase or the error controller, exactly once by the
+``pclk_i`` edge that completes the write. Each request must reach the core exactly once, a write
+held through an APB reset included, and never for a write refused with ``PSLVERR``, and no
+request may reach the core without a write. The write must
 complete within 9 ``pclk_i`` cycles plus 8 core clocks of its setup phase, and a core read, which
 must have a wait state, within 9 ``pclk_i`` cycles plus 12 core clocks. After an APB reset both
 bounds start no earlier than 8 core clocks plus 3 ``pclk_i`` cycles after the reset window, by
@@ -412,15 +416,63 @@ read_cut            reads of ``LINK_STATE``, ``CORE_STATUS`` and   each held rea
                     ``ID`` and ``RESYNC`` or ``CLEAR`` writes,     ``PSLVERR`` and with its
                     held by the master through APB resets of       register's data, and so does
                     0.3, 0.7 and 3 ns from 0.2 to 12 ns after      the next read. Each held write
-                    their setup                                    acts once or twice
+                    their setup                                    acts once
+held_cut            writes of ``RESYNC``, ``CLEAR``, ``COMMIT``,   every request reaches the core
+                    ``RESYNC`` with ``CLEAR`` and ``COMMIT`` with  exactly once and the write
+                    ``RESYNC``, held by the master through APB     completes without ``PSLVERR``.
+                    resets of 0.3 ns, 0.45, 1.3 and 3.2 ``pclk_i`` A commit taken before the reset
+                    cycles and 40 core clocks. Each reset is swept is aborted with ``ABORT_APB``
+                    from the setup phase to past the completing    set and no later copy, or its
+                    edge in steps of the smaller of a ``pclk_i``   copy stands alone, and
+                    eighth and a core clock quarter, then placed   ``COMMIT_PENDING`` reads 0
+                    on the completing edge and 1 and 3 ps either   after the held write. A commit
+                    side of it, and on the edge before. A          not taken is copied once, with
+                    reference write without a reset gives the      the reset values. ``ABORT_APB``
+                    take and completion times, and each commit     clears only with a commit.
+                    trial first commits another set and waits out  The case fails unless every bit
+                    the guard                                      was cut both before and after
+                                                                   its take, a reset withdrew
+                                                                   ``PREADY``, a reset fell on the
+                                                                   completing edge, and a commit
+                                                                   was both aborted and raised
+                                                                   after the reset
+core_cut            writes of ``RESYNC``, ``CLEAR``, ``COMMIT``    a cut ``RESYNC`` or ``CLEAR``
+                    and ``RESYNC`` with ``CLEAR``, held and cut by write completes without
+                    a core reset of 0.4 ns, 0.45 ``pclk_i``        ``PSLVERR`` only if its request
+                    cycles, 3.3 and 17.5 core clocks through the   was raised before the reset, at
+                    testbench's reset synchronizer, swept from the most one request per write and
+                    setup phase to past the completing edge in     none after the reset. ``COMMIT``
+                    steps of the smaller of a ``pclk_i`` eighth    completes without ``PSLVERR``,
+                    and a core clock quarter, and for a commit to  with ``CONFIG_LOST`` set and
+                    3 core clocks past the copy of a reference     ``ABORT_CORE`` set unless the
+                    write. The APB side stays out of reset         bank held the new set at the
+                                                                   reset. Both banks return to
+                                                                   their reset values. After the
+                                                                   window a new write of the same
+                                                                   bits acts once. ``+no_commit``
+                                                                   leaves out the commit
+dropped_held        writes of ``RESYNC``, ``CLEAR`` and both, cut  the given-up write raised each
+                    after the core's take by APB resets of 0.3 ns, bit at most once, a new write
+                    0.45 and 3.2 ``pclk_i`` cycles and 40 core     after the window acts exactly
+                    clocks, during which the master gives up the   once within the bound, and so
+                    transfer (against the rule of the interface    does a further one. ``STATUS``
+                    specification), then new writes with a setup   reads 0
+                    phase
 =================== ============================================== ================================
 
 ``regs_cross_small_10ns``, ``regs_cross_large_10ns``, ``regs_cross_small_1ns37``,
 ``regs_cross_large_1ns37`` and ``regs_cross_large_1ns0`` run every case at the period of their
 name. ``regs_cross_small_1ns0``, ``regs_cross_small_1ns6``, ``regs_cross_large_1ns6``,
 ``regs_cross_small_2ns268`` and ``regs_cross_large_4ns`` run the cases their test line names at
-1.0, 1.6, 2.268 and 4 ns. The section Run records gives their outcome on the register block
-before the request handshakes.
+1.0, 1.6, 2.268 and 4 ns. ``regs_cross_small_held_10ns``, ``regs_cross_large_held_10ns``,
+``regs_cross_small_held_1ns37``, ``regs_cross_large_held_1ns37`` and
+``regs_cross_small_held_3ns31`` run ``held_cut`` alone. ``regs_cross_*_core_cut_10ns`` and
+``_1ns37`` run ``core_cut`` in both builds and are known failures (Known issues), because a commit
+copied less than a ``pclk_i`` cycle before the core reset is reported with ``ABORT_CORE`` set.
+``regs_cross_small_core_cut_requests_10ns`` and ``regs_cross_large_core_cut_requests_1ns37`` run
+it without the commit, and ``regs_cross_*_dropped_10ns`` and ``_1ns37`` run ``dropped_held``. The section Run records gives the
+outcome of the tests on the register block before the request handshakes, and before the record
+of taken requests.
 
 Small build at the top level
 ============================
@@ -1253,6 +1305,19 @@ tb_core_read_apb_reset Reads of ``LINK_STATE`` with every link ``ACTIVE``, held 
                        must stay low on the three ``pclk_i`` edges after the release, and the read
                        must complete without ``PSLVERR`` and with the link states, and so must
                        the next read.
+tb_apb_reset_held      A ``RESYNC`` write with every link ``ACTIVE``, held by the master through
+_resync                an APB reset that falls after the core has taken the request and before
+                       the write would complete (32.3 ns after the setup edge at 10 ns, 9.1 ns
+                       at 1.37 ns, at least 150 ps from any edge). A bc0 pulse off the orbit
+                       phase on the first slot boundary 60 clocks after the reset performs the
+                       resynchronization, and the reset ends 100 clocks later. The held write
+                       must complete without ``PSLVERR`` no earlier than the fourth ``pclk_i``
+                       edge after the release, ``RESYNCS`` must be one higher, ``BC0_ERRORS``
+                       unchanged, and the links must qualify again. After the regular bc0 one
+                       orbit later ``RESYNCS`` must still be one higher, every link must stay
+                       ``ACTIVE``, and the first 8 events after it must match the model with no
+                       link missing and no resync bit. The model takes the request when the
+                       reset asserts.
 ====================== ===========================================================================
 
 Clock phases
@@ -1765,9 +1830,9 @@ bpf_core_read_bridge       ``bpf_core_read_bridge`` between random APB and    ab
 bpf_core_read_bridge_cover the same                                           cover, depth 100
 bpf_region_slots           ``bpf_region_slots``, 4 slots, 2 lanes, events of  abc pdr, unbounded
                            up to 6 rows
-bpf_cfg_ctrl               ``bpf_cfg_ctrl``, one clock, ``COMMIT``,           k-induction, depth 8
-                           ``RESYNC`` and ``CLEAR`` requests, APB resets
-                           that withdraw them, flip guard of 640 clocks
+bpf_cfg_ctrl               ``bpf_cfg_ctrl``, one clock, ``CTRL`` writes of    k-induction, depth 8
+                           ``COMMIT``, ``RESYNC`` and ``CLEAR`` held over
+                           APB resets, flip guard of 640 clocks
 bpf_cfg_ctrl_cover         the same with a flip guard of 24 clocks            cover, depth 50
 bpf_cfg_ctrl_cut           the same as ``bpf_cfg_ctrl``, with a commit cut at bmc, depth 24, a known
                            the APB reset itself                               failure
@@ -1836,9 +1901,19 @@ The properties are these.
   taken, no request is acknowledged before its pulse, no pulse comes while the reset notice is
   raised, and an acknowledge is high only while the core sees its request. The core closes the APB
   side while the APB reset is asserted, opens it only on a clock on which every handshake has
-  drained, then opens it at once, and closes it only for an APB reset.
+  drained and no completion toggle is on its way, then opens it at once, and closes it only for an
+  APB reset. Each request of a write acts once across APB resets: every ``RESYNC`` or ``CLEAR``
+  pulse belongs to a write of that bit that has not had one yet (``ResyncTakenOnce``,
+  ``ClearTakenOnce``), every copy starts in a ``COMMIT`` write that has not started one yet
+  (``CommitStartedOnce``), and when a write completes the core has taken each of its bits, raised
+  or left out (``TakenByCompletion``). A write that continues after an APB reset leaves out exactly
+  the bits the core took for it (``HeldWriteSkipsTaken``), and a commit so left out has ended with
+  exactly one of a bank write and ``ABORT_APB`` (``HeldCommitSettled``). The core never takes a
+  request on the clock on which it sees a completion of the same bit (``TakeNotOnCompletion``,
+  which restates the unit's assertion, because the proofs read the RTL with ``SYNTHESIS``
+  defined).
 * bpf_cfg_ctrl_cut: the property ``CutAbortsAtApbReset`` asks that a commit not yet written when
-  the APB reset asserts is never written and sets ``ABORT_APB``. It fails at step 16, because the
+  the APB reset asserts is never written and sets ``ABORT_APB``. It fails at step 17, because the
   core still writes such a copy in the two clocks its synchronizer takes, and the copy then stands
   without ``ABORT_APB``, as the interface specification allows (APB reset alone). The proof is
   listed in ``dv/formal/known_failures.txt``.
@@ -1853,36 +1928,57 @@ counter equals the run of good verdicts while qualifying and the run of bad verd
 active, the run is empty while hunting, and the counter never reaches 255. They are proved with
 the rest.
 
-The requester of the ``bpf_cfg_ctrl`` harness stands in for the APB side on the core clock. It holds
-its shadow set while it requests a commit, raises ``RESYNC`` and ``CLEAR`` as four-phase requests,
-and raises nothing while the reset notice is up or the APB side is closed. An APB reset of the
-harness withdraws every request at once and returns the shadow set to its reset values, and the core
-sees the withdrawal through its synchronizers. The proof is unbounded and uses the real flip guard
+The requester of the ``bpf_cfg_ctrl`` harness stands in for the master and the APB side on the
+core clock, and sees the unit's outputs without synchronizers. Its master, reset only with the
+harness, keeps one ``CTRL`` request write going until it completes, through any APB reset, and
+leaves out writes that would end with ``PSLVERR``. Its APB side raises the bits of the write as
+four-phase requests after random delays, holds its shadow set while it requests a commit, and
+raises nothing while the reset notice is up or the APB side is closed. A write held over an APB
+reset, with no setup phase since the reset, leaves out the bits in ``req_took_o``, and every write
+waits until ``req_seen_o`` equals ``req_done`` on its bits. The ``req_done`` toggles, reset only
+with the harness, flip for every bit of a write when it completes. An APB reset of the harness
+withdraws every request at once and returns the shadow set to its reset values, and the core sees
+the withdrawal through its synchronizers. The proof is unbounded and uses the real flip guard
 of 640 clocks. A flip after the guard lies more than 640 clocks from reset, and at that depth a
 single step of a bounded check takes minutes, so we prove it by induction. The harness counts the
 clocks since the last flip itself, and once the unit's guard counter is tied to that count an
 induction over 8 clocks closes. These invariants are needed for it and are proved with the other
 properties.
 
-===================== ===========================================================================
-invariant             holds that
-===================== ===========================================================================
-GuardCounted          the guard counter of the unit equals the harness count since the last flip
-GuardInRange          that count stays between 1 and 640
-PendingCounted        the pending flip of the unit equals the harness copy of it
-StagedRequested       in ``COPY_WAIT`` and ``COPY_ACK`` the staging register holds the requested
-                      set
-RequestWhileWaiting   the requester raises its request exactly while it waits for the acknowledge
-ShadowHeld            the requester holds the shadow set of its request while it waits
-AckWhenDone           the acknowledge is raised exactly in ``COPY_ACK``
-IdleDuringNotice      while the reset notice is raised, the copy and the requester are idle, no
-                      request is up and no bank has been written
-ResyncAckHeld         while a ``RESYNC`` request is up and acknowledged, the core has seen it on
-                      each of the last three clocks (``ClearAckHeld`` the same for ``CLEAR``)
-BusyBeforeWrite       no bank has been written for the request in ``COPY_CHECK`` and
-                      ``COPY_WAIT``
-DoneAfterWrite        exactly one bank has been written for it in ``COPY_ACK``
-===================== ===========================================================================
+========================= ==========================================================================
+invariant                 holds that
+========================= ==========================================================================
+GuardCounted              the guard counter of the unit equals the harness count since the last flip
+GuardInRange              that count stays between 1 and 640
+PendingCounted            the pending flip of the unit equals the harness copy of it
+StagedRequested           in ``COPY_WAIT`` and ``COPY_ACK`` the staging register holds the requested
+                          set
+RequestWhileWaiting       the commit request is up exactly while a ``COMMIT`` write waits or the
+                          commit is pending
+ShadowHeld                the requester holds the shadow set of its request while the commit request
+                          is up
+AckWhenDone               the acknowledge is raised exactly in ``COPY_ACK``
+IdleDuringNotice          while the reset notice is raised, the copy and the requester are idle, no
+                          request or write is up, no bank has been written, and ``req_done`` and
+                          ``req_took_q`` are zero
+ResyncAckHeld             while a ``RESYNC`` request is up and acknowledged, the core has seen it on
+                          each of the last three clocks (``ClearAckHeld`` the same for ``CLEAR``)
+BusyBeforeWrite           no bank has been written for the request in ``COPY_CHECK`` and
+                          ``COPY_WAIT``
+DoneAfterWrite            exactly one bank has been written for it in ``COPY_ACK``
+WriteHeld                 a write is in progress exactly while it has request bits, and only its own
+                          bits are raised while it waits
+CommitPendingAlone        a pending commit has no ``COMMIT`` write beside it
+TookInWrite               the harness record of takes holds only bits of the write in progress
+TookRecorded              outside completions the core has not seen yet, ``req_took_q`` equals that
+                          record
+RaisedAfterSeen           a write that waits has none of its bits in flight
+RaisedTaken               in a waiting write, the bits left out and those acknowledged have been
+                          taken
+NothingTakenBeforeRaise   a write that has not raised since its setup has nothing taken
+CommitTakenSettles        a taken commit whose copy is idle has settled
+WrittenNotAborted         a written commit never shows ``ABORT_APB``
+========================= ==========================================================================
 
 Note that the harness reads the copy state by its encoding in the unit (``COPY_IDLE`` to
 ``COPY_ACK`` as 0 to 3), so a new encoding must be copied into the harness. The proof does catch
@@ -1891,16 +1987,21 @@ the induction step failed on ``WriteAfterGuard``, which ``make formal`` counts a
 
 The cover run ``bpf_cfg_ctrl_cover`` shows that the proved states are actually reached. It sets the
 ``FLIP_GUARD`` parameter of the unit to 24 clocks, which no other build changes. It reaches a
-pulse of a request that an APB reset withdrew after the core had sampled it at step 9, a taken
-``RESYNC`` and ``CLEAR`` at step 10, a commit aborted by an APB reset at step 11 and the APB side
-opened again after it at step 12, the first acknowledge and flip at step 15, and at step 40 a flip
+pulse of a request that an APB reset withdrew after the core had sampled it at step 10, a taken
+``RESYNC`` and ``CLEAR`` at step 11, a commit aborted by an APB reset at step 12 and the APB side
+opened again after it at step 13, the first acknowledge and flip at step 16, and at step 41 a flip
 whose copy was held in ``COPY_WAIT`` by the guard and written on the first clock the guard
-allowed. The shorter guard keeps this
+allowed. Of the held writes, it reaches a bit raised before an APB reset, not taken and raised
+again at step 10, a bit left out, a ``RESYNC`` or ``CLEAR`` left out, a left-out commit that was
+aborted and a held write that completes at step 13, and a left-out commit that was written at
+step 18. A held write that leaves out one bit and raises another that it had raised before is
+never reached, because the core takes every raised bit of a write on the same clock when its
+synchronizer flops all settle alike. The shorter guard keeps this
 meaningful because the guard is one counter compared with the parameter and nothing else in the
 unit depends on its value. With 640 clocks the same sequence only waits longer. The long proof
 ``bpf_cfg_ctrl_cover_640`` looks for every cover point at the real guard over steps 659 to 670
 only, and reaches each of them, the flip of a copy held by the guard included, at step 659. It
-took 128 s, which is why it is left out of the default run.
+took 427 s on a loaded machine, which is why it is left out of the default run.
 
 Two clocks are modelled by making both from the harness clock with random enables, so either
 clock can run faster, slower or stall for any time. Metastability is not modelled, so a
@@ -1919,13 +2020,13 @@ Long proofs
 -----------
 
 Both long proofs were run with ``make formal FORMAL_FILTER=<name>`` on the shared machine,
-``bpf_cfg_ctrl_cover_640`` on the configuration control with the request handshakes.
+``bpf_cfg_ctrl_cover_640`` on the configuration control with the record of taken requests.
 
 ====================== ================================================= ============
 long proof             result                                            time-out
 ====================== ================================================= ============
 bpf_cfg_ctrl_cover_640 passes, every cover point reached at step 659, in 900 s
-                       128 s
+                       427 s
 bpf_merge_node_queue4  undecided after 1,500 s, listed as a known        1,500 s
                        failure
 ====================== ================================================= ============
@@ -2410,6 +2511,44 @@ A run of the 13 rows on ``rtl/control`` alone (``make mutants MUTANTS='M03 M06 M
 M50 M110 M111 M112 M113 M114 M115' JOBS=3``), the three rows of the error controller included,
 killed all 13 in 163 s with 404 s of CPU on the shared machine. M111 fails a single check.
 
+The record of taken requests added the rows below, written by hand on its new lines because a
+random draw does not aim at them. M124 to M126 survived every ``regs_*`` test of the time, which
+led to the cases ``core_cut`` and ``dropped_held``. M126 is waived in ``dv/mutants/waivers.txt``,
+because the comparison it drops matters only when the flops of one synchronizer settle a clock
+apart, which neither the simulation nor the proofs model.
+
+===== ================= ===================================================== =====================
+row   module            fault                                                 killed by
+===== ================= ===================================================== =====================
+M116  APB registers     a held write raises the bits the core took again      a second request in
+                                                                              ``held_cut``
+M117  configuration     the APB side opens with a completion on its way       ``OpenOnlyWhenDrained``
+      control                                                                 in the formal
+                                                                              harness's random run
+M118  configuration     the record is cleared by a take, so it never holds    no request from a
+      control                                                                 held write
+M119  APB registers     any request write drops a pending commit's request    the phase "requests
+                                                                              during a commit"
+M120  APB registers     a setup phase is seen on ``PSEL`` or not ``PENABLE``  a second request in
+                                                                              ``held_cut``
+M121  configuration     a commit is never recorded as taken                   a second copy after
+      control                                                                 an aborted commit
+M122  APB registers     a completion on every clock of a request write        ``TakeNotOnCompletion``
+M123  configuration     every toggle bit reads as a completion                ``TakeNotOnCompletion``
+      control
+M124  APB registers     a new write leaves out the bits of a stale record     no request from a new
+                                                                              write in
+                                                                              ``dropped_held``
+M125  APB registers     a write that a core reset ends toggles its bits       ``DoneOnlyOnCompletion``
+                                                                              in ``core_cut``
+M126  APB registers     a new write does not wait for the core to see the     waived
+                        last completion of its bits
+===== ================= ===================================================== =====================
+
+The rows M116 to M123 and the seven earlier rows of the two files were killed in one run of 255 s
+(``make mutants MUTANTS='M34 M37 M43 M110 M111 M112 M113 M116 M117 M118 M119 M120 M121 M122
+M123' JOBS=3``), and M124 and M125 in a run of 297 s.
+
 Cover points
 ============
 
@@ -2488,6 +2627,8 @@ cp_ctrl_back_to_back        a ``CTRL`` write of ``RESYNC`` or ``CLEAR``, set up 
                             completes normally
 cp_core_read_over_apb_reset a core-side read over which ``presetn_i`` asserted completes APB
                             normally with the model's value
+cp_ctrl_held_over_apb_reset a ``CTRL`` write with a request bit over which ``presetn_i``  APB
+                            asserted completes without ``PSLVERR``
 cp_abort_core               ``STATUS.ABORT_CORE`` read as 1                              APB
 cp_abort_apb                ``CORE_STATUS.ABORT_APB`` read as 1                          APB
 cp_eb_corrected             ``EB_CORRECTED`` read above zero                             APB
@@ -3284,3 +3425,62 @@ The first messages were of these kinds::
 ``tb_apb_reset_short_10ns`` passed on that tree, because at a 10 ns ``pclk_i`` none of its 14
 short resets made the old block clear or resynchronize. ``tb_ctrl_back_to_back_10ns`` failed at
 its 1.6 ns step.
+
+Held request writes before the record of taken requests
+-------------------------------------------------------
+
+The tests of a ``CTRL`` request write held over an APB reset were run on the tree before the
+record of taken requests (commit 89820b6), with the testbenches of this tree copied in. The
+crossing case ``held_cut`` ran with ``make test TEST_FILTER='regs_cross_*held*' JOBS=3``, and
+all five tests failed::
+
+    FAIL regs_cross_large_held_10ns (failure reported)
+    FAIL regs_cross_large_held_1ns37 (failure reported)
+    FAIL regs_cross_small_held_10ns (failure reported)
+    FAIL regs_cross_small_held_1ns37 (failure reported)
+    FAIL regs_cross_small_held_3ns31 (failure reported)
+    test: 0 passed, 5 failed
+
+The failures per kind, the same in both builds, were these.
+
+=================================================== ========= =========== ==========
+failure                                             10 ns     1.37 ns     3.31 ns
+=================================================== ========= =========== ==========
+request of a write held through a reset (2 taken)   1,391     1,271       869
+``ABORT_APB`` cleared only by a commit              201       514         303
+no commit after an aborted one                      201       514         303
+one commit per held write (a second copy)           361       0           40
+commit taken before the reset not pending           0         514         303
+=================================================== ========= =========== ==========
+
+The first messages were of these kinds::
+
+    error: [CTRL 00000002, 0.300 ns reset 22.397 ns after setup] request of a write held through a reset: RESYNC write gave 2 requests at 9848.790 ns
+    error: [CTRL 00000001, 0.300 ns reset 20.129 ns after setup] no commit after an aborted one: 1 bank writes, ABORT_APB raised 1 times at 531305.082 ns
+    error: [CTRL 00000001, 0.300 ns reset 32.036 ns after setup] one commit per held write: 2 bank writes, 0 aborts, VTX_SAT 400 at 577114.146 ns
+    error: [CTRL 00000001, 0.300 ns reset 3.339 ns after setup] commit taken before the reset not pending: STATUS 00000001 after the held write at 176571.738 ns
+
+On that tree seven of the other ``regs_cross_*`` tests failed as well. ``regs_cross_small_1ns0``
+and ``regs_cross_small_1ns6`` failed only in ``read_cut``, whose held writes gave two requests,
+and the five tests that run every case failed in ``held_cut`` too.
+
+The phase "requests during a commit" of ``tb_bpf_regs.sv`` writes ``RESYNC`` and ``CLEAR`` while
+a commit waits out the 640-clock guard. On the same tree all five ``regs_*`` tests of that
+testbench failed in it, with the commit still pending after more than 1,000 core clocks, no copy
+and ``ABORT_APB`` set::
+
+    error: [requests during a commit] commit still pending after 1049 clocks at 75672000
+    error: [requests during a commit] commit copied after the requests at 75680000
+    error: [requests during a commit] commit not aborted by the requests at 75680000
+
+The four top-level tests ``tb_apb_reset_held_resync_10ns``, ``_fast_apb`` and their
+``tb_large_`` counterparts were run on the same tree with the testbench of this tree (``make test
+TEST_FILTER='tb_apb_reset_held*'`` and ``'tb_large_apb_reset_held*'``), and all four failed after
+the regular bc0 and nowhere before it. The held write had completed without ``PSLVERR`` and the
+bc0 inside the reset had performed the resynchronization, so the reset fell after the core's
+take. The regular bc0 then performed a second one, and the events after it went out with every
+link missing (267, 284, 311 and 357 failures)::
+
+    FAIL tb_apb_reset_held_resync seed 260: RESYNC held through an APB reset, links after the regular bc0: register 404 reads 2730 (PSLVERR 0), expected 4095
+    FAIL tb_apb_reset_held_resync seed 260: RESYNC held through an APB reset, after the regular bc0: register 744 reads 3 (PSLVERR 0), expected 2
+    FAIL tb_apb_reset_held_resync seed 260: slot 593 crossing 3558 orbit 1 link 0 word 0: expected fe100000000001e7 (vertex valid 1 z -16 frac 1 sum 487) seen 0000000000000000 (vertex valid 0 z 0 frac 0 sum 0)
