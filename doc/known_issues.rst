@@ -23,9 +23,15 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
-* The large top-level testbench took 907 s to build in ``.ci/run`` on 8 cores (commit 8da46b1),
-  against its aim of 15 minutes (900 s), with the small testbench, lint, elaboration, the proofs
-  and the mutants building beside it. The whole run took 28 min 19 s, within its aim.
+* ``.ci/run`` on 8 cores (commit e798f28) took 40 min 47 s, against its aim of half an hour, and
+  the large top-level testbench took 1,323 s to build in it, against its aim of 15 minutes
+  (900 s). The run of commit 8da46b1 took 28 min 19 s, with a build of 907 s. Most of the
+  difference is the machine. The same testbench compile took 1,602 s of CPU time in this run, and
+  1,596 s in a test build of the tree of commit 89820b6 the same day, against 1,126 s in the run
+  of 8da46b1, and the whole run used 15,781 s of CPU against 10,346 s. Of the added work, the
+  crossing tests of the register block took 848 s of CPU with coverage, and the eleven new mutant
+  rows with their three new baseline tests took roughly 1,000 s more. The run has not been
+  repeated on a quieter machine.
 * The two-core run of ``.ci/run`` (``taskset -c 0,1``, aim 100 minutes) has not been made on this
   tree. The last one, on an earlier tree, is given in the verification plan (section CI time).
 * ``make formal`` misses its target that every proof passes, for two proofs. The long proof
@@ -57,6 +63,11 @@ Known weaknesses
   the zero vector.
 * The small build fills at most 96 ranks, so ``tb_obj_directed`` reaches the 128 candidates at
   maximum pT only in its large-build twin.
+* The arm at lines 445 to 448 of ``bpf_apb_regs.sv``, which drops the commit request when a
+  write that raised it ends without completing, is never reached. A core reset aborts such a commit first, and the
+  other way to end the write, a master that drops ``PSEL`` while it is held, breaks the
+  assertion ``CtrlHeld``. Its two lines are the only ones of ``make coverage`` that the record of
+  taken requests left unreached.
 * The timebase follower of the top-level cover monitor takes a ``RESYNC`` request when its write
   completes. For a write held over an APB reset whose request the core took before the reset, it
   would see one request too many, so ``tb_apb_reset_held_resync`` records the request when the

@@ -105,26 +105,26 @@ no test of that build is aimed at the feature.
 | event objects and the objects link | `tb_obj_directed`, `tb_obj_random`, `tb_obj_overflow_counter`, `tb_obj_cand_null`, `tb_obj_outbuf_flip`, `tb_obj_threshold_swap`, `tb_obj_core_reset`, `tb_obj_skipped_slot` | `tb_obj_directed_large`, `tb_obj_random_large`, `tb_obj_outbuf_flip_large` |
 | displaced tracks (d0, `DISP_D0`, `DISP_ZCUT`, candidate bit 1, the jets' displaced count) | `tb_disp_d0_edges`, `tb_disp_release`, `tb_disp_pileup`, `tb_disp_linking`, `tb_disp_jets`, `tb_disp_swap`, `tb_disp_random` | the same seven with `_large` |
 | hadronic taus | `tb_obj_tau_prongs`, `tb_obj_tau_thresholds`, `tb_obj_tau_cone_edge`, `tb_obj_tau_overflow`, `tb_obj_tau_order`, `tb_obj_tau_seam`, `tb_obj_tau_swap` | the same seven with `_large` |
-| register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses`, `tb_register_map`, `tb_core_reset_state`, `tb_core_read_at_reset`, `tb_abort_apb_no_flip`, `tb_apb_reset_commit_*`, `tb_apb_reset_request_*`, `tb_apb_reset_short_*`, `tb_ctrl_back_to_back_*`, `tb_core_read_apb_reset_*` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads`, and the five crossing tests with `tb_large_` |
+| register block, both clock domains and resets | `tb_commit_traffic`, `tb_core_reset`, `tb_apb_reset`, `tb_apb_reset_window`, `tb_commit_after_reset`, `tb_commit_window_sweep`, `tb_cover_apb`, `tb_gate_smoke`, `tb_counter_clear`, `tb_offsets_commit`, `tb_commit_before_flip`, `tb_unused_bits`, `tb_abort_apb_clear`, `tb_apb_reset_after_copy`, `tb_core_reset_pulses`, `tb_register_map`, `tb_core_reset_state`, `tb_core_read_at_reset`, `tb_abort_apb_no_flip`, `tb_apb_reset_commit_*`, `tb_apb_reset_request_*`, `tb_apb_reset_short_*`, `tb_ctrl_back_to_back_*`, `tb_core_read_apb_reset_*`, `tb_apb_reset_held_resync_*` | `tb_large_commit_traffic`, `tb_large_core_reset`, `tb_large_apb_reset`, `tb_large_reset_reads`, and the six crossing tests with `tb_large_` |
 
 ### Results
 
 The targets are those of the requirements. Every test, coverage, cover point, formal, mutant,
 testbench build and CI time figure below is of one run of `.ci/run` on a clean clone of commit
-`8da46b1` with an empty HOME, on 8 cores, and the targets named beside them ran inside that
+`e798f28` with an empty HOME, on 8 cores, and the targets named beside them ran inside that
 run. The synthesis, layout and gate-level figures name their tree in the section Tree of each
 figure.
 
 | target | required | measured | measured by |
 |---|---|---|---|
-| tests | all pass | 463 of 463 pass, none listed as a known failure | `make coverage`, which runs every test of `make test` |
-| line coverage of the RTL | 90 % after the exclusions in `dv/coverage/` | 99.5 % (3,425 of 3,441) | `make coverage` |
-| branch coverage of the RTL | 90 % after the exclusions in `dv/coverage/` | 99.6 % (1,029 of 1,033) | `make coverage` |
-| test plan cover points (`cp_*`) | every point hit | 180 of 180 hit | `make coverage` |
-| formal proofs | all pass | 9 of 10 in the default run pass, in 228 s. `bpf_cfg_ctrl_cut` fails as listed in the known issues, and of the two long proofs outside the run `bpf_merge_node_queue4` is undecided after 1,500 s, missed (known issues) | `make formal` |
-| mutants | every row killed or proved equal, at most two waived | 82 killed, 4 proved equal with eqy (M31, M97, M101, M108), 1 waived (M28), 0 survived, 87 rows, in 742 s beside the tests | `make mutants` |
-| build of the large testbench | 15 minutes | 907 s of wall time, 1,126 s of CPU, missed (known issues) | `make coverage` |
-| CI time, 8 cores | half an hour | 28 min 19 s (1,699 s), 10,346 s of CPU | `.ci/run` |
+| tests | all pass | 478 of 482 pass, and the 4 others fail as listed known failures (known issues) | `make coverage`, which runs every test of `make test` |
+| line coverage of the RTL | 90 % after the exclusions in `dv/coverage/` | 99.5 % (3,439 of 3,457) | `make coverage` |
+| branch coverage of the RTL | 90 % after the exclusions in `dv/coverage/` | 99.5 % (1,036 of 1,041) | `make coverage` |
+| test plan cover points (`cp_*`) | every point hit | 181 of 181 hit | `make coverage` |
+| formal proofs | all pass | 9 of 10 in the default run pass, in 321 s. `bpf_cfg_ctrl_cut` fails as listed in the known issues, and of the two long proofs outside the run `bpf_merge_node_queue4` is undecided after 1,500 s, missed (known issues) | `make formal` |
+| mutants | every row killed or proved equal, at most two waived | 92 killed, 4 proved equal with eqy (M31, M97, M101, M108), 2 waived (M28, M126), 0 survived, 98 rows, in 1,026 s beside the tests | `make mutants` |
+| build of the large testbench | 15 minutes | 1,323 s of wall time, 1,602 s of CPU, missed (known issues) | `make coverage` |
+| CI time, 8 cores | half an hour | 40 min 47 s (2,447 s), 15,781 s of CPU, missed (known issues) | `.ci/run` |
 | CI time, 2 cores | 100 minutes | not run on this tree (known issues) | `taskset -c 0,1 .ci/run` |
 | latency, W(k) - 1 to word 0 | identical on every event, L + 8 <= 600 | 400 clocks on every event of every top-level test of both builds, errored events included, so at most 408 from the last input word | the top-level tests |
 | realignment after a link recovers | within one orbit (594 slots) | 5 slots with `QUAL_COUNT` 4 (link down, crossing-ID slip, orbit-ID slip, `CTRL.RESYNC`, misplaced bc0), 256 slots with `QUAL_COUNT` 255 | the tests `tb_recover_*` and `tb_resync_*` |
@@ -133,9 +133,9 @@ figure.
 | pile-up weight against double precision, RTL | within 1/256 (0.0039) | worst 0.00223 (seed 1) and 0.00227 (seed 7), over 114,765 and 112,983 weights | the tests `pu_weight` and `pu_weight_seed7` |
 | missing transverse energy, model | within 2 units plus SS / 65536, direction within 1 unit where bounded | worst 0.347 of the magnitude bound, 0.506 units of direction | `make weights` |
 | missing transverse energy, RTL | equal to the model | equal on every event of the `met_*` tests | the tests `met_*` |
-| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +455.5 ps, 1,712,396 cells (225,695.2 um2), from `bc0_i` into the registered slot start of `u_error_ctrl` | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
-| core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, 4,657,671 cells (609,669.9 um2), from a configuration bit of `u_cfg_ctrl` into the look-ahead count of a link state machine of `u_ingress` | `make synth-parts`, as in the section Synthesis |
-| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small top of this RTL (1,712,396 cells) in Icarus, every combinational cell as a table primitive: the reset check from X passes, with control outputs known from clock 4 (compile 91 s at 5.61 GB, run 212 s at 1.52 GB), and the replay of `tb_gate_smoke` passes with flops and macro words started at random values (seed 1, 1,671 clocks, 3,030 output words of the three links, 37 reads and 6 writes compared, 534 s) | `make gate NETLIST=<1_2_yosys.v of the small top> GATE_EXPAND=table GATE_START=random` |
+| core clock, small top | 440.88 MHz (2.268 ns), setup met at WC | +424.2 ps, 1,712,351 cells (225,633.2 um2), from `bc0_i` into the registered slot start of `u_error_ctrl` | `make synth SYNTH_TOP=bpf_top SYNTH_HIERARCHICAL=1` |
+| core clock, large top | 440.88 MHz (2.268 ns), setup met at WC | +174.8 ps, 4,657,161 cells (609,622.2 um2), from a configuration bit of `u_cfg_ctrl` into the look-ahead count of a link state machine of `u_ingress` | `make synth-parts`, as in the section Synthesis |
+| gate-level check | the synthesized netlist leaves reset from X with every control output known and passes one top-level test | on the synthesized small top of this RTL (1,712,351 cells) in Icarus, every combinational cell as a table primitive: the reset check from X passes, with control outputs known from clock 4 (compile 100 s at 5.60 GB, run 272 s at 1.52 GB), and the replay of `tb_gate_smoke` passes with flops and macro words started at random values (seed 1, 1,671 clocks, 3,030 output words of the three links, 37 reads and 6 writes compared, 497 s) | `make gate NETLIST=<1_2_yosys.v of the small top> GATE_EXPAND=table GATE_START=random` |
 | objects stage size | 120,000 cells at 16 jets | 104,548 cells | `make synth SYNTH_TOP=bpf_object_stage` |
 | core clock, objects stage alone | 440.88 MHz (2.268 ns), setup met at WC | +607.8 ps | `make synth SYNTH_TOP=bpf_object_stage` |
 | core clock, objects units alone | 440.88 MHz (2.268 ns), setup met at WC | from +482.3 ps (tau decision) to +833.1 ps (jet finder) | `make synth SYNTH_TOP=<module>` |
@@ -149,7 +149,11 @@ The following is not done in this release, and the known issues give each item:
 - a two-core run of `.ci/run` on this tree,
 - the forward-region build without tracks,
 - the area target of the pile-up pair lane,
-- the large testbench's build within 15 minutes (907 s in the run above),
+- `.ci/run` within half an hour (40 min 47 s in the run above) and the large testbench's build
+  within 15 minutes (1,323 s),
+- the outcome of a commit copied less than about a `pclk_i` cycle before a core reset, reported
+  with `ABORT_CORE` set where the specification keeps it clear (four tests listed as known
+  failures),
 - a decided proof of the merge node with queues of 4, a passing proof that an APB reset aborts
   every commit copy not yet written when it asserts (`bpf_cfg_ctrl_cut`, a window the
   specification allows), a gate-level replay from X, a gate-level run of the large build and a
@@ -157,9 +161,11 @@ The following is not done in this release, and the known issues give each item:
 
 ### Tree of each figure
 
-The figures of `.ci/run` are of commit `8da46b1`, and the synthesis and layout of the
-register block, the layout of the core read bridge, the syntheses of both whole tops and the
-gate-level check of the small top are of its RTL. Every other synthesis and layout figure is of an
+The figures of `.ci/run` are of commit `e798f28`, and the synthesis and layout of the
+register block, the syntheses of both whole tops and the gate-level check of the small top are of
+its RTL, which has not changed since commit `f6b8f92`. The layout of the core read bridge is of an
+earlier tree whose bridge is the same. The register block's layout needed no ECO or metal change,
+and the tree holds no ECO scripts or patches. Every other synthesis and layout figure is of an
 earlier tree. All of those were made while a flag `LARGE`
 selected the build. `BUILD 1` gives the same large-build design, which `make equiv` showed module
 by module in both builds, so the commands use it. Some units gained reduced-size parameters after
@@ -222,7 +228,7 @@ is marked "either".
 | bpf_ingress | large | 74,086 (32 register-file macros) | +83 ps, from `cfg_i` into a link state machine's look-ahead count, and the same to `link_state_now_o` |
 | bpf_region_sorter | small | 50,185 | +907 ps |
 | bpf_error_ctrl | large | 38,104 | +821 ps |
-| bpf_register_block | small | 28,788 | +799 ps, from `orbit_start_i` to `epoch_o`, the crossings bounded and met |
+| bpf_register_block | small | 27,861 | +749.6 ps, from `orbit_start_i` to `epoch_o`, the crossings bounded and met |
 | bpf_tkcalo_linker | either | 14,330 | +947 ps |
 | bpf_timebase | small | 10,280 | +311 ps, from `bc0_i` to `sched_o` |
 | bpf_pu_alpha | either | 9,639 | +763 ps |
@@ -272,7 +278,7 @@ include the hold buffers and the register-file macros, and every run in the tabl
 | `bpf_global_sorter` | BUILD 1, REGIONS 3, PAIRS 8 | 3 of 9 regions, 2 of 8 merge nodes | 30,287 | +577.3 ps | +45.2 ps / +27.4 ps | 0 | 0 |
 | `bpf_regionizer` | BUILD 1, REGIONS 1, TRACK_CAP 17, HAD_CAP 9, EM_CAP 2, MUON_CAP 2 | 1 of 9 regions, 17 of 32 track, 9 of 24 hadronic, 2 of 12 EM and 2 of 4 muon slots | 34,672 | +694.4 ps | +29.6 ps / +16.7 ps | 0 | 0 |
 | `bpf_vertex_histogram` | LANES 9, HIST_W 26, FINE_W 28, BINS 8 | 8 of 128 bins | 23,723 | +561.8 ps | +30.0 ps / +27.3 ps | 0 | 0 |
-| `bpf_register_block` | BUILD 1 | whole | 37,855 | +646.4 ps | +42.3 ps / +29.6 ps | 0 | 0 |
+| `bpf_register_block` | BUILD 1 | whole | 37,551 | +621.7 ps | +58.1 ps / +28.4 ps | 0 | 0 |
 | `bpf_error_ctrl` | BUILD 1 | whole | 44,219 | +508.0 ps | +43.4 ps / +28.0 ps | 0 | 0 |
 | `bpf_region_slots` (hadronic) | CAP 24, LANES 4, WIDTH 50, with CORE_UTILIZATION 25 | whole | 14,286 | +238.5 ps | +52.5 ps / +28.6 ps | 0 | 0 |
 | `bpf_pu_lane` | none, with PNR_PINS=dense | whole | 3,138 | +181.9 ps | +54.2 ps / +31.8 ps | 0 | 0 |
@@ -291,11 +297,13 @@ of a die at the default 40 % utilization, so they were laid out at the lower uti
 `PNR_PINS=dense` places the pins on neighbouring tracks of M4 to M7. The reduced region engine
 passes with its link stage, pile-up weighting, region sorter and candidate buffer inside it. The
 register block holds every crossing between `pclk_i` and `clk_i`, and its layout times the
-crossing bounds of the constraints on extracted wires: the core read data reaches `prdata_o` with +6,628.7 ps of slack against its bound of one `pclk_i` period, and the shadow set reaches the commit staging register with +2,016.1 ps against its bound of one `clk_i` period, at WC. The tightest setup
+crossing bounds of the constraints on extracted wires: the core read data reaches `prdata_o`
+with +6,666.5 ps of slack against its bound of one `pclk_i` period, and the shadow set reaches
+the commit staging register with +2,024.3 ps against its bound of one `clk_i` period, at WC. The tightest setup
 slacks are on port paths, which leave 680 ps of the period to the neighbouring unit, from `cfg_i`
 to `link_state_now_o` in the reduced ingress (+49.8 ps) and from `word_i` into the CRC register of
-a lone link lane (+50.5 ps). The reduced regionizer meets hold at BC with +16.7 ps, below the
-30 ps that hold repair aims for. The units without a layout are listed in the known issues
+a lone link lane (+50.5 ps). The reduced regionizer meets hold at BC with +16.7 ps and the register
+block with +28.4 ps, below the 30 ps that hold repair aims for. The units without a layout are listed in the known issues
 (section Units not laid out).
 
 What is not built yet, and every failing test, is listed in the known issues.
