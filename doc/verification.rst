@@ -1348,7 +1348,8 @@ counter read there may return any value between the model's values at its setup 
 completion, as the other checked reads of the testbench allow. Before that rule the slow run
 failed on an ``EVENTS`` read of 0xCC between 0xCA and 0xCE.
 
-The figures below are of the ``.ci/run`` of commit 8da46b1 (``make coverage``).
+The figures below are of the ``.ci/run`` of commit e798f28 (``make coverage``), the same as in the
+run of commit 8da46b1.
 The starts are counted from the release of ``rst_ni``. In the sweep every write that started up to
 21.0 ns after the release was taken as in reset and every one from 21.4 ns on as normal, at all
 five phases. The change-over thus lies well inside the window of the specification, which is
