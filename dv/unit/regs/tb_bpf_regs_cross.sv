@@ -714,12 +714,16 @@ module tb_bpf_regs_cross;
     endcase
   endtask
 
-  // Commits
+  // Commits, told apart by VTX_SAT and PU_ZCUT
+  task automatic write_commit_fields();
+    write_local(REG_VTX_SAT, m_vtx_sat);
+    write_local(REG_PU_ZCUT, m_pu_zcut);
+  endtask
+
   task automatic write_shadows();
     m_vtx_sat = 32'($urandom_range(65535));
     m_pu_zcut = 32'($urandom_range(1023));
-    write_local(REG_VTX_SAT, m_vtx_sat);
-    write_local(REG_PU_ZCUT, m_pu_zcut);
+    write_commit_fields();
   endtask
 
   task automatic wait_commit();
@@ -1024,6 +1028,11 @@ module tb_bpf_regs_cross;
           "no pclk rise %0.3f ns after a clk rise", held_phase));
   endtask
 
+  // Sweep step of the reset placements, the smaller of a pclk eighth and a core clock quarter
+  function automatic real sweep_step();
+    return pclk_period / 8.0 < ClkPeriod / 4.0 ? pclk_period / 8.0 : ClkPeriod / 4.0;
+  endfunction
+
   task automatic pick_phase();
     real since;
     do @(posedge pclk); while (!clear_of_clk($realtime + pclk_period, 0.1));
@@ -1037,8 +1046,7 @@ module tb_bpf_regs_cross;
   task automatic held_setup_round();
     m_vtx_sat = 32'($urandom_range(1000, 30000));
     m_pu_zcut = 32'($urandom_range(100, 500));
-    write_local(REG_VTX_SAT, m_vtx_sat);
-    write_local(REG_PU_ZCUT, m_pu_zcut);
+    write_commit_fields();
     ctrl_write(32'h1 << CTRL_COMMIT, 1'b0, 1'b0);
     wait_commit();
     pulse_orbit_start();
@@ -1048,8 +1056,7 @@ module tb_bpf_regs_cross;
   task automatic held_shadows();
     m_vtx_sat = 32'($urandom_range(30001, 65535));
     m_pu_zcut = 32'($urandom_range(501, 1023));
-    write_local(REG_VTX_SAT, m_vtx_sat);
-    write_local(REG_PU_ZCUT, m_pu_zcut);
+    write_commit_fields();
   endtask
 
   task automatic held_reference(input bpf_data_t op, output real done_offset, output real done_at);
@@ -1214,7 +1221,7 @@ module tb_bpf_regs_cross;
   // Resets from the setup phase to just past the completing edge, then on and around that edge
   // and the one before it
   task automatic held_sweep(input bpf_data_t op, input real width);
-    real step = pclk_period / 8.0 < ClkPeriod / 4.0 ? pclk_period / 8.0 : ClkPeriod / 4.0;
+    real step = sweep_step();
     real done_offset;
     real done_at;
     real near[5];
@@ -1344,8 +1351,7 @@ module tb_bpf_regs_cross;
     bpf_cfg_t bank = cfg[!epoch];
     do m_vtx_sat = 32'($urandom_range(1000, 65535)); while (m_vtx_sat[15:0] == bank.vtx_pt_sat);
     do m_pu_zcut = 32'($urandom_range(100, 1023)); while (m_pu_zcut[9:0] == bank.pu_zcut);
-    write_local(REG_VTX_SAT, m_vtx_sat);
-    write_local(REG_PU_ZCUT, m_pu_zcut);
+    write_commit_fields();
   endtask
 
   function automatic logic commit_only(input bpf_data_t op);
@@ -1490,7 +1496,7 @@ module tb_bpf_regs_cross;
 
   // Resets from the setup phase to past the completing edge, and for a commit on past its copy
   task automatic core_cut_sweep(input bpf_data_t op, input real width);
-    real step = pclk_period / 8.0 < ClkPeriod / 4.0 ? pclk_period / 8.0 : ClkPeriod / 4.0;
+    real step = sweep_step();
     real done_offset;
     real copy_offset;
     real done_at;
