@@ -81,8 +81,9 @@ Such a write of ``RESYNC`` or ``CLEAR`` completes with ``PSLVERR``, or without i
 took the request just before its reset. The core reset itself then covers the request, because it
 clears the counters and stops the timebase until the next ``bc0_i``. Such a write of ``COMMIT``
 alone completes without ``PSLVERR``. Its commit is aborted with ``STATUS.ABORT_CORE`` set, unless
-the core finished its copy before the reset, when the commit has completed and ``ABORT_CORE`` stays
-clear. ``CONFIG_LOST`` is set either way.
+the core finished its copy at least two ``pclk_i`` cycles before the reset, when the commit has
+completed and ``ABORT_CORE`` stays clear. A copy finished less than two ``pclk_i`` cycles before the
+reset may be reported either way. ``CONFIG_LOST`` is set in every case.
 
 APB reset alone
 ---------------

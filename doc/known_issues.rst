@@ -5,13 +5,15 @@ Known issues
 Failing tests
 =============
 
-No test of ``make test`` fails, and ``dv/known_failures.txt`` lists none. A test that fails is
-listed here and in that file, which keeps it running on every ``make test`` as ``XFAIL`` without
-failing the target. Outside ``make test``, the proof ``bpf_cfg_ctrl_cut`` and the long proof
-``bpf_merge_node_queue4`` are known failures of ``make formal``, the mutant M28 survives its test
-and is waived in ``make mutants``, and the gate-level replays of ``tb_gate_smoke`` and ``tb_ties``
-on the synthesized top fail when their flops start from X (all under Known weaknesses). Layouts that
-stopped or did not finish are listed under Units not laid out.
+Two tests of ``make test`` fail, ``regs_cross_small_core_cut_1ns37`` and
+``regs_cross_large_core_cut_1ns37``, and ``dv/known_failures.txt`` lists them (Known weaknesses).
+A test that fails is listed here and in that file, which keeps it running on every ``make test``
+as ``XFAIL`` without failing the target. Outside ``make test``, the proof ``bpf_cfg_ctrl_cut``
+and the long proof ``bpf_merge_node_queue4`` are known failures of ``make formal``, the mutant M28
+survives its test and is waived in ``make mutants``, and the gate-level replays of
+``tb_gate_smoke`` and ``tb_ties`` on the synthesized top fail when their flops start from X (all
+under Known weaknesses). Layouts that stopped or did not finish are listed under Units not laid
+out.
 
 Missed targets
 ==============
@@ -378,14 +380,20 @@ Known weaknesses
   second APB reset holds a write of such a bit before that, the held write leaves the bit out,
   so that request does not act. The case ``dropped_held`` of the crossing testbench checks that
   new writes after a given-up one act once, and no test drives the second reset.
-* A ``COMMIT`` write held over a core reset whose copy completes less than about one ``pclk_i``
-  cycle before ``rst_ni`` asserts is reported as aborted, with ``ABORT_CORE`` set, because the APB
-  side has not yet seen the copy's acknowledge when it learns of the reset. The interface
-  specification (Core reset alone) says ``ABORT_CORE`` stays clear once the core has finished its
-  copy. ``CONFIG_LOST`` is set either way, and the core reset clears both banks, so software must
-  commit again in both cases. The four ``regs_cross_*_core_cut_*`` tests without ``requests`` in
-  their name fail on this alone, with copies up to 3.95 ns before the reset reported as aborted at
-  a 10 ns ``pclk_i`` and up to 0.79 ns at 1.37 ns, and are listed in ``dv/known_failures.txt``.
+* A ``COMMIT`` write that completed before a core reset, and whose copy finished less than about
+  one ``pclk_i`` cycle before ``rst_ni`` asserts, is reported as aborted, with ``ABORT_CORE`` set,
+  because the APB side has not yet seen the copy's acknowledge when it learns of the reset. The
+  interface specification (Core reset alone) aborts only a commit in progress when the core enters
+  reset, and a commit whose copy is complete is no longer in progress (Configuration commit and
+  epochs). ``CONFIG_LOST`` is set either way, and the core reset clears both banks, so software
+  must commit again in both cases. ``regs_cross_small_core_cut_1ns37`` and
+  ``regs_cross_large_core_cut_1ns37`` fail on this alone, with copies up to 0.79 ns before the
+  reset reported as aborted, and are listed in ``dv/known_failures.txt``.
+* No test drives a ``COMMIT`` write held over a core reset whose copy finished two ``pclk_i``
+  cycles or more before the reset, where the interface specification (Core reset alone) keeps
+  ``ABORT_CORE`` clear. Such a write completes about 13 ns after its copy at a 10 ns ``pclk_i``
+  and about 8 ns before it at 1.37 ns, so the case ``core_cut`` reaches only the window of two
+  cycles in which either outcome is allowed.
 * Verilator 5.052 never counts an ``if`` or ``case`` arm of a function when the arm ends in
   ``return``, although the arm runs. The functions of ``bpf_link_dr2.sv``, ``bpf_pu_weight.sv``
   and ``bpf_region_member.sv`` and the slot map of ``bpf_region_engine.sv`` were therefore

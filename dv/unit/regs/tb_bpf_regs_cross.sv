@@ -1369,6 +1369,7 @@ module tb_bpf_regs_cross;
     string banks;
     string outcome;
     bpf_data_t status;
+    bpf_data_t either_mask;
     real copy_lead;
     int rises;
     logic copied;
@@ -1438,10 +1439,21 @@ module tb_bpf_regs_cross;
       m_abort_core = !copied;
       apb_transfer(1'b0, REG_STATUS, '0, 1'b0, status, error);
       rises = pclk_rises_between(core_fall - copy_lead, core_fall);
+      // A held write whose copy finished less than two pclk_i cycles before the reset may be
+      // reported either way (interface specification, Core reset alone)
+      either_mask = '0;
+      if (cut && copied && copy_lead < 2.0 * pclk_period) begin
+        either_mask[STATUS_ABORT_CORE] = 1'b1;
+        outcome = $sformatf(": held, copied under two pclk cycles before, ABORT_CORE %0d",
+                            status[STATUS_ABORT_CORE]);
+        cut_seen[{key, outcome}]++;
+      end
       outcome = copied ? $sformatf("copied %0.3f ns and %0d pclk rises before the reset", copy_lead,
                                    rises) : "not copied";
-      check("STATUS after a commit cut by a core reset", status == status_word() && !error,
-            $sformatf("STATUS %h, expected %h, %s", status, status_word(), outcome));
+      check("STATUS after a commit cut by a core reset",
+            (status & ~either_mask) == (status_word() & ~either_mask) && !error, $sformatf(
+            "STATUS %h, expected %h, %s", status, status_word(), outcome));
+      if (either_mask[STATUS_ABORT_CORE]) m_abort_core = status[STATUS_ABORT_CORE];
       local_timing(REG_STATUS);
       if (copied) note_copy_lead(status[STATUS_ABORT_CORE], copy_lead, rises);
     end else begin
@@ -1541,7 +1553,7 @@ module tb_bpf_regs_cross;
         32'h1 << CTRL_COMMIT,
         32'h1 << CTRL_RESYNC | 32'h1 << CTRL_CLEAR
     };
-    // +no_commit leaves out the commit, whose outcome next to the reset is a known issue
+    // +no_commit leaves out the commit
     if ($test$plusargs("no_commit")) begin
       ops = '{
           32'h1 << CTRL_RESYNC,

@@ -151,9 +151,9 @@ The following is not done in this release, and the known issues give each item:
 - the area target of the pile-up pair lane,
 - `.ci/run` within half an hour (40 min 47 s in the run above) and the large testbench's build
   within 15 minutes (1,323 s),
-- the outcome of a commit copied less than about a `pclk_i` cycle before a core reset, reported
-  with `ABORT_CORE` set where the specification keeps it clear (four tests listed as known
-  failures),
+- the outcome of a commit whose write completed before a core reset and whose copy finished less
+  than about a `pclk_i` cycle before it, reported with `ABORT_CORE` set where the specification
+  keeps it clear (two tests listed as known failures),
 - a decided proof of the merge node with queues of 4, a passing proof that an APB reset aborts
   every commit copy not yet written when it asserts (`bpf_cfg_ctrl_cut`, a window the
   specification allows), a gate-level replay from X, a gate-level run of the large build and a
