@@ -446,7 +446,11 @@ core_cut            writes of ``RESYNC``, ``CLEAR``, ``COMMIT``    a cut ``RESYN
                     and a core clock quarter, and for a commit to  with ``CONFIG_LOST`` set and
                     3 core clocks past the copy of a reference     ``ABORT_CORE`` set unless the
                     write. The APB side stays out of reset         bank held the new set at the
-                                                                   reset. Both banks return to
+                                                                   reset. It may read either way
+                                                                   for a write held over the reset
+                                                                   whose copy was less than two
+                                                                   ``pclk_i`` cycles before it.
+                                                                   Both banks return to
                                                                    their reset values. After the
                                                                    window a new write of the same
                                                                    bits acts once. ``+no_commit``
@@ -467,8 +471,11 @@ name. ``regs_cross_small_1ns0``, ``regs_cross_small_1ns6``, ``regs_cross_large_1
 1.0, 1.6, 2.268 and 4 ns. ``regs_cross_small_held_10ns``, ``regs_cross_large_held_10ns``,
 ``regs_cross_small_held_1ns37``, ``regs_cross_large_held_1ns37`` and
 ``regs_cross_small_held_3ns31`` run ``held_cut`` alone. ``regs_cross_*_core_cut_10ns`` and
-``_1ns37`` run ``core_cut`` in both builds and are known failures (Known issues), because a commit
-copied less than a ``pclk_i`` cycle before the core reset is reported with ``ABORT_CORE`` set.
+``_1ns37`` run ``core_cut`` in both builds. The two at 1.37 ns are known failures (Known issues),
+because a commit whose write completed before the core reset and whose copy finished less than a
+``pclk_i`` cycle before it is reported with ``ABORT_CORE`` set. A ``COMMIT`` write completes
+about 13 ns after its copy at 10 ns and about 8 ns before it at 1.37 ns, so neither period drives
+a held write whose copy was two ``pclk_i`` cycles or more before the reset.
 ``regs_cross_small_core_cut_requests_10ns`` and ``regs_cross_large_core_cut_requests_1ns37`` run
 it without the commit, and ``regs_cross_*_dropped_10ns`` and ``_1ns37`` run ``dropped_held``. The section Run records gives the
 outcome of the tests on the register block before the request handshakes, and before the record
@@ -3485,3 +3492,27 @@ link missing (267, 284, 311 and 357 failures)::
     FAIL tb_apb_reset_held_resync seed 260: RESYNC held through an APB reset, links after the regular bc0: register 404 reads 2730 (PSLVERR 0), expected 4095
     FAIL tb_apb_reset_held_resync seed 260: RESYNC held through an APB reset, after the regular bc0: register 744 reads 3 (PSLVERR 0), expected 2
     FAIL tb_apb_reset_held_resync seed 260: slot 593 crossing 3558 orbit 1 link 0 word 0: expected fe100000000001e7 (vertex valid 1 z -16 frac 1 sum 487) seen 0000000000000000 (vertex valid 0 z 0 frac 0 sum 0)
+
+Commits cut by a core reset before the window of two cycles
+-----------------------------------------------------------
+
+Until the interface specification gave a held ``COMMIT`` write a window of two ``pclk_i`` cycles
+(Core reset alone), ``core_cut`` expected ``ABORT_CORE`` clear for every commit whose copy had
+reached the bank before the reset. With that check (commit 500a0d9), ``make test
+TEST_FILTER='regs_cross_*_core_cut_*' JOBS=8`` failed the four tests that run the commit::
+
+    XFAIL regs_cross_large_core_cut_10ns (failure reported)
+    XFAIL regs_cross_large_core_cut_1ns37 (failure reported)
+    XFAIL regs_cross_small_core_cut_10ns (failure reported)
+    XFAIL regs_cross_small_core_cut_1ns37 (failure reported)
+
+At 10 ns both builds gave 26 errors, each a write held over the reset with its copy up to
+3.95 ns before it. At 1.37 ns both gave 4 errors, each a write that had completed before the reset
+with its copy 0.62 to 0.79 ns before it::
+
+    error: [CTRL 00000001, 0.400 ns core reset 37.706 ns after setup] STATUS after a commit cut by a core reset: STATUS 00000006, expected 00000004, copied 0.434 ns and 0 pclk rises before the reset at 665595.470 ns
+    error: [CTRL 00000001, 0.400 ns core reset 20.268 ns after setup] STATUS after a commit cut by a core reset: STATUS 00000006, expected 00000004, copied 0.621 ns and 0 pclk rises before the reset at 187552.785 ns
+
+With the window the 10 ns tests pass, with 80 held writes read with ``ABORT_CORE`` clear and 26
+with it set inside the window in each build. The 1.37 ns tests still fail with the same 4 errors,
+because the window covers held writes only (Known issues).
