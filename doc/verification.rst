@@ -2943,12 +2943,24 @@ CI time
 =======
 
 ``.ci/run`` runs ``make coverage``, which builds and runs every test of ``make test``, and beside
-it ``make -j $(nproc) lint elab weights model-check formal`` and ``make mutants`` at ``nice``
-5. Every make takes its number of jobs from ``nproc``, which counts the cores the run is given,
-so ``taskset -c 0,1 .ci/run`` runs on two jobs throughout, and a build line's own ``-j`` is cut
-to ``JOBS``. The runner writes the start and end of every build and test run to
-``build/ci/coverage/test/timeline.txt``, and ``make mutants`` prints each row's build and run in
-its log. The table below sums them per build, per test folder and per mutant test.
+it ``make -j $(nproc) lint elab weights model-check formal``. On four cores or more it starts
+``make mutants`` once that is done and both top-level testbenches are built, on half the cores.
+On fewer cores the two builds run one at a time, and the mutants start at once on every core.
+They run at ``nice`` 5. Every other make takes its number of jobs from ``nproc``, which counts the
+cores the run is given, so ``taskset -c 0,1 .ci/run`` runs on two jobs throughout, and a build
+line's own ``-j`` is cut to ``JOBS``. The runner writes the start and end of every build and test
+run to ``build/ci/coverage/test/timeline.txt``, and ``make mutants`` prints each row's build and
+run in its log. The table below sums them per build, per test folder and per mutant test.
+
+The mutants used to start with the side targets. In a run of commit 737ea1f on 8 cores, four
+mutant builds reached their limit of 1,800 s with no CPU time used, the two top-level testbench
+builds took about 2,550 s instead of 1,323 s, and the run failed after 3,280 s. The same four rows
+were killed in 3 minutes on the idle machine. A second start of that run, with ``free`` read every
+5 s and stopped after 7 minutes, left 160 MB of the 24 GB free four minutes in, with the
+Verilator processes of the two top-level testbenches at 7.4 GB and 3.5 GB, the elaboration of the
+large build at 3.3 GB and the mutant builds beside them. Every process then stalled. The two
+builds alone reach about 21 GB later on, when the compiles of their largest files (100 MB and
+87 MB of C++) run at 8.5 GB and 6.9 GB side by side.
 
 The README (section Results) gives the time of ``.ci/run`` on the delivered tree. The table
 below measures the changes listed after it, on earlier trees. The run before them is ``.ci/run``

@@ -45,15 +45,17 @@ Both builds come from one source, `rtl/bpf_top.sv`, with the file lists `rtl/bpf
 
 ## Building and testing
 
-The CI commands, which `.ci/run` runs after installing what it needs, are below. The first two
-lines run beside `make coverage`, because each of the side targets keeps only one or two cores
-busy and the mutants' builds are small. The mutants run at a lower priority, and every command
-takes its number of jobs from the cores the run is given (`nproc`). The side output is printed
-once the tests are done, and CI fails if any of the three fails.
+The CI commands, which `.ci/run` runs after installing what it needs, are below. The first line
+runs beside `make coverage`, because each of the side targets keeps only one or two cores busy.
+On four cores or more the mutants wait for it and for the two top-level testbench builds of `make
+coverage`, then run on half the cores, because beside those builds they took an 8-core machine
+past its 24 GB. On fewer cores they start at once on every core. They run at a lower priority,
+and every other command takes its number of jobs from the cores the run is given (`nproc`). The
+side output is printed once the tests are done, and CI fails if any of the three fails.
 
 ```
 make -j "$(nproc)" -O lint elab weights model-check formal
-nice -n 5 make mutants
+nice -n 5 make mutants JOBS=$(($(nproc) / 2))
 make coverage
 ```
 
