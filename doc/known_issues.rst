@@ -25,15 +25,6 @@ Missed targets
   rest. Narrowing ``R`` or ``V`` further would use up the error budget of the weight, so the
   target needs a lane without a general multiplier. Its layout (``make pnr PNR_TOP=bpf_pu_lane``)
   has 3,136 cells, hold buffers included.
-* ``.ci/run`` on 8 cores (commit e798f28) took 40 min 47 s, against its aim of half an hour, and
-  the large top-level testbench took 1,323 s to build in it, against its aim of 15 minutes
-  (900 s). The run of commit 8da46b1 took 28 min 19 s, with a build of 907 s. Most of the
-  difference is the machine. The same testbench compile took 1,602 s of CPU time in this run, and
-  1,596 s in a test build of the tree of commit 89820b6 the same day, against 1,126 s in the run
-  of 8da46b1, and the whole run used 15,781 s of CPU against 10,346 s. Of the added work, the
-  crossing tests of the register block took 848 s of CPU with coverage, and the eleven new mutant
-  rows with their three new baseline tests took roughly 1,000 s more. The run has not been
-  repeated on a quieter machine.
 * The two-core run of ``.ci/run`` (``taskset -c 0,1``, aim 100 minutes) has not been made on this
   tree. The last one, on an earlier tree, is given in the verification plan (section CI time).
 * ``make formal`` misses its target that every proof passes, for two proofs. The long proof
@@ -61,6 +52,10 @@ large top was synthesized in parts rather than in one run (both under Known weak
 Known weaknesses
 ================
 
+* ``.ci/run`` on 8 cores needs most of the machine's 24 GB. The two top-level testbench builds of
+  ``make coverage`` reach about 21 GB together when their largest C++ files compile side by side,
+  and the run of commit f6c1a45, whose mutants wait for those builds, kept at least 4.9 GB free
+  (Verification, section CI time). A machine with the same cores and less memory would stall.
 * The objects tests of R17 use an event without objects. No test masks every input link to get
   the zero vector.
 * The small build fills at most 96 ranks, so ``tb_obj_directed`` reaches the 128 candidates at

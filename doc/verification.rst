@@ -2960,7 +2960,10 @@ were killed in 3 minutes on the idle machine. A second start of that run, with `
 Verilator processes of the two top-level testbenches at 7.4 GB and 3.5 GB, the elaboration of the
 large build at 3.3 GB and the mutant builds beside them. Every process then stalled. The two
 builds alone reach about 21 GB later on, when the compiles of their largest files (100 MB and
-87 MB of C++) run at 8.5 GB and 6.9 GB side by side.
+87 MB of C++) run at 8.5 GB and 6.9 GB side by side. With the mutants waiting for the side
+targets alone (commit a7772f3), ``.ci/run`` passed in 1,240 s with 2.5 GB free at that point. With
+the mutants waiting for the two builds as well, the run of commit f6c1a45 passed in 1,609 s with at
+least 4.9 GB free throughout, read the same way. We kept the slower order for its margin.
 
 The README (section Results) gives the time of ``.ci/run`` on the delivered tree. The table
 below measures the changes listed after it, on earlier trees. The run before them is ``.ci/run``
