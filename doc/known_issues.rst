@@ -54,8 +54,9 @@ Known weaknesses
 
 * ``.ci/run`` on 8 cores needs most of the machine's 24 GB. The two top-level testbench builds of
   ``make coverage`` reach about 21 GB together when their largest C++ files compile side by side,
-  and the run of commit f6c1a45, whose mutants wait for those builds, kept at least 4.9 GB free
-  (Verification, section CI time). A machine with the same cores and less memory would stall.
+  and the run of commit 7f109a9, whose mutants wait for those builds, kept only 2.6 GB free at
+  that point (Verification, section CI time). A machine with the same cores and less memory would
+  stall.
 * The objects tests of R17 use an event without objects. No test masks every input link to get
   the zero vector.
 * The small build fills at most 96 ranks, so ``tb_obj_directed`` reaches the 128 candidates at

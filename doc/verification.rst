@@ -2962,8 +2962,11 @@ large build at 3.3 GB and the mutant builds beside them. Every process then stal
 builds alone reach about 21 GB later on, when the compiles of their largest files (100 MB and
 87 MB of C++) run at 8.5 GB and 6.9 GB side by side. With the mutants waiting for the side
 targets alone (commit a7772f3), ``.ci/run`` passed in 1,240 s with 2.5 GB free at that point. With
-the mutants waiting for the two builds as well, the run of commit f6c1a45 passed in 1,609 s with at
-least 4.9 GB free throughout, read the same way. We kept the slower order for its margin.
+the mutants waiting for the two builds as well, the runs of commits f6c1a45 and 7f109a9 passed in
+1,609 s and 1,604 s, with at least 4.9 GB and 2.6 GB free, read the same way. The low point of both
+is that pair of compiles, before the mutants start. We kept the slower order, because it keeps
+the mutant builds out of that point whatever their timing, although these three runs do not show
+a larger margin for it.
 
 The README (section Results) gives the time of ``.ci/run`` on the delivered tree. The table
 below measures the changes listed after it, on earlier trees. The run before them is ``.ci/run``

@@ -113,7 +113,7 @@ no test of that build is aimed at the feature.
 
 The targets are those of the requirements. Every test, coverage, cover point, formal, mutant,
 testbench build and CI time figure below is of one run of `.ci/run` on a clean clone of commit
-`f6c1a45` with an empty HOME, on 8 cores, and the targets named beside them ran inside that
+`7f109a9` with an empty HOME, on 8 cores, and the targets named beside them ran inside that
 run. The synthesis, layout and gate-level figures name their tree in the section Tree of each
 figure.
 
@@ -123,10 +123,10 @@ figure.
 | line coverage of the RTL | 90 % after the exclusions in `dv/coverage/` | 99.5 % (3,439 of 3,457) | `make coverage` |
 | branch coverage of the RTL | 90 % after the exclusions in `dv/coverage/` | 99.5 % (1,036 of 1,041) | `make coverage` |
 | test plan cover points (`cp_*`) | every point hit | 181 of 181 hit | `make coverage` |
-| formal proofs | all pass | 9 of 10 in the default run pass, in 126 s. `bpf_cfg_ctrl_cut` fails as listed in the known issues, and of the two long proofs outside the run `bpf_merge_node_queue4` is undecided after 1,500 s, missed (known issues) | `make formal` |
-| mutants | every row killed or proved equal, at most two waived | 92 killed, 4 proved equal with eqy (M31, M97, M101, M108), 2 waived (M28, M126), 0 survived, 98 rows, in 983 s beside the tests once both top-level testbenches are built | `make mutants` |
-| build of the large testbench | 15 minutes | 578 s of wall time, 836 s of CPU | `make coverage` |
-| CI time, 8 cores | half an hour | 26 min 49 s (1,609 s), 9,153 s of CPU, at least 4.9 GB of the 24 GB free throughout (`free` every 5 s) | `.ci/run` |
+| formal proofs | all pass | 9 of 10 in the default run pass, in 132 s. `bpf_cfg_ctrl_cut` fails as listed in the known issues, and of the two long proofs outside the run `bpf_merge_node_queue4` is undecided after 1,500 s, missed (known issues) | `make formal` |
+| mutants | every row killed or proved equal, at most two waived | 92 killed, 4 proved equal with eqy (M31, M97, M101, M108), 2 waived (M28, M126), 0 survived, 98 rows, in 999 s beside the tests once both top-level testbenches are built | `make mutants` |
+| build of the large testbench | 15 minutes | 604 s of wall time, 848 s of CPU | `make coverage` |
+| CI time, 8 cores | half an hour | 26 min 44 s (1,604 s), 9,165 s of CPU, at least 2.6 GB of the 24 GB free throughout (`free` every 5 s, known issues) | `.ci/run` |
 | CI time, 2 cores | 100 minutes | not run on this tree (known issues) | `taskset -c 0,1 .ci/run` |
 | latency, W(k) - 1 to word 0 | identical on every event, L + 8 <= 600 | 400 clocks on every event of every top-level test of both builds, errored events included, so at most 408 from the last input word | the top-level tests |
 | realignment after a link recovers | within one orbit (594 slots) | 5 slots with `QUAL_COUNT` 4 (link down, crossing-ID slip, orbit-ID slip, `CTRL.RESYNC`, misplaced bc0), 256 slots with `QUAL_COUNT` 255 | the tests `tb_recover_*` and `tb_resync_*` |
@@ -161,7 +161,7 @@ The following is not done in this release, and the known issues give each item:
 
 ### Tree of each figure
 
-The figures of `.ci/run` are of commit `f6c1a45`, and the synthesis and layout of the
+The figures of `.ci/run` are of commit `7f109a9`, and the synthesis and layout of the
 register block, the syntheses of both whole tops and the gate-level check of the small top are of
 its RTL, which has not changed since commit `f6b8f92`. The layout of the core read bridge is of an
 earlier tree whose bridge is the same. The register block's layout needed no ECO or metal change,
